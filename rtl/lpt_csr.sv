@@ -130,6 +130,10 @@ module lpt_csr
         base  = TgtEventLog;
         count = 1;
       end
+      RegionSession: begin
+        base  = TgtSession;
+        count = 1;
+      end
       default: count = 0;
     endcase
     result.target = TargetW'(base + 32'(instance_num));

@@ -169,7 +169,9 @@ package lpt_pkg;
     KindFutures = 3'd2,
     KindAccepted = 3'd3,
     KindFill = 3'd4,
-    KindDone = 3'd5
+    KindDone = 3'd5,
+    KindCancel = 3'd6,
+    KindReject = 3'd7
   } msg_kind_e;
 
   // trigger record out of a feed decoder
@@ -186,15 +188,57 @@ package lpt_pkg;
     logic [7:0] side;
   } trig_t;
 
-  // order response out of the futures decoder
+  // order response out of the futures decoder, applied only after a good verdict
   typedef struct packed {
     logic valid;
     msg_kind_e kind;
     logic [FrameIdW-1:0] frame_id;
+    tod_t stamp;
     logic [OrderIdW-1:0] order_id;
     logic signed [PriceW-1:0] price;
     logic [SizeW-1:0] size;
+    logic [SizeW-1:0] leaves;
   } resp_t;
+
+  // frame found bad behind the mac (tcp checksum, malformed payload)
+  typedef struct packed {
+    logic valid;
+    logic [FrameIdW-1:0] frame_id;
+  } vflag_t;
+
+  // order session segment, as classified against the receive pointer
+  typedef enum logic [2:0] {
+    SegInOrder = 3'd0,
+    SegOutOfOrder = 3'd1,
+    SegDuplicate = 3'd2,
+    SegOverlap = 3'd3,
+    SegReset = 3'd4,
+    SegFin = 3'd5,
+    SegDropped = 3'd6,
+    SegCommitted = 3'd7
+  } seg_kind_e;
+
+  typedef struct packed {
+    logic valid;
+    seg_kind_e kind;
+    logic [FrameIdW-1:0] frame_id;
+    tod_t stamp;
+    logic [31:0] seq;
+    logic [31:0] ack;
+    logic [7:0] flags;
+    logic [15:0] length;
+  } seg_rpt_t;
+
+  // host frame report from the transmitter
+  typedef struct packed {
+    logic valid;
+    tod_t tx_stamp;
+    logic [8:0] length;
+    logic patched;
+    logic [31:0] tcp_seq;
+    logic [31:0] tcp_ack;
+    logic fcs_inverted;
+  } host_rpt_t;
 
   // lookup result of one cash lane
   typedef struct packed {
@@ -310,7 +354,8 @@ package lpt_pkg;
   localparam int unsigned EvSrcLookup = 6;
   localparam int unsigned EvSrcRisk = 8;
   localparam int unsigned EvSrcOrderTx = 9;
-  localparam int unsigned NumEventSources = 10;
+  localparam int unsigned EvSrcSession = 10;
+  localparam int unsigned NumEventSources = 11;
 
   // internal register bus, one request outstanding per target
   typedef struct packed {
@@ -342,6 +387,7 @@ package lpt_pkg;
   localparam logic [3:0] RegionRisk = 4'hB;
   localparam logic [3:0] RegionOrderTx = 4'hC;
   localparam logic [3:0] RegionEventLog = 4'hD;
+  localparam logic [3:0] RegionSession = 4'hE;
 
   // register bus targets
   localparam int unsigned TgtTime = 0;
@@ -357,6 +403,7 @@ package lpt_pkg;
   localparam int unsigned TgtRisk = 19;
   localparam int unsigned TgtOrderTx = 20;
   localparam int unsigned TgtEventLog = 21;
-  localparam int unsigned NumTargets = 22;
+  localparam int unsigned TgtSession = 22;
+  localparam int unsigned NumTargets = 23;
 
 endpackage

@@ -372,6 +372,10 @@ module lpt_top
     .reg_rsp_o   (reg_rsp[TgtOrderTx])
   );
 
+  // order session receive state, not built yet
+  assign events[EvSrcSession] = '0;
+  assign reg_rsp[TgtSession] = '0;
+
   // reports and events
   lpt_event_log #(
     .rpt_t(order_rpt_t),
