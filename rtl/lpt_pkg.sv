@@ -200,7 +200,13 @@ package lpt_pkg;
     logic [SizeW-1:0] leaves;
   } resp_t;
 
-  // frame found bad behind the mac (tcp checksum, malformed payload)
+  // frame found bad behind the mac (tcp checksum, malformed payload). A flag
+  // joins the frame's verdict when it arrives within FlagWindow cycles after the
+  // frame's eof beat leaves the parser, so every broadcast verdict waits
+  // VerdictDelay cycles longer than the mac's own.
+  localparam int unsigned FlagWindow = 3;
+  localparam int unsigned VerdictDelay = 4;
+
   typedef struct packed {
     logic valid;
     logic [FrameIdW-1:0] frame_id;
