@@ -57,6 +57,31 @@ module lpt_decision_lane
   localparam int unsigned XW = 48;
   localparam int unsigned ProductW = XW + RatioW;
   localparam int unsigned ShiftedW = PriceW + 16;
+  localparam int unsigned LowW = 34;
+  localparam int unsigned HighW = BoundW - LowW;
+
+  // a bound against the basis is a 67-bit subtraction, split at bit LowW over
+  // two stages because one stage misses the clock at the slow corner
+  typedef struct packed {
+    logic [HighW-1:0] minuend;
+    logic [HighW-1:0] subtrahend;
+    logic [LowW:0]    low;
+  } split_t;
+
+  function automatic split_t split_low(logic signed [BoundW-1:0] minuend,
+                                       logic signed [BoundW-1:0] subtrahend);
+    split_t result;
+    result.minuend = minuend[BoundW-1:LowW];
+    result.subtrahend = subtrahend[BoundW-1:LowW];
+    result.low = {1'b0, minuend[LowW-1:0]} + {1'b0, ~subtrahend[LowW-1:0]} + (LowW + 1)'(1);
+    return result;
+  endfunction
+
+  function automatic logic signed [BoundW-1:0] split_high(split_t part);
+    logic [HighW-1:0] high;
+    high = part.minuend + ~part.subtrahend + HighW'(part.low[LowW]);
+    return {high, part.low[LowW-1:0]};
+  endfunction
   localparam int unsigned Depth = 6;
 
   localparam logic signed [BoundW-1:0] FixMax = BoundW'({1'b0, {(FixW - 1) {1'b1}}});
@@ -111,8 +136,8 @@ module lpt_decision_lane
   logic signed [XW-1:0] x_q3;
   logic signed [QW-1:0] buy_rearm_q3;
   logic signed [QW-1:0] sell_rearm_q3;
-  logic signed [BoundW-1:0] buy_fire_bound_q3;
-  logic signed [BoundW-1:0] sell_fire_bound_q3;
+  split_t buy_fire_part_q3;
+  split_t sell_fire_part_q3;
   logic buy_fire_low_q3;
   logic buy_fire_high_q3;
   logic sell_fire_low_q3;
@@ -131,8 +156,8 @@ module lpt_decision_lane
     end
     buy_rearm_q3 <= buy_fire_q2 - QW'(hyst_i);
     sell_rearm_q3 <= sell_fire_q2 + QW'(hyst_i);
-    buy_fire_bound_q3 <= BoundW'(buy_fire_q2) - BoundW'($signed(basis_q[2]));
-    sell_fire_bound_q3 <= BoundW'(sell_fire_q2) - BoundW'($signed(basis_q[2]));
+    buy_fire_part_q3 <= split_low(BoundW'(buy_fire_q2), BoundW'($signed(basis_q[2])));
+    sell_fire_part_q3 <= split_low(BoundW'(sell_fire_q2), BoundW'($signed(basis_q[2])));
     buy_fire_low_q3 <= BoundW'(buy_fire_q2) <= FixMin;
     buy_fire_high_q3 <= BoundW'(buy_fire_q2) > FixMax;
     sell_fire_low_q3 <= BoundW'(sell_fire_q2) < FixMin;
@@ -141,8 +166,8 @@ module lpt_decision_lane
 
   // stages 3 and 4: index term, remaining bounds
   logic signed [ProductW-1:0] product;
-  logic signed [BoundW-1:0] buy_rearm_bound_q4;
-  logic signed [BoundW-1:0] sell_rearm_bound_q4;
+  split_t buy_rearm_part_q4;
+  split_t sell_rearm_part_q4;
   logic signed [BoundW-1:0] buy_fire_bound_q4;
   logic signed [BoundW-1:0] sell_fire_bound_q4;
   logic [3:0] fire_flags_q4;
@@ -159,10 +184,10 @@ module lpt_decision_lane
   );
 
   always_ff @(posedge clk) begin
-    buy_rearm_bound_q4 <= BoundW'(buy_rearm_q3) - BoundW'($signed(basis_q[3]));
-    sell_rearm_bound_q4 <= BoundW'(sell_rearm_q3) - BoundW'($signed(basis_q[3]));
-    buy_fire_bound_q4 <= buy_fire_bound_q3;
-    sell_fire_bound_q4 <= sell_fire_bound_q3;
+    buy_rearm_part_q4 <= split_low(BoundW'(buy_rearm_q3), BoundW'($signed(basis_q[3])));
+    sell_rearm_part_q4 <= split_low(BoundW'(sell_rearm_q3), BoundW'($signed(basis_q[3])));
+    buy_fire_bound_q4 <= split_high(buy_fire_part_q3);
+    sell_fire_bound_q4 <= split_high(sell_fire_part_q3);
     fire_flags_q4 <= {buy_fire_low_q3, buy_fire_high_q3, sell_fire_low_q3, sell_fire_high_q3};
     buy_rearm_low_q4 <= BoundW'(buy_rearm_q3) <= FixMin;
     buy_rearm_high_q4 <= BoundW'(buy_rearm_q3) > FixMax;
@@ -180,8 +205,8 @@ module lpt_decision_lane
   logic signed [MidW-1:0] mid_q5;
 
   always_ff @(posedge clk) begin
-    buy_rearm_bound_q5 <= buy_rearm_bound_q4;
-    sell_rearm_bound_q5 <= sell_rearm_bound_q4;
+    buy_rearm_bound_q5 <= split_high(buy_rearm_part_q4);
+    sell_rearm_bound_q5 <= split_high(sell_rearm_part_q4);
     buy_fire_bound_q5 <= buy_fire_bound_q4;
     sell_fire_bound_q5 <= sell_fire_bound_q4;
     fire_flags_q5 <= fire_flags_q4;
