@@ -79,9 +79,11 @@ doc:
 
 # full-size design at the slow corner, outside CI
 synth:
-	mkdir -p $(BUILD)/synth
+	mkdir -p $(BUILD)/synth/units
 	$(call synth_run,rtl/lpt.f,lpt_top,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(ASAP7_DONT_USE),syn/lpt.sdc,$(BUILD)/synth/lpt_top.v,$(BUILD)/synth/cells.txt) > $(BUILD)/synth/synth.log 2>&1 || { tail -n 20 $(BUILD)/synth/synth.log; exit 1; }
 	grep -E 'FLOW-04[06]' $(BUILD)/synth/synth.log
+	$(call synth_units_run,rtl/lpt.f,lpt_top,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(ASAP7_DONT_USE),syn/lpt.sdc,$(BUILD)/synth/units/lpt_top.v,$(BUILD)/synth/units/cells.txt) > $(BUILD)/synth/units.log 2>&1 || { tail -n 20 $(BUILD)/synth/units.log; exit 1; }
+	python3 syn/unit_cells.py $(BUILD)/synth/units/cells.txt lpt_top | tee $(BUILD)/synth/units.txt
 
 # the random top-level tests over many more seeds, outside CI
 SWEEP_TESTS ?= orders_random orders_dense orders_same_cycle feed_align_bubbles throughput

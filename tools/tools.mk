@@ -19,6 +19,9 @@ tool_versions = $(SIMULATOR) --version; $(SYNTHESIS) --version; $(ROUTER) -versi
 # $(call synth_run,file list,top,libraries,dont-use patterns,sdc,netlist,cell report)
 synth_run = $(SYNTHESIS) --top $(2) $(foreach lib,$(3),--lib $(lib)) $(foreach cell,$(4),--dont-use '$(cell)') --sdc $(5) --same-polarity --threads 4 --stat $(7) -o $(6) -f $(1)
 
+# as synth_run, with every module kept whole so that the cell report gives each unit's own cells
+synth_units_run = $(SYNTHESIS) --top $(2) $(foreach lib,$(3),--lib $(lib)) $(foreach cell,$(4),--dont-use '$(cell)') --sdc $(5) --same-polarity --threads 4 --hierarchical --stat $(7) -o $(6) -f $(1)
+
 # top-level testbench: the command, its top-module flag, and the random-start form of a seed
 TB_SIM = $(SIMULATOR) sim
 TB_TOP_FLAG = --top
