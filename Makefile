@@ -63,13 +63,20 @@ sw/lpt_regs.h: sw/gen_regs.py $(wildcard doc/regs/*.csv)
 # every self-checking test on fixed seeds
 test: model-test test-feed-decoder test-index-est test-order-tx tb-test tb-pcap-check test-builds
 
-# the top level again in the reduced build and in the largest index build
+# the top level again in the reduced build, the largest index build and the corners of the build ranges
+BUILD_CORNERS ?= 1x32x1 8x1024x8 8x32x8 1x1024x1
 test-builds:
 	$(MAKE) --no-print-directory tb-test TB_ONLY="orders_directed orders_random reset_mid_traffic" \
 	  TB_DEFINES="+define+TB_REDUCED" TB_BUILD=$(BUILD)/tb_reduced
 	$(MAKE) --no-print-directory tb-test TB_ONLY="orders_directed orders_random" \
 	  TB_DEFINES="+define+TB_NUM_INDICES=8 +define+TB_NUM_CONSTITUENTS=1024 +define+TB_NUM_CONTRACTS=1" \
 	  TB_BUILD=$(BUILD)/tb_large
+	for corner in $(BUILD_CORNERS); do
+	  read -r indices constituents contracts <<< "$${corner//x/ }"
+	  $(MAKE) --no-print-directory tb-test TB_ONLY="orders_directed orders_random" \
+	    TB_DEFINES="+define+TB_NUM_INDICES=$$indices +define+TB_NUM_CONSTITUENTS=$$constituents +define+TB_NUM_CONTRACTS=$$contracts" \
+	    TB_BUILD=$(BUILD)/tb_corner_$$corner
+	done
 
 # documents build without a docutils warning, and the register header is in step
 doc:

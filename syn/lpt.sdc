@@ -2,7 +2,9 @@
 set clock_period 2560
 create_clock -name clk -period $clock_period [get_ports clk]
 
-set data_inputs [get_ports {rx_block_i* rx_block_valid_i* s_axi_* m_axis_tready}]
+set data_inputs [get_ports {rx_block_i* rx_block_valid_i* m_axis_tready
+  s_axi_awvalid s_axi_awaddr* s_axi_awprot* s_axi_wvalid s_axi_wdata* s_axi_wstrb*
+  s_axi_bready s_axi_arvalid s_axi_araddr* s_axi_arprot* s_axi_rready}]
 
 # the SerDes and the host side launch from the same clock
 set_input_delay -clock clk -max 500 $data_inputs
