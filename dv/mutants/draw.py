@@ -664,6 +664,49 @@ def draw(pool, taken, quota, cap, present):
     return chosen, counts
 
 
+def changed_lines(revision, paths):
+    """Line numbers of each file that differ from the revision, new files whole."""
+    changed = {}
+    for path in sorted(paths):
+        known = subprocess.run(["git", "cat-file", "-e", f"{revision}:{path}"], capture_output=True)
+        if known.returncode != 0:
+            with open(path) as handle:
+                changed[path] = set(range(1, len(handle.read().split("\n")) + 1))
+            continue
+        diff = subprocess.run(["git", "diff", "-U0", revision, "--", path], capture_output=True,
+                              text=True, check=True).stdout
+        lines = set()
+        for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+            first = int(start)
+            lines |= set(range(first, first + (1 if count == "" else int(count))))
+        changed[path] = lines
+    return changed
+
+
+def follow(table):
+    """Point each row at the line holding its old text, the nearest one if several do."""
+    with open(table) as handle:
+        rows = list(csv.DictReader(handle))
+    gone = []
+    for row in rows:
+        with open(row["file"]) as handle:
+            lines = handle.read().split("\n")
+        number = int(row["line"])
+        if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+            continue
+        found = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if not found:
+            gone.append(row["id"])
+            continue
+        row["line"] = str(min(found, key=lambda line: abs(line - number)))
+    with open(table, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+    if gone:
+        sys.exit(f"old text no longer in its file: {' '.join(gone)}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--files", default="rtl/lpt.f")
@@ -675,10 +718,21 @@ def main():
     parser.add_argument("--add-data", type=int, default=0,
                         help="append this many data lines to an existing table")
     parser.add_argument("--list", action="store_true", help="print every candidate line and stop")
+    parser.add_argument("--new-since", metavar="REV",
+                        help="draw only from lines added or changed since this revision")
+    parser.add_argument("--follow", action="store_true",
+                        help="move each row to the line that now holds its old text and stop")
     args = parser.parse_args()
+
+    if args.follow:
+        follow(args.table)
+        return
 
     check_operator_list(args.operators)
     pool = collect(args.files)
+    if args.new_since:
+        changed = changed_lines(args.new_since, {row["file"] for row in pool})
+        pool = [row for row in pool if row["line"] in changed.get(row["file"], set())]
     if args.list:
         for row in pool:
             print(f"{row['file']}:{row['line']} {row['unit']} {row['class']} {row['operator']}: "
