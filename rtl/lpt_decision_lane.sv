@@ -60,28 +60,52 @@ module lpt_decision_lane
   localparam int unsigned LowW = 34;
   localparam int unsigned HighW = BoundW - LowW;
 
-  // a bound against the basis is a 67-bit subtraction, split at bit LowW over
-  // two stages because one stage misses the clock at the slow corner
+  // The bounds are 67-bit sums of up to three terms, which miss the clock in
+  // one stage at the slow corner. Each is compressed to two terms, added below
+  // bit LowW in one stage and above it in the next.
   typedef struct packed {
-    logic [HighW-1:0] minuend;
-    logic [HighW-1:0] subtrahend;
+    logic [HighW-1:0] high_a;
+    logic [HighW-1:0] high_b;
     logic [LowW:0]    low;
   } split_t;
 
-  function automatic split_t split_low(logic signed [BoundW-1:0] minuend,
-                                       logic signed [BoundW-1:0] subtrahend);
+  function automatic split_t split_sum(logic [BoundW-1:0] a, logic [BoundW-1:0] b, logic carry_in);
     split_t result;
-    result.minuend = minuend[BoundW-1:LowW];
-    result.subtrahend = subtrahend[BoundW-1:LowW];
-    result.low = {1'b0, minuend[LowW-1:0]} + {1'b0, ~subtrahend[LowW-1:0]} + (LowW + 1)'(1);
+    result.high_a = a[BoundW-1:LowW];
+    result.high_b = b[BoundW-1:LowW];
+    result.low = {1'b0, a[LowW-1:0]} + {1'b0, b[LowW-1:0]} + (LowW + 1)'(carry_in);
     return result;
   endfunction
 
   function automatic logic signed [BoundW-1:0] split_high(split_t part);
     logic [HighW-1:0] high;
-    high = part.minuend + ~part.subtrahend + HighW'(part.low[LowW]);
+    high = part.high_a + part.high_b + HighW'(part.low[LowW]);
     return {high, part.low[LowW-1:0]};
   endfunction
+
+  // a - b
+  function automatic split_t split_sub(logic signed [BoundW-1:0] a, logic signed [BoundW-1:0] b);
+    return split_sum(a, ~b, 1'b1);
+  endfunction
+
+  // a + b - c, or a - b - c with negate_b, through one carry-save row
+  function automatic split_t split_three(logic signed [BoundW-1:0] a, logic signed [BoundW-1:0] b,
+                                         logic signed [BoundW-1:0] c, logic negate_b);
+    logic [BoundW-1:0] b_term;
+    logic [BoundW-1:0] c_term;
+    logic [BoundW-1:0] sum;
+    logic [BoundW-1:0] carry;
+    b_term = negate_b ? ~b : b;
+    c_term = ~c;
+    sum = a ^ b_term ^ c_term;
+    carry = {
+      (a[BoundW-2:0] & b_term[BoundW-2:0]) | (a[BoundW-2:0] & c_term[BoundW-2:0])
+             | (b_term[BoundW-2:0] & c_term[BoundW-2:0]),
+      negate_b
+    };
+    return split_sum(sum, carry, 1'b1);
+  endfunction
+
   localparam int unsigned Depth = 6;
 
   localparam logic signed [BoundW-1:0] FixMax = BoundW'({1'b0, {(FixW - 1) {1'b1}}});
@@ -134,8 +158,10 @@ module lpt_decision_lane
   logic signed [AccW-1:0] index_shifted;
   logic index_fits;
   logic signed [XW-1:0] x_q3;
-  logic signed [QW-1:0] buy_rearm_q3;
-  logic signed [QW-1:0] sell_rearm_q3;
+  split_t buy_rearm_part_q3;
+  split_t sell_rearm_part_q3;
+  split_t buy_rearm_bound_part_q3;
+  split_t sell_rearm_bound_part_q3;
   split_t buy_fire_part_q3;
   split_t sell_fire_part_q3;
   logic buy_fire_low_q3;
@@ -154,10 +180,16 @@ module lpt_decision_lane
     end else begin
       x_q3 <= {index_shifted[AccW-1], {(XW - 1) {!index_shifted[AccW-1]}}};
     end
-    buy_rearm_q3 <= buy_fire_q2 - QW'(hyst_i);
-    sell_rearm_q3 <= sell_fire_q2 + QW'(hyst_i);
-    buy_fire_part_q3 <= split_low(BoundW'(buy_fire_q2), BoundW'($signed(basis_q[2])));
-    sell_fire_part_q3 <= split_low(BoundW'(sell_fire_q2), BoundW'($signed(basis_q[2])));
+    buy_rearm_part_q3 <= split_sub(BoundW'(buy_fire_q2), BoundW'(hyst_i));
+    sell_rearm_part_q3 <= split_sum(BoundW'(sell_fire_q2), BoundW'(hyst_i), 1'b0);
+    buy_fire_part_q3 <= split_sub(BoundW'(buy_fire_q2), BoundW'($signed(basis_q[2])));
+    sell_fire_part_q3 <= split_sub(BoundW'(sell_fire_q2), BoundW'($signed(basis_q[2])));
+    buy_rearm_bound_part_q3 <= split_three(
+        BoundW'(buy_fire_q2), BoundW'(hyst_i), BoundW'($signed(basis_q[2])), 1'b1
+    );
+    sell_rearm_bound_part_q3 <= split_three(
+        BoundW'(sell_fire_q2), BoundW'(hyst_i), BoundW'($signed(basis_q[2])), 1'b0
+    );
     buy_fire_low_q3 <= BoundW'(buy_fire_q2) <= FixMin;
     buy_fire_high_q3 <= BoundW'(buy_fire_q2) > FixMax;
     sell_fire_low_q3 <= BoundW'(sell_fire_q2) < FixMin;
@@ -166,15 +198,13 @@ module lpt_decision_lane
 
   // stages 3 and 4: index term, remaining bounds
   logic signed [ProductW-1:0] product;
-  split_t buy_rearm_part_q4;
-  split_t sell_rearm_part_q4;
+  logic signed [BoundW-1:0] buy_rearm_q4;
+  logic signed [BoundW-1:0] sell_rearm_q4;
+  logic signed [BoundW-1:0] buy_rearm_bound_q4;
+  logic signed [BoundW-1:0] sell_rearm_bound_q4;
   logic signed [BoundW-1:0] buy_fire_bound_q4;
   logic signed [BoundW-1:0] sell_fire_bound_q4;
   logic [3:0] fire_flags_q4;
-  logic buy_rearm_low_q4;
-  logic buy_rearm_high_q4;
-  logic sell_rearm_low_q4;
-  logic sell_rearm_high_q4;
 
   lpt_decision_mult u_mult (
       .clk(clk),
@@ -184,15 +214,13 @@ module lpt_decision_lane
   );
 
   always_ff @(posedge clk) begin
-    buy_rearm_part_q4 <= split_low(BoundW'(buy_rearm_q3), BoundW'($signed(basis_q[3])));
-    sell_rearm_part_q4 <= split_low(BoundW'(sell_rearm_q3), BoundW'($signed(basis_q[3])));
+    buy_rearm_q4 <= split_high(buy_rearm_part_q3);
+    sell_rearm_q4 <= split_high(sell_rearm_part_q3);
+    buy_rearm_bound_q4 <= split_high(buy_rearm_bound_part_q3);
+    sell_rearm_bound_q4 <= split_high(sell_rearm_bound_part_q3);
     buy_fire_bound_q4 <= split_high(buy_fire_part_q3);
     sell_fire_bound_q4 <= split_high(sell_fire_part_q3);
     fire_flags_q4 <= {buy_fire_low_q3, buy_fire_high_q3, sell_fire_low_q3, sell_fire_high_q3};
-    buy_rearm_low_q4 <= BoundW'(buy_rearm_q3) <= FixMin;
-    buy_rearm_high_q4 <= BoundW'(buy_rearm_q3) > FixMax;
-    sell_rearm_low_q4 <= BoundW'(sell_rearm_q3) < FixMin;
-    sell_rearm_high_q4 <= BoundW'(sell_rearm_q3) >= FixMax;
   end
 
   logic signed [BoundW-1:0] buy_rearm_bound_q5;
@@ -205,12 +233,14 @@ module lpt_decision_lane
   logic signed [MidW-1:0] mid_q5;
 
   always_ff @(posedge clk) begin
-    buy_rearm_bound_q5 <= split_high(buy_rearm_part_q4);
-    sell_rearm_bound_q5 <= split_high(sell_rearm_part_q4);
+    buy_rearm_bound_q5 <= buy_rearm_bound_q4;
+    sell_rearm_bound_q5 <= sell_rearm_bound_q4;
     buy_fire_bound_q5 <= buy_fire_bound_q4;
     sell_fire_bound_q5 <= sell_fire_bound_q4;
     fire_flags_q5 <= fire_flags_q4;
-    rearm_flags_q5 <= {buy_rearm_low_q4, buy_rearm_high_q4, sell_rearm_low_q4, sell_rearm_high_q4};
+    rearm_flags_q5 <= {
+      buy_rearm_q4 <= FixMin, buy_rearm_q4 > FixMax, sell_rearm_q4 < FixMin, sell_rearm_q4 >= FixMax
+    };
     mid_q5 <= MidW'(book_q[4].bid_px) + MidW'(book_q[4].ask_px);
   end
 
