@@ -6,6 +6,7 @@ module lpt_rx_mac
     parameter int unsigned Port = 0,
     /* verilator lint_on UNUSEDPARAM */
     parameter type beat_t = lpt_pkg::beat_t,
+    parameter type flag_t = lpt_pkg::vflag_t,
     parameter type req_t = reg_req_t,
     parameter type rsp_t = reg_rsp_t
 ) (
@@ -14,6 +15,8 @@ module lpt_rx_mac
     input  xgmii_t      xgmii_i,
     input  pcs_status_t status_i,
     input  tod_t        stamp_i,
+    input  flag_t       parser_flag_i,
+    input  flag_t       decoder_flag_i,
     output beat_t       beat_o,
     output vbus_t       vbus_o,
     output vsb_t        vsb_o,
@@ -29,8 +32,12 @@ module lpt_rx_mac
   localparam logic [7:0] CharTerm = 8'hFD;
   localparam logic [55:0] Preamble = 56'hD5_5555_5555_5555;
 
+  // no header layout puts a payload byte in the first 40 bytes, so a frame
+  // that ends there can have no holder and leaves its id to the next frame
+  localparam int unsigned ClaimLength = 40;
+
   localparam int unsigned CountW = 32;
-  localparam int unsigned NumCauses = 7;
+  localparam int unsigned NumCauses = 9;
   localparam int unsigned CauseCrc = 0;
   localparam int unsigned CauseCode = 1;
   localparam int unsigned CausePreamble = 2;
@@ -38,6 +45,9 @@ module lpt_rx_mac
   localparam int unsigned CauseOversize = 4;
   localparam int unsigned CauseLink = 5;
   localparam int unsigned CauseNoTerm = 6;
+  localparam int unsigned CauseParserFlag = 7;
+  localparam int unsigned CauseDecoderFlag = 8;
+  localparam int unsigned DelayStages = VerdictDelay - 1;
 
   localparam logic [13:0] AddrClear = 14'h000;
   localparam logic [13:0] AddrMaxLength = 14'h004;
@@ -107,6 +117,8 @@ module lpt_rx_mac
   logic oversize;
   logic close_early;
   logic close_term;
+  logic start_next;
+  logic claim;
   logic [NumCauses-1:0] early_causes;
   logic [FrameIdW-1:0] frame_id_q;
   logic [FrameIdW-1:0] next_id_q;
@@ -119,6 +131,9 @@ module lpt_rx_mac
   assign oversize = frame_word && (length_next > {1'b0, max_length_q});
   assign close_early = in_frame_q && (!link_up || is_start || oversize);
   assign close_term = frame_word && is_term && !oversize;
+  assign start_next = (close_early || frame_word) && first_q;
+  assign claim = frame_word && !oversize && (length_q <= LengthW'(ClaimLength))
+      && (length_next > (LengthW + 1)'(ClaimLength));
 
   always_comb begin
     early_causes = '0;
@@ -137,7 +152,6 @@ module lpt_rx_mac
     if (!rst_ni) begin
       in_frame_q <= 1'b0;
       first_q <= 1'b0;
-      next_id_q <= '0;
       frame_id_q <= '0;
       length_q <= '0;
       code_error_q <= 1'b0;
@@ -146,7 +160,6 @@ module lpt_rx_mac
     end else if (is_start) begin
       in_frame_q <= 1'b1;
       first_q <= 1'b1;
-      next_id_q <= next_id_q + 1'b1;
       frame_id_q <= next_id_q;
       length_q <= '0;
       code_error_q <= 1'b0;
@@ -160,6 +173,15 @@ module lpt_rx_mac
       length_q <= length_next[LengthW-1:0];
       code_error_q <= code_error_q || (xgmii_i.ctrl != '0);
       crc_q <= lpt_crc_pkg::crc32_lanes(crc_q, xgmii_i.data, 4'd8);
+    end
+  end
+
+  // frame id claim
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_id_q <= '0;
+    end else if (claim) begin
+      next_id_q <= next_id_q + 1'b1;
     end
   end
 
@@ -186,7 +208,7 @@ module lpt_rx_mac
       beat_keep_q  <= '0;
     end else begin
       beat_valid_q <= close_early || frame_word;
-      beat_sof_q   <= (close_early || frame_word) && first_q;
+      beat_sof_q   <= start_next;
       beat_eof_q   <= close_early || close_term;
       beat_keep_q  <= close_early ? 8'h00 : keep;
     end
@@ -214,6 +236,7 @@ module lpt_rx_mac
   logic tail_runt_q;
   logic tail_code_q;
   logic tail_preamble_q;
+  logic tail_unclaimed_q;
   logic [FrameIdW-1:0] tail_id_q;
   logic [Lanes-1:0] residue_match;
   logic tail_crc_ok;
@@ -234,6 +257,7 @@ module lpt_rx_mac
       tail_runt_q <= length_next < (LengthW + 1)'(MinFrameLength);
       tail_code_q <= code_error_q;
       tail_preamble_q <= preamble_error_q;
+      tail_unclaimed_q <= length_next <= (LengthW + 1)'(ClaimLength);
       tail_id_q <= frame_id_q;
     end
   end
@@ -247,13 +271,14 @@ module lpt_rx_mac
 
   assign tail_crc_ok = residue_match[tail_lane_q];
 
-  // verdict broadcast
+  // own verdict
   logic start_q;
   logic [FrameIdW-1:0] start_id_q;
-  logic done_q;
-  logic [FrameIdW-1:0] done_id_q;
-  logic good_q;
-  logic [NumCauses-1:0] causes_q;
+  logic own_done_q;
+  logic [FrameIdW-1:0] own_id_q;
+  logic own_good_q;
+  logic own_unclaimed_q;
+  logic [NumCauses-1:0] own_causes_q;
   logic [NumCauses-1:0] tail_causes;
 
   always_comb begin
@@ -268,29 +293,163 @@ module lpt_rx_mac
     if (!rst_ni) begin
       start_q <= 1'b0;
       start_id_q <= '0;
+      own_done_q <= 1'b0;
+      own_id_q <= '0;
+      own_good_q <= 1'b0;
+      own_unclaimed_q <= 1'b0;
+      own_causes_q <= '0;
+    end else begin
+      start_q <= start_next;
+      start_id_q <= start_next ? frame_id_q : '0;
+      if (close_early) begin
+        own_done_q <= 1'b1;
+        own_id_q <= frame_id_q;
+        own_good_q <= 1'b0;
+        own_unclaimed_q <= length_q <= LengthW'(ClaimLength);
+        own_causes_q <= early_causes;
+      end else if (tail_valid_q) begin
+        own_done_q <= 1'b1;
+        own_id_q <= tail_id_q;
+        own_good_q <= (tail_causes == '0);
+        own_unclaimed_q <= tail_unclaimed_q;
+        own_causes_q <= tail_causes;
+      end else begin
+        own_done_q <= 1'b0;
+        own_id_q <= '0;
+        own_good_q <= 1'b0;
+        own_unclaimed_q <= 1'b0;
+        own_causes_q <= '0;
+      end
+    end
+  end
+
+  // delay line, so that late flags can still join
+  typedef struct packed {
+    logic done;
+    logic [FrameIdW-1:0] id;
+    logic good;
+    logic unclaimed;
+    logic silent;
+    logic [NumCauses-1:0] causes;
+  } verdict_t;
+
+  verdict_t [DelayStages-1:0] delay_q;
+  verdict_t own_verdict;
+  verdict_t last_verdict;
+  logic last_silent;
+  logic start_reuse;
+  logic start_reuse_next;
+
+  // a later frame that started with the same id owns the scoreboard entry
+  function automatic logic superseded(logic unclaimed, logic [FrameIdW-1:0] id, logic start,
+                                      logic [FrameIdW-1:0] start_id);
+    return unclaimed && start && (start_id == id);
+  endfunction
+
+  assign own_verdict = '{
+          done: own_done_q,
+          id: own_id_q,
+          good: own_good_q,
+          unclaimed: own_unclaimed_q,
+          silent: 1'b0,
+          causes: own_causes_q
+      };
+  assign last_verdict = delay_q[DelayStages-1];
+  assign last_silent = last_verdict.silent || start_reuse || start_reuse_next;
+  assign start_reuse = superseded(last_verdict.unclaimed, last_verdict.id, start_q, start_id_q);
+  assign start_reuse_next = superseded(
+      last_verdict.unclaimed, last_verdict.id, start_next, frame_id_q
+  );
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_q <= '0;
+    end else begin
+      delay_q[0] <= own_verdict;
+      for (int stage = 1; stage < DelayStages; stage++) begin
+        delay_q[stage] <= delay_q[stage-1];
+        if (superseded(delay_q[stage-1].unclaimed, delay_q[stage-1].id, start_q, start_id_q)) begin
+          delay_q[stage].silent <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // flags since each frame's start
+  logic [NumFrameIds-1:0] parser_flagged_q;
+  logic [NumFrameIds-1:0] decoder_flagged_q;
+  logic parser_hit;
+  logic decoder_hit;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parser_flagged_q  <= '0;
+      decoder_flagged_q <= '0;
+    end else begin
+      for (int id = 0; id < NumFrameIds; id++) begin
+        if (start_q && start_id_q == FrameIdW'(id)) begin
+          parser_flagged_q[id]  <= 1'b0;
+          decoder_flagged_q[id] <= 1'b0;
+        end else begin
+          if (parser_flag_i.valid && parser_flag_i.frame_id == FrameIdW'(id)) begin
+            parser_flagged_q[id] <= 1'b1;
+          end
+          if (decoder_flag_i.valid && decoder_flag_i.frame_id == FrameIdW'(id)) begin
+            decoder_flagged_q[id] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign parser_hit = parser_flagged_q[last_verdict.id]
+                   || (parser_flag_i.valid && parser_flag_i.frame_id == last_verdict.id);
+  assign decoder_hit = decoder_flagged_q[last_verdict.id]
+                    || (decoder_flag_i.valid && decoder_flag_i.frame_id == last_verdict.id);
+
+  // verdict broadcast
+  logic last_good;
+  logic done_q;
+  logic [FrameIdW-1:0] done_id_q;
+  logic good_q;
+  logic tally_q;
+  logic tally_good_q;
+  logic [NumCauses-1:0] causes_q;
+
+  assign last_good = last_verdict.good && !parser_hit && !decoder_hit;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
       done_q <= 1'b0;
       done_id_q <= '0;
       good_q <= 1'b0;
-      causes_q <= '0;
+    end else if (last_verdict.done && !last_silent) begin
+      done_q <= 1'b1;
+      done_id_q <= last_verdict.id;
+      good_q <= last_good;
     end else begin
-      start_q <= (close_early || frame_word) && first_q;
-      start_id_q <= ((close_early || frame_word) && first_q) ? frame_id_q : '0;
-      if (close_early) begin
-        done_q <= 1'b1;
-        done_id_q <= frame_id_q;
-        good_q <= 1'b0;
-        causes_q <= early_causes;
-      end else if (tail_valid_q) begin
-        done_q <= 1'b1;
-        done_id_q <= tail_id_q;
-        good_q <= (tail_causes == '0);
-        causes_q <= tail_causes;
-      end else begin
-        done_q <= 1'b0;
-        done_id_q <= '0;
-        good_q <= 1'b0;
-        causes_q <= '0;
-      end
+      done_q <= 1'b0;
+      done_id_q <= '0;
+      good_q <= 1'b0;
+    end
+  end
+
+  // silent verdicts still count
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tally_q <= 1'b0;
+      tally_good_q <= 1'b0;
+      causes_q <= '0;
+    end else if (last_verdict.done) begin
+      tally_q <= 1'b1;
+      tally_good_q <= last_good;
+      causes_q <= last_verdict.causes;
+      causes_q[CauseParserFlag] <= parser_hit;
+      causes_q[CauseDecoderFlag] <= decoder_hit;
+    end else begin
+      tally_q <= 1'b0;
+      tally_good_q <= 1'b0;
+      causes_q <= '0;
     end
   end
 
@@ -403,10 +562,10 @@ module lpt_rx_mac
       bad_count_q   <= '0;
       cause_count_q <= '0;
     end else begin
-      good_count_q <= count_up(good_count_q, done_q && good_q);
-      bad_count_q  <= count_up(bad_count_q, done_q && !good_q);
+      good_count_q <= count_up(good_count_q, tally_q && tally_good_q);
+      bad_count_q  <= count_up(bad_count_q, tally_q && !tally_good_q);
       for (int cause = 0; cause < NumCauses; cause++) begin
-        cause_count_q[cause] <= count_up(cause_count_q[cause], done_q && causes_q[cause]);
+        cause_count_q[cause] <= count_up(cause_count_q[cause], tally_q && causes_q[cause]);
       end
     end
   end
@@ -416,10 +575,31 @@ module lpt_rx_mac
   assert property (@(posedge clk) disable iff (!rst_ni) !(close_early && tail_valid_q))
   else $error("early close and terminate verdict in one cycle");
 
-  a_good_has_no_cause :
+  a_flag_in_frame :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    vbus_o.done && vbus_o.good |-> causes_q == '0)
+    parser_flag_i.valid |-> !(start_q && start_id_q == parser_flag_i.frame_id))
+  else $error("parser flag in the start cycle of its frame ID");
+
+  a_good_has_no_cause :
+  assert property (@(posedge clk) disable iff (!rst_ni) tally_q && tally_good_q |-> causes_q == '0)
   else $error("good verdict with a cause");
+
+  a_claim_own_id :
+  assert property (@(posedge clk) disable iff (!rst_ni) claim |-> next_id_q == frame_id_q)
+  else $error("frame claimed an id twice");
+
+  a_unclaimed_bad :
+  assert property (@(posedge clk) disable iff (!rst_ni) own_done_q && own_unclaimed_q |-> !own_good_q)
+  else $error("good verdict for a frame that left its id");
+
+  a_silent_counted :
+  assert property (@(posedge clk) disable iff (!rst_ni) vbus_o.done |-> tally_q)
+  else $error("broadcast verdict not counted");
+
+  a_done_with_start :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    vbus_o.done && vbus_o.start |-> vbus_o.start_id != vbus_o.done_id)
+  else $error("verdict in the start cycle of its id");
 
   a_sof_starts :
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -451,5 +631,15 @@ module lpt_rx_mac
   a_ack_request :
   assert property (@(posedge clk) disable iff (!rst_ni) reg_rsp_o.ack |-> reg_req_i.valid)
   else $error("register ack without a request");
+
+  for (genvar depth = 1; depth <= DelayStages; depth++) begin : gen_done_after_start
+    a_done_after_start :
+    assert property (@(posedge clk) disable iff (!rst_ni) vbus_o.done && $past(
+        vbus_o.start, depth
+    ) |-> $past(
+        vbus_o.start_id, depth
+    ) != vbus_o.done_id)
+    else $error("verdict names an id that a newer frame has started");
+  end
 
 endmodule

@@ -4,8 +4,9 @@ Receive MAC
 ``lpt_rx_mac`` turns the decoded XGMII words of one port into frame beats and
 delivers them cut-through, one beat per data block, with frame byte 0 (the
 first destination address byte) in lane 0. It runs CRC-32 over every frame
-byte, FCS included, and broadcasts each frame's verdict when it is known. It
-also keeps the port's verdict scoreboard. There are three instances (parameter
+byte, FCS included, joins its verdict with the flags of the parser and the
+decoder behind it, and broadcasts it a fixed four cycles later. It also keeps
+the port's verdict scoreboard. There are three instances (parameter
 ``Port``).
 
 A word on ``xgmii_i`` in cycle *m* gives its beat on ``beat_o`` in cycle
@@ -42,6 +43,14 @@ Ports
      - in
      - ``tod_t``
      - time at the pins of the word now on ``xgmii_i``
+   * - ``parser_flag_i``
+     - in
+     - ``vflag_t``
+     - frame found bad by the header parser of the port
+   * - ``decoder_flag_i``
+     - in
+     - ``vflag_t``
+     - frame found bad by the feed decoder of the port
    * - ``beat_o``
      - out
      - ``beat_t``
@@ -70,9 +79,8 @@ and produce nothing.
 A *Start word* has ``ctrl[0]`` set and 0xFB in lane 0. It opens a frame and
 produces no beat. Its lanes 1 to 6 must be data 0x55 and lane 7 data 0xD5,
 otherwise the frame has a preamble error. The frame takes the next frame ID
-(a 4-bit counter that starts at 0 after reset and increments at every Start
-word) and the value of ``stamp_i`` in the Start word's cycle. Every beat of
-the frame carries both.
+(see frame IDs) and the value of ``stamp_i`` in the Start word's cycle. Every
+beat of the frame carries both.
 
 While a frame is open, every other word is one beat:
 
@@ -121,6 +129,10 @@ A frame is bad for any of these causes:
      - the link goes down while the frame is open
    * - no terminate
      - a Start word arrives while the frame is open
+   * - parser flag
+     - a flag on ``parser_flag_i`` joins the verdict (see verdict flags)
+   * - decoder flag
+     - a flag on ``decoder_flag_i`` joins the verdict
 
 The CRC and runt causes are judged only for frames closed by a Terminate word.
 
@@ -138,9 +150,9 @@ the MAC sees the condition on its inputs:
   every later word is ignored until the next Start word.
 
 In each case the frame gets an ``eof`` beat with ``keep`` zero in cycle
-*m* + 1 and its bad verdict in cycle *m* + 1. If the frame had no beat yet,
-this beat also has ``sof``, and the start and the verdict of the frame are
-broadcast in the same cycle. When several conditions meet in one cycle, link
+*m* + 1, and its own verdict cycle is *m* + 1, bad. If the frame had no beat
+yet, this beat also has ``sof``, and the frame's ``start`` is broadcast in
+that cycle. When several conditions meet in one cycle, link
 down takes precedence, then the Start word.
 
 Verdict broadcast
@@ -150,15 +162,36 @@ Verdict broadcast
 
 * ``start`` with ``start_id`` is high in the cycle of each ``sof`` beat on
   ``beat_o``.
-* ``done`` with ``done_id`` and ``good`` is high once per frame. For a frame
-  closed by a Terminate word on ``xgmii_i`` in cycle *m* (pins in cycle
-  *n* = *m* - 2), the verdict is in cycle *m* + 2 (*n* + 4), one cycle after
-  the ``eof`` beat. For an early close it is in cycle *m* + 1, with the
-  ``eof`` beat.
+* ``done`` with ``done_id`` and ``good`` is high once per frame, unless the
+  frame is silent (see frame IDs), in cycle *w* + 4, where *w* is the frame's *own verdict cycle* (4 is
+  ``VerdictDelay``). For a frame closed by a Terminate word on ``xgmii_i`` in
+  cycle *m* (pins in cycle *n* = *m* - 2), *w* is *m* + 2 and the broadcast is
+  in cycle *m* + 6 (*n* + 8), five cycles after the ``eof`` beat. For an early
+  close in cycle *m*, *w* is *m* + 1 and the broadcast is in cycle *m* + 5,
+  four cycles after the ``eof`` beat.
 
 ``good`` is high only when none of the causes above holds. Every frame gives
-exactly one ``start`` and one ``done``. The ID fields and ``good`` are zero
-when their flag is low. Two verdicts never fall in the same cycle.
+exactly one ``start``, and every frame that is not silent exactly one
+``done``. The ID fields and ``good`` are zero
+when their flag is low. Every ``done`` trails its own verdict cycle by the
+same four cycles, so two verdicts never fall in the same cycle.
+
+Verdict flags
+-------------
+
+The header parser and the feed decoder can find a frame bad after the MAC has
+passed it (a TCP checksum, a malformed payload). Each raises a ``vflag_t``
+with the frame ID for one cycle. A flag naming ID *i* in cycle *c* joins the
+verdict of the frame *f* with ID *i* when
+
+   *s* < *c* <= *w* + 3
+
+where *s* is the cycle of *f*'s ``start`` on ``vbus_o`` and *w* its own
+verdict cycle. For a frame closed by a Terminate word the last cycle,
+*m* + 5, is three cycles (``FlagWindow``) after the ``eof`` beat leaves the
+header parser. A joined flag makes ``good`` low. A flag in any other cycle
+has no effect on any verdict. Flags on both inputs in one cycle both join.
+An early-closed frame is bad whatever its flags.
 
 Scoreboard
 ----------
@@ -170,15 +203,80 @@ Scoreboard
 ``done`` applies last. After reset nothing is pending and every ``bad`` bit is
 zero.
 
+Frame IDs
+---------
+
+The frame ID counter is 4 bits wide and 0 after reset. A Start word gives its
+value to the frame it opens. The counter increments in the cycle of the word
+that takes the frame's length past 40 bytes, and the frame has then *claimed*
+its ID. A frame that closes with a length of 40 bytes or less is *unclaimed*,
+and the next frame takes the same ID. Bytes dropped at an oversize close are
+not part of the length. ``NEXT_FRAME_ID`` reads the counter, so while an
+unclaimed frame is open it reads that frame's ID.
+
+No unit behind the MAC acts on an unclaimed frame. The shortest header
+(Ethernet without VLAN tags, IPv4 without options, UDP) ends at frame byte
+41, so the first payload beat of any frame is beat 5 or later, and the header
+parser counts a frame with no byte in beat 5 as short or dropped. An unclaimed
+frame gives no payload, record, segment or flag, and no unit captures its
+ID. It is always bad, because it is shorter than 64 bytes or closed early.
+
+An unclaimed frame gives its beats and its ``start`` as usual. Its ``done`` is
+dropped when a ``start`` with the same ID is on ``vbus_o`` in any cycle from
+*w* + 1 to *w* + 4, which can only be the start of the next frame. The frame
+is then *silent*. It still counts in cycle *w* + 4, but nothing is broadcast
+for it and it changes nothing in the scoreboard, which keeps the state that
+the newer frame's ``start`` gave. Otherwise the ``done`` of an unclaimed frame
+is broadcast as for any frame. The ``done`` is dropped because it would
+otherwise resolve the newer frame as bad while that frame is still open. For
+example, a Start word followed by a Start word gives an ``eof`` beat with
+``keep`` zero and its ``start`` in cycle *m* + 1, and the frame is silent when
+the next frame's first beat follows within four cycles.
+
+A unit that captures the ID of a frame reads the scoreboard in that cycle and
+then follows the broadcast, and a ``start`` with the ID resolves it as bad.
+This gives the frame's own verdict when its ``done`` is broadcast before the
+next ``start`` of its ID and every capture comes no later than that
+``start``. The latest captures that follow a trigger block *t* are the order
+entry in cycle *t* + 27 and the filter observation in *t* + 24, and every
+such capture must stay within 100 cycles of the trigger block. The trigger
+block is at latest the block after the frame's last block. The feed decoder's
+packet captures and the risk gate's response captures come at most 8 cycles
+after the frame's last block.
+
+Let frame *f* claim ID *i*, and let *S* be the cycle in which the next
+frame's Start block is on the pins. Cycles below are pin cycles.
+
+* Every capture of *i* for *f* is in cycle *S* + 100 or earlier, because the
+  block after *f*'s last block is in cycle *S* or earlier.
+* The ``done`` of *f* is in cycle *S* + 7 or earlier. A Terminate block in
+  cycle *n* <= *S* - 1 gives it in *n* + 8, a Start block that closes *f* in
+  *S* + 7, and an oversize close or a link close at most six cycles after
+  the next Start block.
+* The next frame with ID *i* follows 15 frames that claim their IDs. A
+  claiming frame delivers at least 41 bytes, so its Start block is followed by
+  at least six more blocks before the next Start block, and 15 of them take at
+  least 105 cycles. The frame with ID *i* has its Start block in cycle
+  *S* + 105 or later and its ``start`` in cycle *S* + 109 or later (one block
+  to its first beat, two cycles in the PCS and one in the MAC).
+
+The next ``start`` of *i* therefore comes at least 9 cycles after the latest
+capture and 102 cycles after the ``done`` of *f*, whatever the sequence of
+blocks, and a capture up to 109 cycles after the trigger block would still
+be safe. Unclaimed frames give up their ID
+at once, but no unit captures it, and a silent frame's ``done`` never follows
+the newer frame's ``start``.
+
 Counters
 --------
 
-Each frame counts once in ``GOOD_FRAMES`` or ``BAD_FRAMES``, in the cycle of
-its verdict. A bad frame also counts once in the counter of each of its
+Each frame counts once in ``GOOD_FRAMES`` or ``BAD_FRAMES``, in cycle *w* + 4,
+the cycle of its ``done`` on ``vbus_o`` (a silent frame counts in the same
+cycle). A bad frame also counts once in the counter of each of its
 causes, so the cause counters can add up to more than ``BAD_FRAMES``. Counters
 are 32 bits, saturate at 0xFFFF_FFFF and are cleared by ``COUNTER_CLEAR``. A
-counter increments at the edge that ends the verdict cycle, and a clear at the
-same edge wins.
+counter increments at the edge that ends the ``done`` cycle, and a clear at
+the same edge wins.
 
 Registers
 ---------
@@ -199,7 +297,8 @@ ignored, ``err`` for unmapped offsets).
 Reset
 -----
 
-Reset closes any open frame without a beat or verdict, clears the frame ID
-counter, the scoreboard and the counters, and sets ``MAX_FRAME_LENGTH`` to
+Reset closes any open frame without a beat or verdict, drops the verdicts
+and flags not yet broadcast, clears the frame ID counter, the scoreboard and
+the counters, and sets ``MAX_FRAME_LENGTH`` to
 1,522. ``beat_o.valid``, ``vbus_o.start`` and ``vbus_o.done`` are low from
 reset until the next frame.
