@@ -4,15 +4,21 @@ module lpt_hdr_parser
     parameter int unsigned Port = 0,
     parameter type beat_t = lpt_pkg::beat_t,
     parameter type pbeat_t = lpt_pkg::pbeat_t,
+    parameter type sess_cfg_t = lpt_pkg::sess_cfg_t,
+    parameter type seg_hdr_t = lpt_pkg::seg_hdr_t,
+    parameter type flag_t = lpt_pkg::vflag_t,
     parameter type req_t = reg_req_t,
     parameter type rsp_t = reg_rsp_t
 ) (
-    input  logic   clk,
-    input  logic   rst_ni,
-    input  beat_t  beat_i,
-    output pbeat_t pbeat_o,
-    input  req_t   reg_req_i,
-    output rsp_t   reg_rsp_o
+    input  logic      clk,
+    input  logic      rst_ni,
+    input  beat_t     beat_i,
+    output pbeat_t    pbeat_o,
+    output flag_t     flag_o,
+    input  sess_cfg_t session_i,
+    output seg_hdr_t  segment_o,
+    input  req_t      reg_req_i,
+    output rsp_t      reg_rsp_o
 );
 
   localparam int unsigned BeatW = 14;
@@ -42,9 +48,10 @@ module lpt_hdr_parser
     ClassChecksum = 4'd7,
     ClassUdpLength = 4'd8,
     ClassGroup = 4'd9,
-    ClassShort = 4'd10
+    ClassShort = 4'd10,
+    ClassTcpHeader = 4'd11
   } class_e;
-  localparam int unsigned NumClasses = 11;
+  localparam int unsigned NumClasses = 12;
 
   typedef enum logic [1:0] {
     FrameIdle = 2'd0,
@@ -152,6 +159,8 @@ module lpt_hdr_parser
   logic [3:0] ihl_now;
   logic capture_length;
   logic [15:0] length_now;
+  logic capture_protocol;
+  logic tcp_now;
 
   always_comb begin
     logic fail_ethertype;
@@ -174,6 +183,7 @@ module lpt_hdr_parser
     protocol = ProtoUdp;
     capture_ihl = 1'b0;
     capture_length = 1'b0;
+    capture_protocol = 1'b0;
     ihl_now = data[51:48];
     length_now = word_at(data, 0);
     ihl_for_length = ihl_q;
@@ -195,6 +205,7 @@ module lpt_hdr_parser
           fail_length = length_now < ({10'd0, ihl_for_length, 2'b00} + 16'(UdpHeaderLength));
           fail_fragment = fragmented(word_at(data, 4));
           protocol = data[63:56];
+          capture_protocol = 1'b1;
         end else if (!type1_tag) begin
           fail_ethertype = word_at(data, 0) != TypeIpv4;
           version_ihl = data[23:16];
@@ -217,19 +228,22 @@ module lpt_hdr_parser
         if (tag1_q && !tag2_q) begin
           fail_fragment = fragmented(word_at(data, 0));
           protocol = data[31:24];
+          capture_protocol = 1'b1;
         end else if (tag2_q) begin
           length_now = word_at(data, 0);
           capture_length = 1'b1;
           fail_length = length_now < ({10'd0, ihl_for_length, 2'b00} + 16'(UdpHeaderLength));
           fail_fragment = fragmented(word_at(data, 4));
           protocol = data[63:56];
+          capture_protocol = 1'b1;
         end
       end
       default: ;
     endcase
 
-    fail_protocol = protocol != ProtoUdp;
-    header_fail   = 1'b1;
+    tcp_now = (Port == FutPort) && (protocol == ProtoTcp);
+    fail_protocol = (protocol != ProtoUdp) && !tcp_now;
+    header_fail = 1'b1;
     if (fail_ethertype) begin
       header_class = ClassEthertype;
     end else if (fail_ip_header) begin
@@ -239,7 +253,7 @@ module lpt_hdr_parser
     end else if (fail_fragment) begin
       header_class = ClassFragment;
     end else if (fail_protocol) begin
-      header_class = (Port == FutPort && protocol == ProtoTcp) ? ClassTcp : ClassProtocol;
+      header_class = ClassProtocol;
     end else begin
       header_fail  = 1'b0;
       header_class = ClassAccepted;
@@ -324,6 +338,51 @@ module lpt_hdr_parser
 
   assign port_beat = examined && (beat_index == BeatW'(port_beat_q));
 
+  // tcp fields, checksum and session match of port 2
+  logic tcp_q;
+  logic tcp_offset_valid;
+  logic [BeatW-1:0] tcp_decision_beat;
+  logic [2:0] tcp_pay_start;
+  logic tcp_header_ok;
+  logic tcp_nonempty;
+  logic tcp_tuple_ok;
+  logic tcp_admit;
+  logic segment_accept;
+
+  lpt_hdr_tcp #(
+      .sess_cfg_t(sess_cfg_t),
+      .seg_hdr_t (seg_hdr_t),
+      .flag_t    (flag_t)
+  ) u_tcp (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .beat_i         (beat),
+      .examined_i     (examined),
+      .sof_i          (beat_i.sof),
+      .eof_i          (beat && beat_i.eof),
+      .data_i         (data),
+      .frame_id_i     (beat_i.frame_id),
+      .stamp_i        (beat_i.stamp),
+      .beat_index_i   (beat_index),
+      .ip_start_i     (ip_start),
+      .tcp_start_i    (udp_start_q),
+      .last_beat_i    (last_beat_q),
+      .last_lane_i    (pay_end_q),
+      .total_length_i (total_length_q),
+      .ihl_i          (ihl_q),
+      .session_i      (session_i),
+      .segment_i      (segment_accept),
+      .offset_valid_o (tcp_offset_valid),
+      .decision_beat_o(tcp_decision_beat),
+      .pay_start_o    (tcp_pay_start),
+      .header_ok_o    (tcp_header_ok),
+      .nonempty_o     (tcp_nonempty),
+      .tuple_ok_o     (tcp_tuple_ok),
+      .admit_o        (tcp_admit),
+      .segment_o      (segment_o),
+      .flag_o         (flag_o)
+  );
+
   // decision in the first payload beat
   logic decision_beat;
   logic accept_now;
@@ -334,7 +393,8 @@ module lpt_hdr_parser
 
   // the layout registers of a new frame settle by beat 4, and beat q is 5 or later
   assign decision_beat = examined && state_q == FrameHeader && (beat_index >= BeatW'(4))
-                      && (beat_index == BeatW'(first_beat_q));
+                      && (tcp_q ? (tcp_offset_valid && beat_index == tcp_decision_beat)
+                                : (beat_index == BeatW'(first_beat_q)));
   assign group_ok = port_beat ? hit_now : hit_q;
   assign udp_ok = port_beat ? udp_ok_now : udp_ok_q;
   assign channel = port_beat ? channel_now : channel_q;
@@ -342,6 +402,14 @@ module lpt_hdr_parser
   always_comb begin
     if (!checksum_ok) begin
       decision_class = ClassChecksum;
+    end else if (tcp_q) begin
+      if (!tcp_header_ok) begin
+        decision_class = ClassTcpHeader;
+      end else if (!tcp_tuple_ok) begin
+        decision_class = ClassTcp;
+      end else begin
+        decision_class = ClassAccepted;
+      end
     end else if (!udp_ok) begin
       decision_class = ClassUdpLength;
     end else if (!group_ok) begin
@@ -358,6 +426,8 @@ module lpt_hdr_parser
   class_e classify_class;
   logic header_state;
   logic [ChanW-1:0] frame_channel_q;
+  logic frame_pay_q;
+  logic frame_pay_now;
 
   assign header_state = beat_i.sof || state_q == FrameHeader;
 
@@ -418,7 +488,14 @@ module lpt_hdr_parser
       channel_q <= '0;
       udp_ok_q <= 1'b0;
       frame_channel_q <= '0;
+      tcp_q <= 1'b0;
+      frame_pay_q <= 1'b0;
     end else begin
+      if (beat && beat_i.sof) begin
+        tcp_q <= 1'b0;
+      end else if (beat && capture_protocol) begin
+        tcp_q <= tcp_now;
+      end
       if (beat && beat_index == BeatW'(1)) begin
         tag1_q <= type0_tag;
         tag2_q <= 1'b0;
@@ -442,24 +519,28 @@ module lpt_hdr_parser
       end
       if (decision_beat) begin
         frame_channel_q <= channel;
+        frame_pay_q <= frame_pay_now;
       end
     end
   end
 
-  // payload marking
-  logic accepted_beat;
+  // payload marking, from the decision beat to the last payload byte
+  logic decision_accept;
   logic pay;
   logic pay_first;
   logic pay_last;
+  logic [2:0] pay_start;
   logic [ChanW-1:0] pay_channel;
 
-  assign accepted_beat = (state_q == FrameAccepted && !beat_i.sof)
-                      || (decision_beat && header_state && !header_fail && accept_now);
-  assign pay = examined && accepted_beat && nonempty_q
-            && (beat_index >= BeatW'(first_beat_q)) && (beat_index <= last_beat_q);
-  assign pay_first = pay && (beat_index == BeatW'(first_beat_q));
+  assign decision_accept = decision_beat && header_state && !header_fail && accept_now;
+  assign segment_accept = decision_accept && tcp_q;
+  assign frame_pay_now = tcp_q ? (tcp_admit && tcp_nonempty) : nonempty_q;
+  assign pay_first = decision_accept && frame_pay_now;
+  assign pay = pay_first || (examined && state_q == FrameAccepted && !beat_i.sof && frame_pay_q
+                          && (beat_index <= last_beat_q));
   assign pay_last = pay && (beat_index == last_beat_q);
-  assign pay_channel = (state_q == FrameAccepted) ? frame_channel_q : channel;
+  assign pay_start = tcp_q ? tcp_pay_start : pay_start_q;
+  assign pay_channel = tcp_q ? '0 : (state_q == FrameAccepted) ? frame_channel_q : channel;
 
   // output register
   logic out_valid_q;
@@ -492,11 +573,11 @@ module lpt_hdr_parser
       out_valid_q <= beat_i.valid;
       out_sof_q <= beat_i.valid && beat_i.sof;
       out_eof_q <= beat_i.valid && beat_i.eof;
-      out_kind_q <= pay ? PayUdp : PayNone;
+      out_kind_q <= !pay ? PayNone : tcp_q ? PayTcp : PayUdp;
       out_channel_q <= pay ? pay_channel : '0;
       out_pay_q <= pay;
       out_pay_first_q <= pay_first;
-      out_pay_start_q <= pay_first ? pay_start_q : '0;
+      out_pay_start_q <= pay_first ? pay_start : '0;
       out_pay_last_q <= pay_last;
       out_pay_end_q <= pay_last ? pay_end_q : '0;
     end
@@ -604,7 +685,7 @@ module lpt_hdr_parser
   // assertions
   a_pay_in_frame :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    pbeat_o.pay |-> pbeat_o.valid && pbeat_o.kind == PayUdp)
+    pbeat_o.pay |-> pbeat_o.valid && pbeat_o.kind != PayNone)
   else $error("payload flag outside a beat");
 
   a_first_before_last :

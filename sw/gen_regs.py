@@ -21,6 +21,7 @@ REGIONS = {
     "risk": 0xB,
     "order_tx": 0xC,
     "event_log": 0xD,
+    "session": 0xE,
 }
 
 COLUMNS = ["register", "offset", "field", "bits", "access", "reset", "description"]

@@ -3,7 +3,9 @@ Header parser
 
 ``lpt_hdr_parser`` checks the Ethernet, VLAN, IPv4 and UDP headers of every
 frame of one port as its beats pass, matches the frame against the multicast
-group table, and marks the payload bytes of accepted frames. It never holds
+group table, and marks the payload bytes of accepted frames. On port 2 it also
+takes the TCP segments of the order session, checks their TCP checksum and
+passes the payload of the segments that the session admits. It never holds
 or reorders a beat. Every beat on ``beat_i`` in cycle *m* leaves on
 ``pbeat_o`` in cycle *m* + 1 with the same ``valid``, ``sof``, ``eof``,
 ``data``, ``frame_id`` and ``stamp``. Only the payload fields depend on the
@@ -38,6 +40,18 @@ Ports
      - out
      - ``pbeat_t``
      - the same beats with payload bounds
+   * - ``flag_o``
+     - out
+     - ``vflag_t``
+     - session segment with a bad TCP checksum, to the MAC's verdict
+   * - ``session_i``
+     - in
+     - ``sess_cfg_t``
+     - session addresses, ports, enable, halt and speculative pointer
+   * - ``segment_o``
+     - out
+     - ``seg_hdr_t``
+     - header of each session segment, to the session
    * - ``reg_req_i``, ``reg_rsp_o``
      - in, out
      - ``req_t``, ``rsp_t``
@@ -120,8 +134,8 @@ one that fails. Once dropped, a frame is not checked further.
      - ``DROP_FRAGMENT``
    * - 5
      - protocol
-     - protocol is 17 (UDP)
-     - ``DROP_PROTOCOL``, or ``DROP_TCP`` for protocol 6 on port 2
+     - protocol is 17 (UDP), or 6 (TCP) on port 2
+     - ``DROP_PROTOCOL``
    * - 6
      - header checksum
      - the ones' complement sum of the 2 IHL header words, checksum field included, is 0xFFFF
@@ -151,9 +165,97 @@ datagram is allowed. A frame that ends (``eof``) before its last payload byte
 simply ends. Its payload has no ``pay_last``, and its verdict from the MAC is
 bad, or the feed decoder finds it malformed.
 
-On port 2, TCP (protocol 6) frames of the order session are a later feature
-and are not built yet. They are dropped and counted in ``DROP_TCP``. On ports
-0 and 1, protocol 6 counts in ``DROP_PROTOCOL`` like any other protocol.
+On ports 0 and 1, protocol 6 counts in ``DROP_PROTOCOL`` like any other
+protocol. TCP frames on port 2 follow the next section.
+
+TCP on port 2
+-------------
+
+A TCP frame has the IPv4 layout above with these fields after the TCP header
+start U = E + 4 IHL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Position
+   * - source and destination IPv4 address
+     - bytes E + 12 to E + 15 and E + 16 to E + 19
+   * - source and destination TCP port
+     - bytes U, U + 1 and U + 2, U + 3
+   * - sequence number, acknowledgment number
+     - bytes U + 4 to U + 7, U + 8 to U + 11
+   * - data offset DO
+     - byte U + 12, bits 7:4
+   * - flags (CWR, ECE, URG, ACK, PSH, RST, SYN, FIN from bit 7 to bit 0)
+     - byte U + 13
+   * - first payload byte P
+     - U + 4 DO
+   * - last payload byte
+     - E + TL - 1
+
+Checks 1 to 5 are made as for UDP. Checks 6 to 8 are made in the decision
+beat *q* = (U + 4 max(DO, 5)) / 8, which is the first payload beat of a
+well-formed segment, and the frame is short if it ends before. Check 6 is the
+IPv4 header checksum as for UDP, and the TCP checks below replace checks 7
+and 8:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Check
+     - Passes when
+     - Counter
+   * - 7
+     - TCP header
+     - DO is 5 or more and 4 IHL + 4 DO is at most TL
+     - ``DROP_TCP_HEADER``
+   * - 8
+     - session
+     - the session is enabled, the source and destination addresses equal
+       ``REMOTE_IP`` and ``LOCAL_IP`` and the source and destination ports
+       equal ``REMOTE_PORT`` and ``LOCAL_PORT`` of the session
+     - ``DROP_TCP``
+
+A TCP frame that passes is a *session segment* and counts in ``ACCEPTED``.
+Its header goes to the session on ``segment_o`` (below). The session's
+registers are read as they are in the decision cycle, so a host write is seen
+from the cycle after its ``ack`` cycle.
+
+Admission
+~~~~~~~~~
+
+A session segment is *admitted* when, in its decision cycle, the session is
+not halted, RST and SYN are clear and the sequence number equals the
+speculative pointer on ``session_i``. Only an admitted segment carries
+payload. Its beats are marked as for UDP with P = U + 4 DO, ``kind`` PayTcp
+and ``channel`` 0. A segment with TL = 4 IHL + 4 DO has no payload beat.
+
+Segment header
+~~~~~~~~~~~~~~
+
+``segment_o`` is a register output, valid for one cycle in the cycle after
+the decision cycle (with the decision beat on ``pbeat_o``). It carries the
+frame ID and stamp, the sequence and acknowledgment numbers, the flags byte,
+the payload length TL - 4 IHL - 4 DO, and two bits of the decision cycle:
+``in_order`` (sequence equal to the speculative pointer) and ``halted``.
+
+TCP checksum
+~~~~~~~~~~~~
+
+The parser forms the ones' complement sum of the 16-bit words of frame bytes
+U to E + TL - 1 (lanes outside ``keep`` read as zero, and an odd last byte is
+padded with a zero byte), the four address words, the protocol 6 and the TCP
+length TL - 4 IHL. The segment passes when the folded sum is 0xFFFF. The check
+cycle *c* is the later of the decision cycle and the cycle in which the beat
+holding E + TL - 1 is on ``beat_i``. If the ``eof`` beat is on ``beat_i``
+before that beat has been examined (the frame is cut short), *c* is the cycle
+of the ``eof`` beat and the segment fails. A failed session segment raises
+``flag_o`` with its frame ID for one cycle in cycle *c* + 3, which is within
+the MAC's flag window, so its verdict is bad. Every session segment is
+checked, admitted or not, and no other frame raises ``flag_o``. On ports 0
+and 1 ``flag_o`` is always low.
 
 Group table
 -----------
@@ -191,7 +293,8 @@ E + TL - 1.
    * - ``pay_last``, ``pay_end``
      - set in the beat holding E + TL - 1, with ``pay_end`` = (E + TL - 1) mod 8, and zero elsewhere
    * - ``kind``, ``channel``
-     - ``PayUdp`` and the entry's channel where ``pay`` is set, ``PayNone`` and 0 elsewhere
+     - ``PayUdp`` and the entry's channel (``PayTcp`` and 0 for a session
+       segment) where ``pay`` is set, ``PayNone`` and 0 elsewhere
 
 An accepted frame with TL = 4 IHL + 8 has no payload and no ``pay`` beat.
 Lanes of the ``eof`` beat beyond ``keep`` can be marked as payload when TL
@@ -330,6 +433,6 @@ Reset
 -----
 
 Reset clears the counters and every group entry (all invalid, all fields
-zero) and ends any frame in progress. ``pbeat_o.valid`` is low from reset
+zero), ends any frame in progress and drops a TCP check in progress. ``pbeat_o.valid`` is low from reset
 until the next beat. A beat that arrives without a frame in progress and
 without ``sof`` is passed with no payload flags.

@@ -21,6 +21,7 @@ REGIONS = {
     "risk": (0xB, 1),
     "order_tx": (0xC, 1),
     "event_log": (0xD, 1),
+    "session": (0xE, 1),
 }
 
 ACCESS_KINDS = ("RO", "RW", "W1P", "W1C", "WO")

@@ -1,0 +1,301 @@
+Order session
+~~~~~~~~~~~~~
+
+``lpt_tcp_session`` keeps the receive state of the order session on port 2.
+It holds the expected sequence number of the venue's byte stream in two
+copies, a speculative pointer that decides which segments the header parser
+admits and a committed pointer (the receive pointer) that advances only with
+a good verdict. The committed pointer is the acknowledgment number of later
+orders. The unit classifies every session segment, reports it, and halts
+trading when the venue resets or closes the session, a segment shows a gap or
+the feed decoder loses an order response. There is one instance.
+
+Ports
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - core clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous active-low reset
+   * - ``segment_i``
+     - in
+     - ``seg_hdr_t``
+     - header of each session segment from the header parser of port 2
+   * - ``vbus_i``
+     - in
+     - ``vbus_t``
+     - verdict broadcast of port 2
+   * - ``lost_i``, ``lost_cause_i``
+     - in
+     - ``vflag_t``, 4 bits
+     - responses lost by the feed decoder of port 2, with the segment's frame
+       ID and the cause
+   * - ``session_o``
+     - out
+     - ``sess_cfg_t``
+     - enable, addresses, ports, halt and speculative pointer, to the parser
+   * - ``rcv_ptr_o``
+     - out
+     - 32
+     - committed receive pointer
+   * - ``halt_o``
+     - out
+     - 1
+     - trading halted by the session
+   * - ``seg_rpt_o``
+     - out
+     - ``seg_rpt_t``
+     - segment records
+   * - ``event_o``
+     - out
+     - ``event_t``
+     - session events
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - in, out
+     - ``req_t``, ``rsp_t``
+     - register bus
+
+Sequence numbers are 32 bits and wrap. A difference *x* - *y* is taken modulo
+2^32 and read as a signed 32-bit number.
+
+Classification
+^^^^^^^^^^^^^^
+
+The header parser decides on a session segment in its decision cycle *d* and
+puts the header on ``segment_i`` in cycle *d* + 1 (see the header parser). The
+session gives it exactly one kind, the first that applies, with *S* the
+speculative pointer in cycle *d* and *L* the payload length:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Condition
+     - Effect
+   * - ``SegDropped``
+     - the session was halted in cycle *d*
+     - none
+   * - ``SegReset``
+     - RST or SYN is set
+     - halt at a good verdict
+   * - ``SegFin``
+     - sequence equals *S* and FIN is set
+     - admitted, then halt at a good verdict
+   * - ``SegInOrder``
+     - sequence equals *S*
+     - admitted
+   * - ``SegOutOfOrder``
+     - sequence - *S* is positive
+     - halt at a good verdict
+   * - ``SegDuplicate``
+     - sequence + *L* - *S* is zero or negative
+     - none
+   * - ``SegOverlap``
+     - otherwise (the segment starts below *S* and ends above it)
+     - none
+
+An admitted segment's payload is passed to the feed decoder (``PayTcp``), and
+the speculative pointer advances by *L*, plus 1 for a FIN, at the edge that
+ends cycle *d* + 1. A segment of any other kind passes no payload and changes
+no pointer. Overlapping data is not trimmed: the venue must send it again in
+a segment that starts at the pointer. A segment with no payload (a pure
+acknowledgment) is classified in the same way and, in order, advances the
+pointer by nothing.
+
+A SYN on the session is taken as a reset, because the venue has restarted its
+side. A RST counts whatever its sequence number. A FIN counts only in order,
+and a FIN segment out of order is classified by its sequence like any other.
+Urgent data and the other flags are ignored.
+
+Verdict
+^^^^^^^
+
+The session follows each session segment from its header to its verdict,
+the first ``done`` on ``vbus_i`` that names its frame ID, in cycle *v*. At
+the edge that ends cycle *v*:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Segment
+     - Good verdict
+     - Bad verdict
+   * - ``SegInOrder``
+     - the committed pointer takes the speculative pointer
+     - the speculative pointer takes the committed pointer
+   * - ``SegFin``
+     - as ``SegInOrder``, and halt is set
+     - as ``SegInOrder``
+   * - ``SegReset``, ``SegOutOfOrder``
+     - halt is set
+     - nothing
+   * - other kinds
+     - nothing
+     - nothing
+
+A bad verdict covers a bad FCS, a bad TCP checksum (the parser's flag) and a
+malformed payload (the decoder's flag), so a corrupted RST, FIN or sequence
+number never halts the session.
+
+A segment's decision cycle is at least nine cycles after the Terminate word of
+the previous frame of the port reaches the MAC, and that frame's verdict is on
+``vbus_i`` six cycles after it. Every earlier segment's verdict has therefore
+been applied before the next segment is classified, the speculative pointer
+is never more than one segment ahead of the committed one, and no segment is
+admitted behind a segment whose verdict is outstanding. The unit holds one
+segment at a time and asserts this.
+
+Lost responses
+^^^^^^^^^^^^^^
+
+The feed decoder pulses ``lost_i.valid`` for one cycle *p* when it drops
+order responses for good, either because the response stream of a segment is
+malformed (cause 5 or 6) or because the stream has stopped (cause 7). A lost
+fill or done leaves the position and open quantity wrong, so the session
+treats the pulse like a gap and halts trading.
+
+If in cycle *p* the session follows a ``SegInOrder`` or ``SegFin`` segment
+whose frame ID is ``lost_i.frame_id``, and no ``RCV_PTR`` write is taken in
+*p*, the segment is marked lost. The halt is then set at the edge that ends
+its verdict cycle *v*, whether the verdict is good or bad, and the pointers
+follow the verdict as in the table above. The verdict can be in cycle *p*
+itself. Any other pulse sets the halt at the edge that ends cycle *p*.
+
+A malformed stream is found no later than two cycles before its segment's
+verdict, and the decoder's flag makes that verdict bad. Its segment is
+therefore always marked, and at the edge that ends *v* the speculative
+pointer returns to the segment's first byte and the halt is set together.
+The session cannot tell this case from a corrupted segment whose bad bytes
+happen to look malformed, because both end in a bad verdict, so such a
+segment halts trading as well.
+
+Halt
+^^^^
+
+``halt_o`` is the ``halted`` bit of ``STATUS``. It is set at the edges given
+above for a verdict and for a lost response, and stays set until the host
+writes 1 to ``CONTROL.halt_clear``. If a set and a clear fall on the same
+edge, the halt stays set. While the session is halted every session segment is classified
+``SegDropped``, so nothing is admitted and the pointers keep their values. The
+risk gate stops trading while ``halt_o`` is high.
+
+Records and events
+^^^^^^^^^^^^^^^^^^
+
+``seg_rpt_o`` carries one record per session segment and one more per
+admitted segment. Each record has the segment's frame ID, start-of-frame
+stamp, sequence and acknowledgment numbers, flags byte and payload length.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Kind
+     - Cycle
+   * - classification
+     - the kind above
+     - *d* + 2
+   * - verdict of an admitted segment (``SegInOrder``, ``SegFin``)
+     - ``SegCommitted`` for a good verdict, ``SegDropped`` for a bad one
+     - *v* + 1
+
+``event_o`` carries these events of source ``EvSrcSession``. Their data holds
+the kind in bits 42:40, the cause in bits 39:36, the frame ID in bits 35:32
+and the sequence number in bits 31:0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+     - Cycle
+   * - 0x50
+     - ``EvSegment``
+     - a segment classified ``SegOutOfOrder``, ``SegDuplicate`` or
+       ``SegOverlap``
+     - *d* + 2
+   * - 0x51
+     - ``EvSessionHalt``
+     - halt set by a verdict, with the kind of the segment that set it
+     - *v* + 1
+   * - 0x51
+     - ``EvSessionHalt``
+     - halt set by a lost response without a marked segment, with kind
+       ``SegDropped``, the frame ID of ``lost_i`` and the committed pointer
+       of cycle *p* in place of the sequence number
+     - *p* + 1
+
+The cause is ``lost_cause_i`` for a halt by a lost response and 0 otherwise.
+An edge that sets the halt logs an event also when the halt is set already.
+
+A record or event never meets another of the unit in one cycle, because *v*
+is at least *d* + 5 and the next segment's *d* is at least *v* + 3. A lost
+response of a marked segment is logged at its verdict, so it meets no other
+event either. Should a halt without a marked segment fall in the cycle of an
+``EvSegment`` event or of another halt event, the ``EvSegment`` event or the
+event of the verdict is sent and the other is not.
+
+Host access
+^^^^^^^^^^^
+
+The host sets the session's addresses and ports and its pointer, and then
+sets ``CONTROL.enable``. While the session is disabled, the parser drops every
+TCP frame of port 2 in ``DROP_TCP``. To open a session, the host enables it
+before the venue's SYN-ACK arrives. That segment is classified ``SegReset``
+and halts the session, and its record gives the venue's initial sequence
+number *I*. The host then writes *I* + 1 to ``RCV_PTR`` and clears the halt.
+
+After a halt for a lost response the committed pointer is at the first byte
+of the segment whose responses were lost. The lost responses are never
+applied, so the host reconciles the positions and open orders with the venue
+before it clears the halt. A clear alone lets the venue's retransmission in
+again, which halts once more if the venue sends the same malformed bytes. To
+move past them, the host writes the first byte of the next whole message to
+``RCV_PTR``, writes ``RESP_RESET`` of the port 2 decoder and then clears the
+halt. A stopped stream always needs ``RESP_RESET``. A clear does not remove
+the mark of a segment whose verdict is still to come, so the halt is set again
+at that verdict.
+
+A write to ``RCV_PTR`` is taken only while the session is halted or disabled
+in its ``ack`` cycle, and is ignored otherwise. No segment is then admitted,
+so the speculative copy never runs ahead of a pointer that the host has
+just set. A taken write sets both copies, with byte strobes applied to the
+committed value, at the edge that ends the ``ack`` cycle. It also drops the
+segment the session is following, or whose header is on ``segment_i`` in the
+``ack`` cycle. The verdict of a dropped segment changes nothing and produces
+no record or event. ``RCV_PTR`` reads the committed pointer and
+``SPEC_PTR`` the speculative pointer of the request cycle.
+
+Registers
+^^^^^^^^^
+
+.. csv-table::
+   :file: ../regs/session.csv
+   :header-rows: 1
+
+Each counter counts the records of one kind in the cycle they are on
+``seg_rpt_o``. Counters are 32 bits, saturate at 0xFFFF_FFFF and are cleared
+by ``COUNTER_CLEAR``. A counter increments at the edge that ends its record
+cycle, and a clear at the same edge wins. Register access follows the rules of
+the receive PCS (acknowledge in the cycle after the request, writes at the end
+of the ``ack`` cycle, byte strobes on RW fields, writes to read-only registers
+ignored, ``err`` for unmapped offsets).
+
+Reset
+^^^^^
+
+Reset clears every register, both pointers and the halt, disables the session
+and drops the segment being followed with its lost mark. ``seg_rpt_o.valid`` and
+``event_o.valid`` are low from reset until the first session segment.
