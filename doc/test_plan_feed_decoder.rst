@@ -4,7 +4,9 @@ Feed decoder testbench
 ``lpt_feed_decoder`` has a testbench of its own in ``dv/feed_decoder``. It
 drives the decoder's pins directly with parser beats, verdict broadcasts,
 scoreboard values, ``link_up_i``, reset and register bus requests. Two
-instances, with ``Port`` 0 and 2, receive the same inputs.
+instances, with ``Port`` 0 and 2, receive the same inputs and are checked
+against expected results of their own, because only port 2 decodes order
+responses.
 
 Expected values come from ``gen_vectors.py``, a reference model written from
 the feed decoder section of the interface specification. It runs at test time
@@ -14,7 +16,9 @@ build folder. The testbench compares on every cycle:
 - every record on ``trig_o``, with all its fields, in its exact cycle, and no record in any other cycle;
 - every event on ``event_o``, with its code, source and data, in its exact cycle;
 - ``inhibit_o`` and ``fault_pulse_o``;
-- ``resp_o``, which must stay zero;
+- every response on ``resp_o``, with all its fields, in its exact cycle, and
+  ``resp_o`` zero in every other cycle (always on port 0);
+- every flag on ``bad_o`` with its frame ID, in its exact cycle;
 - the acknowledge cycle, ``err`` and read data of every register access.
 
 Each test ends by reading the template valid bits, the fault bits and counts,
@@ -77,21 +81,35 @@ tests in Verilator and writes line coverage data.
    * - ``faults``
      - Fault counts and clears. A clear with the right count takes effect and
        a stale count is ignored. A fault in the acknowledge cycle of the clear
-       wins, and a fault one cycle later sets the bit again. Link loss faults
-       every channel once per cycle. Mask changes under a fault are seen, a gap
-       and a malformed finding share one packet, and bad verdicts arrive on
-       every channel.
+       wins, and a fault one cycle later sets the bit again. A link loss is one
+       fault event of every channel however long it lasts, and a clear
+       acknowledged while the link is down, with the current count, changes
+       nothing. Mask changes under a fault are seen, a gap and a malformed
+       finding share one packet, and bad verdicts arrive on every channel.
    * - ``host``
      - Template loads, type table writes and sequence loads issued in the
-       middle of packets wait for an idle cycle. Plain writes land at once.
+       middle of packets are acknowledged at once and applied in the first
+       idle cycle. A second deferred command while one waits is refused with
+       ``err``, and ``TMPL_STATUS.PENDING`` is read while one waits. Plain
+       writes land at once.
        The high word of a sequence copy is latched on the read of its low word.
    * - ``reset``
      - Reset in the middle of a packet, a packet whose first payload beat
        arrives during reset, and reset with a held capture and faults set.
        Every reset is followed by an access in its first cycle.
    * - ``tcp``
-     - TCP payload and frames without payload are ignored, and a waiting write
-       lands during a TCP frame.
+     - TCP payload mixed with feed packets and frames without payload. Port 0
+       ignores the TCP payload and port 2 decodes its responses, and a waiting
+       write lands after a TCP frame.
+   * - ``responses``
+     - Response streams on port 2 with every response kind and the leaves
+       field, cut into segments of 1 to 40 bytes in every lane, with feed
+       packets between segments and 11-byte responses at full rate. Bad
+       segments with a split message are sent again, a chained bad segment
+       is in flight at the restore, a length below 8 and a length below the
+       template's extent stop the stream and raise ``bad_o``, a missing
+       verdict stops the stream until ``RESP_RESET``, and ``RESP_RESET`` in
+       the middle of a message. ``RESP_STATE`` and ``CNT_RESPONSES`` are read.
    * - ``random``
      - Random traffic with bubbles, late verdicts and beats whose channel,
        frame ID and time stamp differ from the first payload beat. Gaps,
@@ -101,4 +119,10 @@ The template checks of design review finding DR-4 (price ending before
 message byte 10, key field ending more than 8 bytes after the price) are
 covered by ``templates`` as codes 6 and 7. DR-9 (a corrupted sequence field
 in a bad frame) is covered by ``verdict``. DR-10 (a message shorter than its
-template's extent) is covered by ``malformed`` as cause 2.
+template's extent) is covered by ``malformed`` as cause 2, where every
+malformed packet must also raise ``bad_o``.
+
+The testbench gives the verdicts as stimulus and does not merge the decoder's
+own flag into them, so the bad verdict that a flag causes at the top level is
+checked by the top-level tests, not here. The template check code 1 is no
+longer reachable and is not covered.

@@ -16,14 +16,17 @@ module lpt_feed_decoder
     input  logic         link_up_i,
     output trig_t        trig_o,
     output resp_t        resp_o,
+    output vflag_t       bad_o,
     output logic   [7:0] inhibit_o,
     output logic   [7:0] fault_pulse_o,
     output event_t       event_o,
+    output vflag_t       lost_o,
+    output logic   [3:0] lost_cause_o,
     input  req_t         reg_req_i,
     output rsp_t         reg_rsp_o
 );
 
-  localparam int unsigned NumFields = 5;
+  localparam int unsigned NumFields = 6;
   localparam int unsigned NumKeys = 4;
   localparam int unsigned NumLanes = 8;
   localparam int unsigned IdxW = $clog2(NumTemplates);
@@ -39,14 +42,20 @@ module lpt_feed_decoder
   logic [NumFields-1:0][OffW-1:0] stage_start;
   logic [2:0] stage_code;
   logic [OffW-1:0] stage_extent;
+  logic [NumKeys-1:0][OffW-1:0] stage_last;
   logic tmpl_load;
+  logic load_ok;
+  logic [2:0] load_kind;
+  logic [NumFields-1:0] load_enable;
+  logic [NumFields-1:0][OffW-1:0] load_start;
+  logic [NumKeys-1:0][OffW-1:0] load_last;
+  logic [OffW-1:0] load_extent;
   logic tmpl_invalidate;
   logic [IdxW-1:0] cmd_index;
   logic type_write;
   logic [IdxW-1:0] type_index;
   logic [7:0] type_value;
   logic type_valid;
-  logic [2:0] status_code;
   logic [NumTemplates-1:0] tmpl_valid;
   logic [NumTemplates-1:0][7:0] type_values;
   logic [NumTemplates-1:0] type_valids;
@@ -57,11 +66,25 @@ module lpt_feed_decoder
   logic [NumLanes-1:0][7:0] lane_byte;
   logic [NumLanes-1:0] lane_hit;
   logic [NumLanes-1:0][IdxW-1:0] lane_tmpl;
+  logic [NumLanes-1:0][OffW-1:0] lane_extent;
   logic [IdxW-1:0] read_index;
   msg_kind_e read_kind;
   logic [NumKeys-1:0] read_enable;
   logic [NumKeys-1:0][OffW-1:0] read_end;
   logic [OffW-1:0] read_extent;
+  logic [IdxW-1:0] resp_index;
+  msg_kind_e resp_kind;
+  logic [NumFields-1:0] resp_enable;
+  logic [NumFields-1:0][OffW-1:0] resp_start;
+
+  // response path
+  logic resp_reset;
+  logic [3:0] resp_state;
+  logic resp_malformed;
+  logic [ChanW-1:0] resp_channel;
+  logic [FrameIdW-1:0] resp_frame;
+  logic [3:0] resp_cause;
+  logic tcp_beat;
 
   // framer to extraction stage
   logic framer_busy;
@@ -153,14 +176,20 @@ module lpt_feed_decoder
       .stage_start_i    (stage_start),
       .stage_code_o     (stage_code),
       .stage_extent_o   (stage_extent),
+      .stage_last_o     (stage_last),
       .load_i           (tmpl_load),
+      .load_ok_i        (load_ok),
+      .load_kind_i      (load_kind),
+      .load_enable_i    (load_enable),
+      .load_start_i     (load_start),
+      .load_last_i      (load_last),
+      .load_extent_i    (load_extent),
       .invalidate_i     (tmpl_invalidate),
       .cmd_index_i      (cmd_index),
       .type_write_i     (type_write),
       .type_index_i     (type_index),
       .type_value_i     (type_value),
       .type_valid_i     (type_valid),
-      .status_code_o    (status_code),
       .tmpl_valid_o     (tmpl_valid),
       .type_value_o     (type_values),
       .type_valid_o     (type_valids),
@@ -171,11 +200,16 @@ module lpt_feed_decoder
       .lane_byte_i      (lane_byte),
       .lane_hit_o       (lane_hit),
       .lane_tmpl_o      (lane_tmpl),
+      .lane_extent_o    (lane_extent),
       .read_index_i     (read_index),
       .read_kind_o      (read_kind),
       .read_enable_o    (read_enable),
       .read_end_o       (read_end),
-      .read_extent_o    (read_extent)
+      .read_extent_o    (read_extent),
+      .resp_index_i     (resp_index),
+      .resp_kind_o      (resp_kind),
+      .resp_enable_o    (resp_enable),
+      .resp_start_o     (resp_start)
   );
 
   lpt_feed_framer #(
@@ -322,6 +356,10 @@ module lpt_feed_decoder
       .malformed_frame_i  (packet_frame),
       .malformed_index_i  (malformed_index),
       .malformed_cause_i  (malformed_cause),
+      .resp_malformed_i   (resp_malformed),
+      .resp_channel_i     (resp_channel),
+      .resp_frame_i       (resp_frame),
+      .resp_cause_i       (resp_cause),
       .held_bad_i         (held_bad),
       .held_channel_i     (held_channel),
       .held_frame_i       (held_frame),
@@ -340,13 +378,15 @@ module lpt_feed_decoder
       .inhibit_o          (inhibit_o),
       .fault_pulse_o      (fault_pulse_o),
       .event_o            (event_o),
+      .bad_o              (bad_o),
       .gap_count_o        (count_gap),
       .malformed_count_o  (count_malformed),
       .bad_count_o        (count_bad),
       .drop_count_o       (count_drop)
   );
 
-  assign idle = !framer_busy && !extract_busy && !tracker_busy;
+  assign tcp_beat = pbeat_i.valid && pbeat_i.pay && pbeat_i.kind == PayTcp;
+  assign idle = !framer_busy && !extract_busy && !tracker_busy && !tcp_beat;
 
   lpt_feed_regs #(
       .req_t(req_t),
@@ -362,14 +402,20 @@ module lpt_feed_decoder
       .stage_start_o     (stage_start),
       .stage_code_i      (stage_code),
       .stage_extent_i    (stage_extent),
+      .stage_last_i      (stage_last),
       .load_o            (tmpl_load),
+      .load_ok_o         (load_ok),
+      .load_kind_o       (load_kind),
+      .load_enable_o     (load_enable),
+      .load_start_o      (load_start),
+      .load_last_o       (load_last),
+      .load_extent_o     (load_extent),
       .invalidate_o      (tmpl_invalidate),
       .cmd_index_o       (cmd_index),
       .type_write_o      (type_write),
       .type_index_o      (type_index),
       .type_value_o      (type_value),
       .type_valid_o      (type_valid),
-      .status_code_i     (status_code),
       .tmpl_valid_i      (tmpl_valid),
       .type_value_i      (type_values),
       .type_valid_i      (type_valids),
@@ -392,6 +438,8 @@ module lpt_feed_decoder
       .fault_i           (fault),
       .fault_count_i     (fault_count),
       .mask_i            (mask),
+      .resp_reset_o      (resp_reset),
+      .resp_state_i      (resp_state),
       .count_message_i   (count_message),
       .count_duplicate_i (count_duplicate),
       .count_miss_i      (count_miss),
@@ -399,11 +447,51 @@ module lpt_feed_decoder
       .count_malformed_i (count_malformed),
       .count_record_i    (count_record),
       .count_bad_i       (count_bad),
-      .count_drop_i      (count_drop)
+      .count_drop_i      (count_drop),
+      .count_response_i  (resp_o.valid)
   );
 
-  // response decoding needs the parser's session path, which is not built
-  assign resp_o = '0;
+  // order responses on the futures port only
+  if (Port == FutPort) begin : gen_resp
+    lpt_feed_resp #(
+        .pbeat_t(pbeat_t),
+        .resp_t (resp_t)
+    ) u_resp (
+        .clk                (clk),
+        .rst_ni             (rst_ni),
+        .pbeat_i            (pbeat_i),
+        .lane_hit_i         (lane_hit),
+        .lane_tmpl_i        (lane_tmpl),
+        .lane_extent_i      (lane_extent),
+        .tmpl_index_o       (resp_index),
+        .tmpl_kind_i        (resp_kind),
+        .tmpl_enable_i      (resp_enable),
+        .tmpl_start_i       (resp_start),
+        .vbus_i             (vbus_i),
+        .vsb_i              (vsb_i),
+        .reset_i            (resp_reset),
+        .state_o            (resp_state),
+        .resp_o             (resp_o),
+        .malformed_o        (resp_malformed),
+        .malformed_channel_o(resp_channel),
+        .malformed_frame_o  (resp_frame),
+        .malformed_cause_o  (resp_cause),
+        .lost_o             (lost_o),
+        .lost_cause_o       (lost_cause_o)
+    );
+  end else begin : gen_no_resp
+    logic unused_resp;
+    assign unused_resp = resp_reset ^ (|resp_kind) ^ (|resp_enable) ^ (|resp_start) ^ (|lane_extent);
+    assign resp_index = '0;
+    assign resp_state = '0;
+    assign resp_o = '0;
+    assign resp_malformed = 1'b0;
+    assign resp_channel = '0;
+    assign resp_frame = '0;
+    assign resp_cause = '0;
+    assign lost_o = '0;
+    assign lost_cause_o = '0;
+  end
 
   a_record_port :
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -413,8 +501,9 @@ module lpt_feed_decoder
   assert property (@(posedge clk) disable iff (!rst_ni)
     trig_o.valid |-> trig_o.kind inside {KindCash, KindFutures})
   else $error("record of a kind without records");
-  a_no_response :
-  assert property (@(posedge clk) disable iff (!rst_ni) !resp_o.valid)
-  else $error("response decoding is not built");
+  a_response_kind :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    resp_o.valid |-> resp_o.kind inside {KindAccepted, KindFill, KindDone, KindCancel, KindReject})
+  else $error("response of a kind without responses");
 
 endmodule

@@ -20,6 +20,10 @@ module lpt_feed_faults
     input logic [FrameIdW-1:0] malformed_frame_i,
     input logic [  CountW-1:0] malformed_index_i,
     input logic [         3:0] malformed_cause_i,
+    input logic                resp_malformed_i,
+    input logic [   ChanW-1:0] resp_channel_i,
+    input logic [FrameIdW-1:0] resp_frame_i,
+    input logic [         3:0] resp_cause_i,
     input logic                held_bad_i,
     input logic [   ChanW-1:0] held_channel_i,
     input logic [FrameIdW-1:0] held_frame_i,
@@ -41,6 +45,7 @@ module lpt_feed_faults
     output logic   [MaskW-1:0] inhibit_o,
     output logic   [MaskW-1:0] fault_pulse_o,
     output event_t             event_o,
+    output vflag_t             bad_o,
     output logic               gap_count_o,
     output logic               malformed_count_o,
     output logic   [      1:0] bad_count_o,
@@ -68,17 +73,37 @@ module lpt_feed_faults
   logic [2:0] sources;
   logic [1:0] drop_d;
   logic [1:0] drop_q;
+  logic link_q;
+  logic outage;
+  logic malformed;
+  logic [ChanW-1:0] malformed_channel;
+  logic [FrameIdW-1:0] malformed_frame;
+  logic [CountW-1:0] malformed_index;
+  logic [3:0] malformed_cause;
+  vflag_t bad_q;
+
+  // an outage is one event at its first cycle, and the link counts as up in reset
+  assign outage = !link_up_i && link_q;
+
+  // packet and response stream findings never meet, the packet's wins if they do
+  always_comb begin
+    malformed = malformed_i || resp_malformed_i;
+    malformed_channel = malformed_i ? malformed_channel_i : resp_channel_i;
+    malformed_frame = malformed_i ? malformed_frame_i : resp_frame_i;
+    malformed_index = malformed_i ? malformed_index_i : '0;
+    malformed_cause = malformed_i ? malformed_cause_i : resp_cause_i;
+  end
 
   // fault events per channel
   always_comb begin
     for (int channel = 0; channel < NumChannels; channel++) begin
-      hit[channel] = !link_up_i ||
+      hit[channel] = outage ||
           (gap_i && gap_channel_i == ChanW'(channel)) ||
           (malformed_i && malformed_channel_i == ChanW'(channel)) ||
           (held_bad_i && held_channel_i == ChanW'(channel)) ||
           (capture_bad_i && capture_channel_i == ChanW'(channel));
       fault_d[channel] = hit[channel] || fault_q[channel];
-      if (clear_i && clear_channel_i == ChanW'(channel) && !hit[channel] &&
+      if (clear_i && clear_channel_i == ChanW'(channel) && !hit[channel] && link_up_i &&
           clear_count_i == fault_count_q[channel]) begin
         fault_d[channel] = 1'b0;
       end
@@ -110,7 +135,9 @@ module lpt_feed_faults
       mask_q <= '0;
       inhibit_q <= '0;
       pulse_q <= '0;
+      link_q <= 1'b1;
     end else begin
+      link_q <= link_up_i;
       fault_q <= fault_d;
       mask_q <= mask_d;
       inhibit_q <= inhibit_d;
@@ -125,13 +152,11 @@ module lpt_feed_faults
 
   // events, highest source first
   always_comb begin
-    source_valid = {capture_bad_i, held_bad_i, malformed_i, gap_i};
+    source_valid = {capture_bad_i, held_bad_i, malformed, gap_i};
     source_code[0] = EvSeqGap;
     source_data[0] = {gap_seq_i, gap_frame_i, gap_channel_i};
     source_code[1] = EvMalformed;
-    source_data[1] = {
-      20'd0, malformed_cause_i, malformed_index_i, malformed_frame_i, malformed_channel_i
-    };
+    source_data[1] = {20'd0, malformed_cause, malformed_index, malformed_frame, malformed_channel};
     source_code[2] = EvBadVerdict;
     source_data[2] = {40'd0, held_frame_i, held_channel_i};
     source_code[3] = EvBadVerdict;
@@ -160,9 +185,12 @@ module lpt_feed_faults
     if (!rst_ni) begin
       event_q <= '0;
       drop_q  <= '0;
+      bad_q   <= '0;
     end else begin
       event_q <= event_d;
-      drop_q  <= drop_d;
+      drop_q <= drop_d;
+      bad_q.valid <= malformed;
+      bad_q.frame_id <= malformed_frame;
     end
   end
 
@@ -172,8 +200,9 @@ module lpt_feed_faults
   assign inhibit_o = inhibit_q;
   assign fault_pulse_o = pulse_q;
   assign event_o = event_q;
+  assign bad_o = bad_q;
   assign gap_count_o = gap_i;
-  assign malformed_count_o = malformed_i;
+  assign malformed_count_o = malformed;
   assign bad_count_o = 2'(held_bad_i) + 2'(capture_bad_i);
   assign drop_count_o = drop_q;
 
@@ -181,6 +210,14 @@ module lpt_feed_faults
   assert property (@(posedge clk) disable iff (!rst_ni)
     (inhibit_q & ~inhibit_d) != '0 |-> clear_i || mask_write_i)
   else $error("inhibit dropped without a clear or a mask write");
+  a_one_finding :
+  assert property (@(posedge clk) disable iff (!rst_ni) !(malformed_i && resp_malformed_i))
+  else $error("packet and response findings in one cycle");
+  a_clear_link_down :
+  assert property (@(posedge clk) disable iff (!rst_ni) !link_up_i |=> ($past(
+      fault_q
+  ) & ~fault_q) == '0)
+  else $error("fault cleared while the link is down");
   a_pulse_sets_fault :
   assert property (@(posedge clk) disable iff (!rst_ni) (pulse_q & ~inhibit_q) == '0)
   else $error("fault pulse outside the inhibit");

@@ -3,7 +3,8 @@ module lpt_feed_regs
 #(
     parameter type req_t = lpt_pkg::reg_req_t,
     parameter type rsp_t = lpt_pkg::reg_rsp_t,
-    localparam int unsigned NumFields = 5,
+    localparam int unsigned NumFields = 6,
+    localparam int unsigned NumKeys = 4,
     localparam int unsigned OffW = 16,
     localparam int unsigned IdxW = $clog2(NumTemplates),
     localparam int unsigned MaskW = 8,
@@ -16,19 +17,27 @@ module lpt_feed_regs
     input  logic idle_i,
 
     // templates and type table
-    output logic [             2:0]           stage_kind_o,
-    output logic [   NumFields-1:0]           stage_enable_o,
-    output logic [   NumFields-1:0][OffW-1:0] stage_start_o,
-    input  logic [             2:0]           stage_code_i,
-    input  logic [        OffW-1:0]           stage_extent_i,
+    output logic [          2:0]           stage_kind_o,
+    output logic [NumFields-1:0]           stage_enable_o,
+    output logic [NumFields-1:0][OffW-1:0] stage_start_o,
+    input  logic [          2:0]           stage_code_i,
+    input  logic [     OffW-1:0]           stage_extent_i,
+    input  logic [  NumKeys-1:0][OffW-1:0] stage_last_i,
+
+    // deferred commands, applied while idle
     output logic                              load_o,
+    output logic                              load_ok_o,
+    output logic [             2:0]           load_kind_o,
+    output logic [   NumFields-1:0]           load_enable_o,
+    output logic [   NumFields-1:0][OffW-1:0] load_start_o,
+    output logic [     NumKeys-1:0][OffW-1:0] load_last_o,
+    output logic [        OffW-1:0]           load_extent_o,
     output logic                              invalidate_o,
     output logic [        IdxW-1:0]           cmd_index_o,
     output logic                              type_write_o,
     output logic [        IdxW-1:0]           type_index_o,
     output logic [             7:0]           type_value_o,
     output logic                              type_valid_o,
-    input  logic [             2:0]           status_code_i,
     input  logic [NumTemplates-1:0]           tmpl_valid_i,
     input  logic [NumTemplates-1:0][     7:0] type_value_i,
     input  logic [NumTemplates-1:0]           type_valid_i,
@@ -56,6 +65,10 @@ module lpt_feed_regs
     input  logic [NumChannels-1:0][FaultCountW-1:0] fault_count_i,
     input  logic [NumChannels-1:0][      MaskW-1:0] mask_i,
 
+    // response stream
+    output logic       resp_reset_o,
+    input  logic [3:0] resp_state_i,
+
     // counter increments
     input logic       count_message_i,
     input logic       count_duplicate_i,
@@ -64,10 +77,11 @@ module lpt_feed_regs
     input logic       count_malformed_i,
     input logic       count_record_i,
     input logic [1:0] count_bad_i,
-    input logic [1:0] count_drop_i
+    input logic [1:0] count_drop_i,
+    input logic       count_response_i
 );
 
-  localparam int unsigned NumCounters = 8;
+  localparam int unsigned NumCounters = 9;
   localparam int unsigned WordW = 12;
 
   // word addresses
@@ -78,6 +92,7 @@ module lpt_feed_regs
   localparam logic [WordW-1:0] WordStatus = WordW'('h01C >> 2);
   localparam logic [WordW-1:0] WordExtent = WordW'('h020 >> 2);
   localparam logic [WordW-1:0] WordValid = WordW'('h024 >> 2);
+  localparam logic [WordW-1:0] WordLeaves = WordW'('h028 >> 2);
   localparam logic [WordW-1:0] WordTypeFirst = WordW'('h040 >> 2);
   localparam logic [WordW-1:0] WordTypeLast = WordW'('h07C >> 2);
   localparam logic [WordW-1:0] WordSeqLow = WordW'('h080 >> 2);
@@ -92,7 +107,33 @@ module lpt_feed_regs
   localparam logic [WordW-1:0] WordSeqFirst = WordW'('h100 >> 2);
   localparam logic [WordW-1:0] WordSeqLast = WordW'('h1FC >> 2);
   localparam logic [WordW-1:0] WordCounterFirst = WordW'('h200 >> 2);
-  localparam logic [WordW-1:0] WordCounterLast = WordW'('h21C >> 2);
+  localparam logic [WordW-1:0] WordCounterLast = WordW'('h220 >> 2);
+  localparam logic [WordW-1:0] WordRespReset = WordW'('h240 >> 2);
+  localparam logic [WordW-1:0] WordRespState = WordW'('h244 >> 2);
+  localparam int unsigned FieldLeaves = 5;
+  localparam int unsigned PendingBit = 8;
+
+  typedef enum logic [1:0] {
+    CmdLoad,
+    CmdInvalidate,
+    CmdType,
+    CmdSeq
+  } cmd_e;
+
+  // one deferred command, with the contents it took at its acknowledge
+  typedef struct packed {
+    cmd_e op;
+    logic [IdxW-1:0] index;
+    logic load_ok;
+    logic [2:0] kind;
+    logic [NumFields-1:0] enable;
+    logic [NumFields-1:0][OffW-1:0] start;
+    logic [NumKeys-1:0][OffW-1:0] last;
+    logic [OffW-1:0] extent;
+    logic [7:0] type_value;
+    logic type_valid;
+    logic [SeqW-1:0] seq;
+  } cmd_t;
 
   localparam logic [1:0] OpLoad = 2'd0;
   localparam logic [1:0] OpReadBack = 2'd1;
@@ -101,13 +142,19 @@ module lpt_feed_regs
   logic [2:0] kind_q;
   logic [NumFields-1:0] enable_q;
   logic [NumFields-1:0][OffW-1:0] start_q;
-  logic stage_written_q;
   logic [SeqW-1:0] seq_stage_q;
   logic [31:0] shadow_q;
   logic acked_q;
   logic running_q;
   logic [NumCounters-1:0][31:0] counter_q;
   logic [NumCounters-1:0][1:0] counter_step;
+  logic [2:0] status_q;
+  logic pending_q;
+  cmd_t cmd_q;
+  cmd_t cmd_d;
+  logic defer;
+  logic refuse;
+  logic apply;
 
   logic [WordW-1:0] word;
   logic [2:0] field;
@@ -115,7 +162,6 @@ module lpt_feed_regs
   logic request;
   logic write;
   logic mapped;
-  logic wait_idle;
   logic ack;
   logic err;
   logic [31:0] rdata;
@@ -124,7 +170,7 @@ module lpt_feed_regs
   logic [31:0] shadow_d;
 
   assign word = reg_req_i.addr[13:2];
-  assign field = 3'(word - WordFieldFirst);
+  assign field = (word == WordLeaves) ? 3'(FieldLeaves) : 3'(word - WordFieldFirst);
   assign unused_strobe = ^reg_req_i.wstrb;
   assign request = reg_req_i.valid && !acked_q && running_q;
   assign write = reg_req_i.write;
@@ -133,7 +179,7 @@ module lpt_feed_regs
   // decode and read data
   always_comb begin
     mapped = 1'b1;
-    wait_idle = 1'b0;
+    defer = 1'b0;
     err = 1'b0;
     rdata = '0;
     shadow_load = 1'b0;
@@ -144,7 +190,7 @@ module lpt_feed_regs
       mapped = 1'b0;
     end else if (word == WordKind) begin
       rdata = 32'(kind_q);
-    end else if (word >= WordFieldFirst && word <= WordFieldLast) begin
+    end else if ((word >= WordFieldFirst && word <= WordFieldLast) || word == WordLeaves) begin
       for (int index = 0; index < NumFields; index++) begin
         if (field == 3'(index)) begin
           rdata = {enable_q[index], 15'd0, start_q[index]};
@@ -152,24 +198,25 @@ module lpt_feed_regs
       end
     end else if (word == WordCmd) begin
       if (write) begin
-        wait_idle = (op == OpLoad) || (op == OpInvalidate);
-        err = (op == 2'd3) || (op == OpLoad && stage_code_i != 3'd0);
+        defer = (op == OpLoad) || (op == OpInvalidate);
+        err   = (op == 2'd3) || (op == OpLoad && stage_code_i != 3'd0);
       end
     end else if (word == WordStatus) begin
-      rdata = 32'(status_code_i);
+      rdata = 32'(status_q);
+      rdata[PendingBit] = pending_q;
     end else if (word == WordExtent) begin
       rdata = 32'(stage_extent_i);
     end else if (word == WordValid) begin
       rdata = 32'(tmpl_valid_i);
     end else if (word >= WordTypeFirst && word <= WordTypeLast) begin
       rdata = {23'd0, type_valid_i[word[3:0]], type_value_i[word[3:0]]};
-      wait_idle = write;
+      defer = write;
     end else if (word == WordSeqLow) begin
       rdata = seq_stage_q[31:0];
     end else if (word == WordSeqHigh) begin
       rdata = seq_stage_q[63:32];
     end else if (word == WordSeqCmd) begin
-      wait_idle = write;
+      defer = write;
     end else if (word == WordFault) begin
       rdata = 32'(fault_i);
     end else if (word == WordClear) begin
@@ -193,38 +240,83 @@ module lpt_feed_regs
         default: rdata = shadow_q;
       endcase
     end else if (word >= WordCounterFirst && word <= WordCounterLast) begin
-      rdata = counter_q[word[2:0]];
+      for (int index = 0; index < NumCounters; index++) begin
+        if (word == WordCounterFirst + WordW'(index)) begin
+          rdata = counter_q[index];
+        end
+      end
+    end else if (word == WordRespReset) begin
+      rdata = '0;
+    end else if (word == WordRespState) begin
+      rdata = 32'(resp_state_i);
     end else begin
       mapped = 1'b0;
     end
 
     if (!mapped) begin
+      err   = 1'b1;
+      defer = 1'b0;
+    end
+    refuse = defer && pending_q;
+    if (refuse) begin
       err = 1'b1;
-      wait_idle = 1'b0;
     end
     if (write) begin
       rdata = '0;
     end
 
-    // a template command waits one cycle after a staging write for its checks
-    ack = request && (!wait_idle || (idle_i && !stage_written_q));
+    // the load checks lag the staging registers by one cycle, which the bus
+    // never fills because no request is taken in the cycle after an acknowledge
+    ack = request;
   end
+
+  // deferred command, taken at its acknowledge
+  always_comb begin
+    cmd_d = cmd_q;
+    cmd_d.index = reg_req_i.wdata[IdxW-1:0];
+    cmd_d.load_ok = stage_code_i == 3'd0;
+    cmd_d.kind = kind_q;
+    cmd_d.enable = enable_q;
+    cmd_d.start = start_q;
+    cmd_d.last = stage_last_i;
+    cmd_d.extent = stage_extent_i;
+    cmd_d.type_value = reg_req_i.wdata[7:0];
+    cmd_d.type_valid = reg_req_i.wdata[8];
+    cmd_d.seq = seq_stage_q;
+    if (word == WordCmd) begin
+      cmd_d.op = (op == OpLoad) ? CmdLoad : CmdInvalidate;
+    end else if (word == WordSeqCmd) begin
+      cmd_d.op = CmdSeq;
+    end else begin
+      cmd_d.op = CmdType;
+      cmd_d.index = word[IdxW-1:0];
+    end
+  end
+
+  assign apply = pending_q && idle_i;
 
   // commands
   always_comb begin
     logic command;
     command = ack && write && mapped;
-    load_o = command && word == WordCmd && op == OpLoad;
-    invalidate_o = command && word == WordCmd && op == OpInvalidate;
-    cmd_index_o = reg_req_i.wdata[IdxW-1:0];
+    load_o = apply && cmd_q.op == CmdLoad;
+    load_ok_o = cmd_q.load_ok;
+    load_kind_o = cmd_q.kind;
+    load_enable_o = cmd_q.enable;
+    load_start_o = cmd_q.start;
+    load_last_o = cmd_q.last;
+    load_extent_o = cmd_q.extent;
+    invalidate_o = apply && cmd_q.op == CmdInvalidate;
+    cmd_index_o = cmd_q.index;
     readback_index_o = reg_req_i.wdata[IdxW-1:0];
-    type_write_o = command && word >= WordTypeFirst && word <= WordTypeLast;
-    type_index_o = word[IdxW-1:0];
-    type_value_o = reg_req_i.wdata[7:0];
-    type_valid_o = reg_req_i.wdata[8];
-    seq_load_o = command && word == WordSeqCmd;
-    seq_load_channel_o = reg_req_i.wdata[ChanW-1:0];
-    seq_load_value_o = seq_stage_q;
+    type_write_o = apply && cmd_q.op == CmdType;
+    type_index_o = cmd_q.index;
+    type_value_o = cmd_q.type_value;
+    type_valid_o = cmd_q.type_valid;
+    seq_load_o = apply && cmd_q.op == CmdSeq;
+    seq_load_channel_o = cmd_q.index;
+    seq_load_value_o = cmd_q.seq;
+    resp_reset_o = command && word == WordRespReset;
     clear_o = command && word == WordClear;
     clear_channel_o = reg_req_i.wdata[ChanW-1:0];
     clear_count_o = reg_req_i.wdata[15:8];
@@ -243,6 +335,7 @@ module lpt_feed_regs
     counter_step[5] = 2'(count_record_i);
     counter_step[6] = count_bad_i;
     counter_step[7] = count_drop_i;
+    counter_step[8] = 2'(count_response_i);
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -250,38 +343,45 @@ module lpt_feed_regs
       kind_q <= '0;
       enable_q <= '0;
       start_q <= '0;
-      stage_written_q <= 1'b0;
       seq_stage_q <= '0;
       shadow_q <= '0;
       acked_q <= 1'b0;
       running_q <= 1'b0;
       counter_q <= '0;
+      status_q <= '0;
+      pending_q <= 1'b0;
+      cmd_q <= '0;
     end else begin
       acked_q <= ack;
+      if (ack && write && defer && !refuse) begin
+        pending_q <= 1'b1;
+        cmd_q <= cmd_d;
+        if (word == WordCmd && op == OpLoad) begin
+          status_q <= stage_code_i;
+        end
+      end else if (apply) begin
+        pending_q <= 1'b0;
+      end
       running_q <= 1'b1;
-      stage_written_q <= 1'b0;
       if (ack && !write && shadow_load) begin
         shadow_q <= shadow_d;
       end
       if (ack && write && mapped) begin
         if (word == WordKind) begin
           kind_q <= reg_req_i.wdata[2:0];
-          stage_written_q <= 1'b1;
         end
-        if (word >= WordFieldFirst && word <= WordFieldLast) begin
+        if ((word >= WordFieldFirst && word <= WordFieldLast) || word == WordLeaves) begin
           for (int index = 0; index < NumFields; index++) begin
             if (field == 3'(index)) begin
               enable_q[index] <= reg_req_i.wdata[31];
               start_q[index]  <= reg_req_i.wdata[OffW-1:0];
             end
           end
-          stage_written_q <= 1'b1;
         end
         if (word == WordCmd && op == OpReadBack) begin
-          kind_q <= readback_kind_i;
+          kind_q   <= readback_kind_i;
           enable_q <= readback_enable_i;
-          start_q <= readback_start_i;
-          stage_written_q <= 1'b1;
+          start_q  <= readback_start_i;
         end
         if (word == WordSeqLow) begin
           seq_stage_q[31:0] <= reg_req_i.wdata;
@@ -317,5 +417,12 @@ module lpt_feed_regs
   assert property (@(posedge clk) disable iff (!rst_ni)
     load_o || invalidate_o || type_write_o || seq_load_o |-> idle_i)
   else $error("table command while a packet is open");
+  a_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_ni) ack && write && defer && pending_q |-> err)
+  else $error("deferred command overwrote a waiting one");
+  a_ack_bound :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    reg_req_i.valid && !acked_q && running_q |-> ack)
+  else $error("register access not answered at once");
 
 endmodule

@@ -1,7 +1,7 @@
 module lpt_tmpl_table
   import lpt_pkg::*;
 #(
-    localparam int unsigned NumFields = 5,
+    localparam int unsigned NumFields = 6,
     localparam int unsigned NumKeys = 4,
     localparam int unsigned OffW = 16,
     localparam int unsigned IdxW = $clog2(NumTemplates),
@@ -16,18 +16,24 @@ module lpt_tmpl_table
     input  logic [NumFields-1:0][OffW-1:0] stage_start_i,
     output logic [          2:0]           stage_code_o,
     output logic [     OffW-1:0]           stage_extent_o,
+    output logic [  NumKeys-1:0][OffW-1:0] stage_last_o,
 
     // commands, applied in the cycle they are given
-    input logic            load_i,
-    input logic            invalidate_i,
-    input logic [IdxW-1:0] cmd_index_i,
-    input logic            type_write_i,
-    input logic [IdxW-1:0] type_index_i,
-    input logic [     7:0] type_value_i,
-    input logic            type_valid_i,
+    input logic                           load_i,
+    input logic                           load_ok_i,
+    input logic [          2:0]           load_kind_i,
+    input logic [NumFields-1:0]           load_enable_i,
+    input logic [NumFields-1:0][OffW-1:0] load_start_i,
+    input logic [  NumKeys-1:0][OffW-1:0] load_last_i,
+    input logic [     OffW-1:0]           load_extent_i,
+    input logic                           invalidate_i,
+    input logic [     IdxW-1:0]           cmd_index_i,
+    input logic                           type_write_i,
+    input logic [     IdxW-1:0]           type_index_i,
+    input logic [          7:0]           type_value_i,
+    input logic                           type_valid_i,
 
     // host view
-    output logic [             2:0]           status_code_o,
     output logic [NumTemplates-1:0]           tmpl_valid_o,
     output logic [NumTemplates-1:0][     7:0] type_value_o,
     output logic [NumTemplates-1:0]           type_valid_o,
@@ -40,24 +46,37 @@ module lpt_tmpl_table
     input  logic [NumLanes-1:0][     7:0] lane_byte_i,
     output logic [NumLanes-1:0]           lane_hit_o,
     output logic [NumLanes-1:0][IdxW-1:0] lane_tmpl_o,
+    output logic [NumLanes-1:0][OffW-1:0] lane_extent_o,
 
     // template read for the extraction stage
     input  logic      [   IdxW-1:0]           read_index_i,
     output msg_kind_e                         read_kind_o,
     output logic      [NumKeys-1:0]           read_enable_o,
     output logic      [NumKeys-1:0][OffW-1:0] read_end_o,
-    output logic      [   OffW-1:0]           read_extent_o
+    output logic      [   OffW-1:0]           read_extent_o,
+
+    // template read for the response path
+    input  logic      [     IdxW-1:0]           resp_index_i,
+    output msg_kind_e                           resp_kind_o,
+    output logic      [NumFields-1:0]           resp_enable_o,
+    output logic      [NumFields-1:0][OffW-1:0] resp_start_o
 );
 
   // field numbers, the first four are the record fields
   localparam int unsigned FieldPrice = 1;
   localparam int unsigned FieldSide = 3;
   localparam int unsigned FieldOrderId = 4;
+
+  // field sets by kind
+  localparam logic [NumFields-1:0] FieldsCash = 6'b000011;
+  localparam logic [NumFields-1:0] FieldsFutures = 6'b001111;
+  localparam logic [NumFields-1:0] FieldsResponse = 6'b010000;
+  localparam logic [NumFields-1:0] FieldsResponseAllowed = 6'b110110;
+
   localparam int unsigned EndW = OffW + 1;
   localparam logic [EndW-1:0] LastByte = EndW'(65534);
 
   localparam logic [2:0] CodeOk = 3'd0;
-  localparam logic [2:0] CodeKind = 3'd1;
   localparam logic [2:0] CodeFieldSet = 3'd2;
   localparam logic [2:0] CodeRange = 3'd3;
   localparam logic [2:0] CodeHeader = 3'd4;
@@ -85,7 +104,6 @@ module lpt_tmpl_table
   logic [NumTemplates-1:0] tmpl_valid_q;
   logic [NumTemplates-1:0][7:0] type_value_q;
   logic [NumTemplates-1:0] type_valid_q;
-  logic [2:0] status_q;
 
   logic [2:0] code_q;
   logic [2:0] code_d;
@@ -114,16 +132,16 @@ module lpt_tmpl_table
     allowed  = '0;
     case (stage_kind_i)
       KindCash: begin
-        required = 5'b00011;
-        allowed  = 5'b00011;
+        required = FieldsCash;
+        allowed  = FieldsCash;
       end
       KindFutures: begin
-        required = 5'b01111;
-        allowed  = 5'b01111;
+        required = FieldsFutures;
+        allowed  = FieldsFutures;
       end
-      KindAccepted, KindFill, KindDone: begin
-        required = 5'b10000;
-        allowed  = 5'b10110;
+      KindAccepted, KindFill, KindDone, KindCancel, KindReject: begin
+        required = FieldsResponse;
+        allowed  = FieldsResponseAllowed;
       end
       default: ;
     endcase
@@ -159,9 +177,7 @@ module lpt_tmpl_table
       end
     end
 
-    if (stage_kind_i > 3'd5) begin
-      code_d = CodeKind;
-    end else if ((stage_enable_i & required) != required || (stage_enable_i & ~allowed) != '0) begin
+    if ((stage_enable_i & required) != required || (stage_enable_i & ~allowed) != '0) begin
       code_d = CodeFieldSet;
     end else if (range_bad) begin
       code_d = CodeRange;
@@ -196,6 +212,7 @@ module lpt_tmpl_table
 
   assign stage_code_o   = code_q;
   assign stage_extent_o = extent_q;
+  assign stage_last_o   = stage_last_q;
 
   // table writes
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -204,17 +221,15 @@ module lpt_tmpl_table
       tmpl_valid_q <= '0;
       type_value_q <= '0;
       type_valid_q <= '0;
-      status_q <= CodeOk;
     end else begin
       if (load_i) begin
-        status_q <= code_q;
-        tmpl_valid_q[cmd_index_i] <= (code_q == CodeOk);
-        if (code_q == CodeOk) begin
-          tmpl_q[cmd_index_i].kind   <= msg_kind_e'(stage_kind_i);
-          tmpl_q[cmd_index_i].enable <= stage_enable_i;
-          tmpl_q[cmd_index_i].start  <= stage_start_i;
-          tmpl_q[cmd_index_i].last   <= stage_last_q;
-          tmpl_q[cmd_index_i].extent <= extent_q;
+        tmpl_valid_q[cmd_index_i] <= load_ok_i;
+        if (load_ok_i) begin
+          tmpl_q[cmd_index_i].kind   <= msg_kind_e'(load_kind_i);
+          tmpl_q[cmd_index_i].enable <= load_enable_i;
+          tmpl_q[cmd_index_i].start  <= load_start_i;
+          tmpl_q[cmd_index_i].last   <= load_last_i;
+          tmpl_q[cmd_index_i].extent <= load_extent_i;
         end
       end else if (invalidate_i) begin
         tmpl_valid_q[cmd_index_i] <= 1'b0;
@@ -228,7 +243,6 @@ module lpt_tmpl_table
   end
 
   // host view
-  assign status_code_o = status_q;
   assign tmpl_valid_o = tmpl_valid_q;
   assign type_value_o = type_value_q;
   assign type_valid_o = type_valid_q;
@@ -247,6 +261,7 @@ module lpt_tmpl_table
           lane_tmpl_o[lane] = IdxW'(entry);
         end
       end
+      lane_extent_o[lane] = tmpl_q[lane_tmpl_o[lane]].extent;
     end
   end
 
@@ -255,17 +270,15 @@ module lpt_tmpl_table
   assign read_enable_o = tmpl_q[read_index_i].enable[NumKeys-1:0];
   assign read_end_o = tmpl_q[read_index_i].last;
   assign read_extent_o = tmpl_q[read_index_i].extent;
+  assign resp_kind_o = tmpl_q[resp_index_i].kind;
+  assign resp_enable_o = tmpl_q[resp_index_i].enable;
+  assign resp_start_o = tmpl_q[resp_index_i].start;
 
   a_one_command :
   assert property (@(posedge clk) disable iff (!rst_ni) !(load_i && invalidate_i))
   else $error("template load and invalidate in one cycle");
-  a_valid_kind :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-    load_i && code_q == CodeOk |-> stage_kind_i <= 3'd5)
-  else $error("accepted template with a bad kind");
-  a_extent_covers_keys :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-    load_i && code_q == CodeOk && stage_enable_i[FieldPrice] |=> tmpl_valid_q[$past(
+  a_loaded_valid :
+  assert property (@(posedge clk) disable iff (!rst_ni) load_i && load_ok_i |=> tmpl_valid_q[$past(
       cmd_index_i
   )])
   else $error("accepted template not valid");

@@ -7,7 +7,9 @@ host-loaded template by message type, extracts the fields at the template's
 byte offsets and sends one record per cash or futures message, at most one per
 cycle. It tracks the sequence number of each of the 16 channels of its port,
 skips duplicates, flags gaps and malformed packets, and keeps a fault per
-channel that blocks trading on the indices or contracts of that channel.
+channel that blocks trading on the indices or contracts of that channel. On
+port 2 it also decodes the order responses carried in the TCP payload of the
+order session.
 
 There is one instance per port, with parameter ``Port`` (0 to 2). Cycle
 numbers in this section are cycles at the decoder's own pins, in the cycle
@@ -47,7 +49,11 @@ Ports
    * - ``resp_o``
      - out
      - ``resp_t``
-     - order response, ``valid`` held low (see below)
+     - order response, from a register, held at zero on ports 0 and 1
+   * - ``bad_o``
+     - out
+     - ``vflag_t``
+     - frame found malformed, from a register
    * - ``inhibit_o``
      - out
      - 8 bits
@@ -60,16 +66,19 @@ Ports
      - out
      - ``event_t``
      - event record, at most one per cycle, from a register
+   * - ``lost_o``, ``lost_cause_o``
+     - out
+     - ``vflag_t``, 4 bits
+     - order responses dropped for good, to the order session, from a
+       register, held at zero on ports 0 and 1
    * - ``reg_req_i``, ``reg_rsp_o``
      - in, out
      - ``reg_req_t``, ``reg_rsp_t``
      - register bus, region 0x5, instance ``Port``
 
-Order responses arrive on port 2 as TCP payload without a packet header and
-need the parser's session path, which is not built yet. The decoder therefore
-ignores TCP payload, keeps ``resp_o.valid`` low and drives the rest of
-``resp_o`` to zero. Templates of the response kinds can be loaded and read
-back, but they produce nothing.
+``vbus_i`` and ``vsb_i`` carry the verdicts as broadcast to every consumer,
+with the verdict flags merged in, so a frame that the decoder flags on
+``bad_o`` reaches it again as a bad verdict.
 
 Payload and packet format
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -129,7 +138,10 @@ is the *k*-th byte of the message.
      - ``side``
    * - client order ID
      - 8
-     - none (responses)
+     - ``order_id`` (responses)
+   * - leaves quantity
+     - 4
+     - ``leaves`` (responses)
 
 A well-formed packet holds exactly *count* messages, every length is at least
 8 and at least the extent of the message's template, and the last message ends
@@ -147,7 +159,7 @@ lowest-numbered matching entry wins. A message that matches no entry is a
 type miss: it is counted and skipped, and its length still frames the next
 message.
 
-A template holds its kind (``msg_kind_e``) and, for each of the five fields,
+A template holds its kind (``msg_kind_e``) and, for each of the six fields,
 an enable and the field's start offset (message byte of its lowest byte). Its
 extent is the largest start offset plus width over the enabled fields, or 0
 when none is enabled.
@@ -167,9 +179,10 @@ when none is enabled.
    * - ``KindFutures``
      - instrument ID, side, price, size
      - none other
-   * - ``KindAccepted``, ``KindFill``, ``KindDone``
+   * - ``KindAccepted``, ``KindFill``, ``KindDone``, ``KindCancel``,
+       ``KindReject``
      - client order ID
-     - price, size
+     - price, size, leaves quantity
 
 The key fields are every enabled field of a cash or futures template.
 
@@ -186,7 +199,7 @@ passes writes the template, sets its valid bit and leaves code 0.
    * - Code
      - Rejected when
    * - 1
-     - the kind is 6 or 7
+     - reserved, never returned (every kind value is defined)
    * - 2
      - a required field is disabled or a field that is not allowed is enabled
    * - 3
@@ -319,6 +332,152 @@ Fields may straddle beats at any alignment. Messages may start in any lane,
 and several messages may share a beat. The decoder holds the fields of at most
 two messages at once, which the template checks make sufficient at full rate.
 
+Order responses
+^^^^^^^^^^^^^^^
+
+On port 2 the decoder reads the order session's TCP payload beats (``kind``
+equal to ``PayTcp``), which the parser passes only for segments in order
+against its speculative receive pointer. Their payload forms one byte stream of
+response messages in the message format above, back to back and without a
+packet header. A segment's payload bounds are given as for a packet, and its
+``frame_id``, ``channel`` and ``stamp`` are taken from its ``pay_first`` beat.
+The segment's ending beat is its ``pay_last`` beat, or its ``eof`` beat if the
+frame ends first. After reset or a ``RESP_RESET`` write, the next TCP payload
+byte is byte 0 of a message. On ports 0 and 1 TCP payload beats are ignored
+and ``resp_o`` stays zero.
+
+A message can be split across any number of segments, and the longest
+response is the longest message, 65,535 bytes. The decoder keeps the position
+in the current message and the fields gathered so far (the stream state), not
+the bytes, so a split message costs nothing.
+
+A message whose type selects a template of kind ``KindAccepted``,
+``KindFill``, ``KindDone``, ``KindCancel`` or ``KindReject`` produces exactly
+one response. Type misses and messages of other kinds produce none but still
+frame the next message. The message is decoded with the type table and
+template in force when its type byte is at the input, and a later change of
+that template does not affect it.
+
+The response is on ``resp_o`` in cycle *n* + 3, where *n* is the input cycle of
+the beat holding the message's last byte. Every length is at least 8, so at
+most one message ends in a beat, ``resp_o`` carries at most one response per
+cycle, and responses leave in stream order.
+
+.. list-table:: Response fields
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``valid``
+     - 1 in the response's cycle, 0 otherwise
+   * - ``kind``
+     - the template's kind
+   * - ``frame_id``, ``stamp``
+     - from the segment holding the message's last byte
+   * - ``order_id``, ``price``, ``size``, ``leaves``
+     - the message bytes at the template's offsets, 0 for a field that is not
+       enabled
+
+The stream state is kept in two copies, live and committed, like the
+sequence numbers. Each segment is captured in cycle *e* + 4 for its ending
+beat at *e*, and its verdict is found and applied with the rules of the packet
+verdict (scoreboard and broadcast in the capture cycle, otherwise the first
+``done`` or ``start`` with its frame ID). The response capture is held
+separately from the packet capture.
+
+.. list-table:: Verdict of a segment
+   :header-rows: 1
+
+   * - Verdict
+     - Effect
+   * - good
+     - the committed copy takes the stream state at the end of the segment
+   * - bad
+     - the live stream state takes the committed copy at the edge that ends
+       the cycle in which the verdict is applied
+
+A bad verdict applied in cycle *v* drops the TCP beats at the input in cycles
+*v* - 2 to *v*, so none of their responses leaves, and the later beats of
+their segment are decoded from the committed state. A finding already made
+for a dropped beat is still reported. The decoder relies on the session's chain rule
+for this: a segment accepted while the verdict of an earlier segment is
+pending is made bad when that verdict is bad, so every response decoded
+before the restore is in a bad segment and is discarded by its consumer. After
+a bad segment the session's receive pointer returns to that segment's first
+byte, and the decoder's stream returns to the same point.
+
+A partial message at the end of a good segment waits for the next segment
+that reaches the decoder, however late. A segment that is lost or out of order
+never reaches the decoder, so the partial message is completed by the
+retransmitted segment once it arrives in order. After a session reset the host
+must write ``RESP_RESET`` before the new session's first segment, because the
+new stream starts at a message boundary. A ``RESP_RESET`` acknowledged in
+cycle *a* drops the TCP beats at the input in cycles *a* - 2 to *a* and the
+captures of segments whose ending beat was at the input in cycles *a* - 3 to
+*a*.
+
+The TCP and IPv4 headers put at least six beats between the ending beat of
+a segment and the first payload beat of the next, and the decoder relies on
+at least three, so a segment's stream state has settled when it is
+captured.
+
+If a response capture is still held when the next segment is captured in
+cycle *c* and its verdict is not on ``vbus_i`` in that cycle, the stream is
+stopped: no response leaves until ``RESP_RESET``, and ``RESP_STATE.STOPPED``
+is set at the edge that ends cycle *c*. The verdict of a segment always comes
+before the next segment ends, so this is a guard rather than a case of normal
+operation. A ``RESP_RESET`` acknowledged in cycle *c* wins, and the stream is
+not stopped.
+
+.. list-table:: Malformed response stream
+   :header-rows: 1
+
+   * - Cause
+     - Condition
+     - Found in cycle
+   * - 5
+     - a message length is below 8
+     - *n* + 1, *n* the input cycle of the beat holding message byte 1
+   * - 6
+     - the message's type matches a template and its length is below the
+       template's extent
+     - *n* + 1, *n* the input cycle of the beat holding message byte 2
+
+A finding stops decoding of the stream, so neither the malformed message nor
+any later one produces a response, until a bad verdict restores the
+committed copy or the host writes ``RESP_RESET``. The segment's frame ID is put
+on ``bad_o`` in the cycle after the finding, ``EvMalformed`` is logged in that
+cycle with *m* = 0 and the cause, and ``CNT_MALFORMED`` counts it. No channel
+fault is set. Because the flag makes the segment bad, its verdict always
+restores the stream, and the receive pointer of the session does not pass it.
+
+A malformed response stream loses its responses for good, because the venue
+sends the same bytes again after the restore and they meet the same finding.
+A stopped stream loses every later response until ``RESP_RESET``. Both are
+reported to the order session by one cycle of ``lost_o.valid``, and the
+session halts trading on them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cycle
+     - ``frame_id``
+     - ``lost_cause_o``
+   * - malformed response stream
+     - the cycle of the finding
+     - the segment's frame ID
+     - the malformed cause, 5 or 6
+   * - stopped stream
+     - *c* + 1
+     - the frame ID of the segment captured in cycle *c*
+     - 7
+
+The two never fall in one cycle, because the first payload beat of a segment
+is at the input after the capture of the segment before it. Only the first
+stop is reported, so a stream that is already stopped gives no pulse until
+``RESP_RESET``. ``lost_o`` is low in every other cycle.
+
 Malformed packets
 ^^^^^^^^^^^^^^^^^
 
@@ -362,6 +521,18 @@ of the finding, and the rest of the packet is framed but not checked again.
 Records of messages before *m* leave normally. The channel's fault is set and
 ``EvMalformed`` is logged.
 
+A malformed frame must be bad for every consumer, as for a bad FCS, because a
+record of an earlier message may already have triggered an order. The decoder
+therefore puts the packet's frame ID on ``bad_o`` with ``valid`` for one cycle,
+the cycle after the finding, which is also the cycle in which the fault is set
+on the pins. Every finding is made no later than cycle *e* + 1 for the
+packet's ending beat at *e*, and the ending beat is never after the frame's
+``eof`` beat, so the flag is on ``bad_o`` no later than two cycles after the
+``eof`` beat is at the input. This is inside the verdict flag window
+(``FlagWindow``, 3 cycles), so the flag always joins the frame's verdict. The
+packet's own capture then applies the bad verdict like any other (sequence
+restore, ``EvBadVerdict``).
+
 The ending beat of a packet is its ``pay_last`` beat. A frame can end
 (``eof``) before ``pay_last`` after loss of lock or a truncated frame. The
 ``eof`` beat is then the ending beat, and the payload is taken to end with the
@@ -394,8 +565,9 @@ it.
    * - bad verdict
      - the packet's channel
      - the cycle in which the verdict is applied, plus 1
-   * - ``link_up_i`` low in cycle *n*
-     - every channel, in every such cycle
+   * - link loss, ``link_up_i`` low in cycle *n* and high in cycle *n* - 1
+       (or *n* - 1 in reset)
+     - every channel, once per outage
      - *n* + 1
 
 The fault bits, ``inhibit_o``, ``fault_pulse_o`` and ``event_o`` all change
@@ -415,12 +587,17 @@ The decision unit samples ``inhibit_o`` in its decision stage. A trigger whose
 price beat is at the decoder input in cycle *p* sees every fault set on the
 pins in cycle *p* + 14 or earlier.
 
+An outage is one fault event however long it lasts, so the fault count tells
+the host whether anything happened since it read the count.
+
 The host clears a fault by writing ``FAULT_CLEAR`` with the channel and the
 fault count it read before reloading the channel. The clear takes effect at
-the edge that ends its acknowledge cycle *a*, only if the count in cycle *a*
-equals the written value and no fault of the channel is set on the pins in
-cycle *a* + 1, which wins over the clear. A clear that does not take effect
-changes nothing.
+the edge that ends its acknowledge cycle *a*, only if ``link_up_i`` is high in
+cycle *a*, the count in cycle *a* equals the written value and no fault of the
+channel is set on the pins in cycle *a* + 1, which wins over the clear. A clear
+is therefore refused while the link is down, because the prices it would vouch
+for are stale. A clear that does not take effect changes nothing and is
+acknowledged without ``err``.
 
 Events
 ^^^^^^
@@ -437,7 +614,7 @@ packet.
    * - ``EvSeqGap``
      - bits 39:0 of the packet's sequence number *S*
    * - ``EvMalformed``
-     - bits 23:8 hold *m*, bits 27:24 the cause, the rest 0
+     - bits 23:8 hold *m*, bits 27:24 the cause (1 to 6), the rest 0
    * - ``EvBadVerdict``
      - 0
 
@@ -476,28 +653,55 @@ on ``event_o``.
    * - ``CNT_GAPS``
      - packets in the gap case
    * - ``CNT_MALFORMED``
-     - malformed packets
+     - malformed packets and malformed response streams
    * - ``CNT_RECORDS``
      - records on ``trig_o``
    * - ``CNT_BAD_VERDICTS``
      - packets whose frame got a bad verdict
    * - ``CNT_EVENT_DROPS``
      - events dropped because another took the cycle
+   * - ``CNT_RESPONSES``
+     - responses on ``resp_o``, added in the cycle after the response
 
 Host commands and traffic
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A packet is open from the cycle its ``pay_first`` beat is at the input until
-its verdict has been applied. Template loads and invalidations, type table
-writes and sequence loads wait until a cycle in which no packet is open and no
-payload beat is at the input (TCP payload beats do not count). They are
-applied and acknowledged in that cycle, so every packet is decoded with one
-set of tables and a sequence load lands between packets, after the commit of
-the packet before it. The header beats of every frame give such cycles.
+Every register access is acknowledged in the cycle in which its request is
+first on ``reg_req_i``, or one cycle later when the cycle before had an
+acknowledge, whatever the traffic. No access waits for the decoder.
 
-A sequence load writes ``SEQ_LOAD_HI`` and ``SEQ_LOAD_LO`` into both copies
-of the channel named by ``SEQ_CMD``. Every other write takes effect at the
-edge that ends its acknowledge cycle, with no wait.
+Template loads (operation 0) and invalidations (operation 2), type table
+writes and sequence loads (``SEQ_CMD``) change tables that a packet in flight
+reads, so they are deferred. A deferred command takes its contents in its
+acknowledge cycle *a*: a load takes the staging registers and the result of
+the load checks, a sequence load the values of ``SEQ_LOAD_LO`` and
+``SEQ_LOAD_HI``, and a type table write its data. The check code of a load is
+in ``TMPL_STATUS.CODE`` from the edge that ends cycle *a*, and the acknowledge
+carries ``err`` if the code is not 0. The command then waits in a one-entry
+buffer and is applied in the first cycle after *a* in which the decoder is
+idle, taking effect at the edge that ends that cycle. ``TMPL_STATUS.PENDING``
+is set while the command waits.
+
+The decoder is idle in a cycle in which no packet is open and no payload beat
+(UDP or TCP) is at the input. A packet is open from the cycle its ``pay_first``
+beat is at the input until its verdict has been applied. Every packet is
+therefore decoded with one set of tables, a sequence load lands between
+packets after the commit of the packet before it, and the header beats of
+every frame give idle cycles.
+
+A deferred command acknowledged while another one waits is refused: it is
+acknowledged with ``err`` and changes nothing, and the staging registers keep
+their contents. Software writes a deferred command after reading
+``TMPL_STATUS.PENDING`` as 0, or writes it again after an ``err``. Reads of
+``TMPL_VALID``, the type table and the sequence copies show the tables without
+the waiting command. A template read back (operation 1) is copied at once
+from the table as it stands.
+
+A sequence load writes both copies of the channel named by ``SEQ_CMD``. Every
+write that is not deferred takes effect at the edge that ends its acknowledge
+cycle. A ``RESP_RESET`` write returns the response stream to a message
+boundary and drops both copies of the stream state and any held response
+capture.
 
 Byte strobes are ignored and every write is a whole word. Writes to read-only
 registers are acknowledged and ignored. Reads of write-only registers return
@@ -524,7 +728,8 @@ Reset
 
 Reset clears every template and type table entry (contents and valid bits),
 both sequence copies of every channel, the faults, fault counts, masks,
-counters and any held capture. Register accesses are answered from the cycle after the first clock
+counters, any held capture, the waiting deferred command and both copies of
+the response stream state. Register accesses are answered from the cycle after the first clock
 edge at which reset is released. Beats at the input during reset are ignored,
 and a packet whose first payload beat came during reset is ignored up to its
 end.

@@ -58,6 +58,22 @@ package dectb_pkg;
 
   typedef struct {
     int cyc;
+    resp_t resp;
+  } exp_resp_t;
+
+  typedef struct {
+    int cyc;
+    logic [FrameIdW-1:0] frame_id;
+  } exp_flag_t;
+
+  typedef struct {
+    int cyc;
+    logic [FrameIdW-1:0] frame_id;
+    logic [3:0] cause;
+  } exp_lost_t;
+
+  typedef struct {
+    int cyc;
     logic [7:0] value;
   } exp_mask_t;
 
@@ -79,13 +95,17 @@ package dectb_pkg;
   stim_op_t ops[$];
   int end_cycle = -1;
 
-  // expected results
-  exp_record_t records[$];
-  exp_event_t events[$];
-  exp_mask_t inhibits[$];
-  exp_mask_t pulses[$];
-  exp_access_t accesses[$];
-  int optional_records;
+  // expected results of port 0 (slot 0) and port 2 (slot 1)
+  localparam int NumSlots = 2;
+  exp_record_t records[NumSlots][$];
+  exp_event_t events[NumSlots][$];
+  exp_mask_t inhibits[NumSlots][$];
+  exp_mask_t pulses[NumSlots][$];
+  exp_access_t accesses[NumSlots][$];
+  exp_resp_t responses[NumSlots][$];
+  exp_flag_t flags[NumSlots][$];
+  exp_lost_t losts[NumSlots][$];
+  int optional_records[NumSlots];
 
   function automatic void load_stimulus(string name);
     int fd;
@@ -170,7 +190,7 @@ package dectb_pkg;
     if (end_cycle < 0) $fatal(1, "no end line in %s", name);
   endfunction
 
-  function automatic void load_expected(string name);
+  function automatic void load_expected(string name, int slot);
     int fd;
     int got;
     string tag;
@@ -187,10 +207,14 @@ package dectb_pkg;
     logic [47:0] data;
     logic err;
     exp_record_t record;
+    resp_t resp;
+    logic [63:0] order_id;
+    logic [31:0] leaves;
+    int cause;
 
     fd = $fopen(name, "r");
     if (fd == 0) $fatal(1, "cannot open %s", name);
-    optional_records = -1;
+    optional_records[slot] = -1;
     while (!$feof(fd)) begin
       tag = "";
       got = $fscanf(fd, "%s", tag);
@@ -210,34 +234,59 @@ package dectb_pkg;
           record.size = size;
           record.side = side;
           record.optional = optional != 0;
-          records.push_back(record);
+          records[slot].push_back(record);
         end
         "V": begin
           got = $fscanf(fd, "%d %h %h", cyc, code, data);
           if (got != 3) $fatal(1, "bad event line in %s", name);
-          events.push_back('{cyc: cyc, code: code, data: data});
+          events[slot].push_back('{cyc: cyc, code: code, data: data});
         end
         "I", "P": begin
           got = $fscanf(fd, "%d %h", cyc, value);
           if (got != 2) $fatal(1, "bad mask line in %s", name);
-          if (tag == "I") inhibits.push_back('{cyc: cyc, value: value});
-          else pulses.push_back('{cyc: cyc, value: value});
+          if (tag == "I") inhibits[slot].push_back('{cyc: cyc, value: value});
+          else pulses[slot].push_back('{cyc: cyc, value: value});
         end
         "A": begin
           got = $fscanf(fd, "%d %d %d %h %d %d", index, cyc, err, rdata, check, slack);
           if (got != 6) $fatal(1, "bad access line in %s", name);
-          accesses.push_back('{index: index, cyc: cyc, err: err, rdata: rdata, check: check,
-                               slack: slack});
+          accesses[slot].push_back('{index: index, cyc: cyc, err: err, rdata: rdata, check: check,
+                                     slack: slack});
+        end
+        "R": begin
+          got = $fscanf(fd, "%d %d %h %h %h %h %h %h", cyc, kind, frame_id, stamp, order_id, price,
+                        size, leaves);
+          if (got != 8) $fatal(1, "bad response line in %s", name);
+          resp = '0;
+          resp.valid = 1'b1;
+          resp.kind = msg_kind_e'(kind);
+          resp.frame_id = frame_id;
+          resp.stamp = stamp;
+          resp.order_id = order_id;
+          resp.price = price;
+          resp.size = size;
+          resp.leaves = leaves;
+          responses[slot].push_back('{cyc: cyc, resp: resp});
+        end
+        "F": begin
+          got = $fscanf(fd, "%d %h", cyc, frame_id);
+          if (got != 2) $fatal(1, "bad flag line in %s", name);
+          flags[slot].push_back('{cyc: cyc, frame_id: frame_id});
+        end
+        "L": begin
+          got = $fscanf(fd, "%d %h %d", cyc, frame_id, cause);
+          if (got != 3) $fatal(1, "bad lost line in %s", name);
+          losts[slot].push_back('{cyc: cyc, frame_id: frame_id, cause: cause});
         end
         "O": begin
-          got = $fscanf(fd, "%d", optional_records);
+          got = $fscanf(fd, "%d", optional_records[slot]);
           if (got != 1) $fatal(1, "bad optional line in %s", name);
         end
         default: $fatal(1, "unknown line '%s' in %s", tag, name);
       endcase
     end
     $fclose(fd);
-    if (optional_records < 0) $fatal(1, "no optional line in %s", name);
+    if (optional_records[slot] < 0) $fatal(1, "no optional line in %s", name);
   endfunction
 
 endpackage

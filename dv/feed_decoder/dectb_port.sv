@@ -17,9 +17,13 @@ module dectb_port
 );
 
   localparam int MaxReports = 40;
+  localparam int Slot = (Port == 0) ? 0 : 1;
 
   trig_t trig;
   resp_t resp;
+  vflag_t bad;
+  vflag_t lost;
+  logic [3:0] lost_cause;
   logic [7:0] inhibit;
   logic [7:0] fault_pulse;
   event_t event_out;
@@ -42,9 +46,12 @@ module dectb_port
     .link_up_i    (link_up_i),
     .trig_o       (trig),
     .resp_o       (resp),
+    .bad_o        (bad),
     .inhibit_o    (inhibit),
     .fault_pulse_o(fault_pulse),
     .event_o      (event_out),
+    .lost_o       (lost),
+    .lost_cause_o (lost_cause),
     .reg_req_i    (req),
     .reg_rsp_o    (rsp)
   );
@@ -65,6 +72,9 @@ module dectb_port
   int inhibit_next = 0;
   int pulse_next = 0;
   int access_next = 2;
+  int resp_next = 0;
+  int flag_next = 0;
+  int lost_next = 0;
   logic [7:0] inhibit_expected = '0;
   int optional_seen = 0;
 
@@ -112,7 +122,9 @@ module dectb_port
       check_record();
       check_event();
       check_masks();
-      if (resp !== '0) report($sformatf("resp_o %h is not zero", resp));
+      check_response();
+      check_flag();
+      check_lost();
     end
   end
 
@@ -132,10 +144,10 @@ module dectb_port
           if (latency > MaxLatency) report($sformatf("calibration read took %0d cycles", latency));
           calibrated = 1;
         end
-      end else if (access_next >= accesses.size()) begin
+      end else if (access_next >= accesses[Slot].size()) begin
         report("acknowledge beyond the expected accesses");
       end else begin
-        want = accesses[access_next];
+        want = accesses[Slot][access_next];
         if (want.index != op_next) report($sformatf("access list out of step at %0d", op_next));
         if (cycle < want.cyc || cycle > want.cyc + want.slack)
           report($sformatf("access %0d (%s %h) acknowledged in cycle %0d, want %0d", op_next,
@@ -170,8 +182,8 @@ module dectb_port
     exp_record_t want;
     trig_t expected;
     if (trig.valid !== 1'b0 && trig.valid !== 1'b1) report("trig_o.valid unknown");
-    if (loaded_i && record_next < records.size() && records[record_next].cyc == cycle) begin
-      want = records[record_next];
+    if (loaded_i && record_next < records[Slot].size() && records[Slot][record_next].cyc == cycle) begin
+      want = records[Slot][record_next];
       record_next++;
       if (trig.valid === 1'b1) begin
         expected = '{valid: 1'b1, kind: want.kind, port: PortW'(Port), channel: want.channel,
@@ -192,8 +204,8 @@ module dectb_port
   task automatic check_event();
     exp_event_t want;
     if (event_out.valid !== 1'b0 && event_out.valid !== 1'b1) report("event_o.valid unknown");
-    if (loaded_i && event_next < events.size() && events[event_next].cyc == cycle) begin
-      want = events[event_next];
+    if (loaded_i && event_next < events[Slot].size() && events[Slot][event_next].cyc == cycle) begin
+      want = events[Slot][event_next];
       event_next++;
       if (event_out.valid !== 1'b1 || event_out.code !== want.code ||
           event_out.source !== 8'(EvSrcDecoder + Port) || event_out.data !== want.data)
@@ -205,17 +217,55 @@ module dectb_port
     end
   endtask
 
+  task automatic check_response();
+    if (resp.valid !== 1'b0 && resp.valid !== 1'b1) report("resp_o.valid unknown");
+    if (loaded_i && resp_next < responses[Slot].size() && responses[Slot][resp_next].cyc == cycle)
+        begin
+      if (resp !== responses[Slot][resp_next].resp)
+        report($sformatf("response %p, want %p", resp, responses[Slot][resp_next].resp));
+      resp_next++;
+    end else if (resp !== '0) begin
+      report($sformatf("unexpected response %p", resp));
+    end
+  endtask
+
+  task automatic check_flag();
+    if (bad.valid !== 1'b0 && bad.valid !== 1'b1) report("bad_o.valid unknown");
+    if (loaded_i && flag_next < flags[Slot].size() && flags[Slot][flag_next].cyc == cycle) begin
+      if (bad.valid !== 1'b1 || bad.frame_id !== flags[Slot][flag_next].frame_id)
+        report($sformatf("bad_o valid %b frame %0d, want frame %0d", bad.valid, bad.frame_id,
+                         flags[Slot][flag_next].frame_id));
+      flag_next++;
+    end else if (bad.valid === 1'b1) begin
+      report($sformatf("unexpected bad_o for frame %0d", bad.frame_id));
+    end
+  endtask
+
+  task automatic check_lost();
+    if (lost.valid !== 1'b0 && lost.valid !== 1'b1) report("lost_o.valid unknown");
+    if (loaded_i && lost_next < losts[Slot].size() && losts[Slot][lost_next].cyc == cycle) begin
+      if (lost.valid !== 1'b1 || lost.frame_id !== losts[Slot][lost_next].frame_id ||
+          lost_cause !== losts[Slot][lost_next].cause)
+        report($sformatf("lost_o valid %b frame %0d cause %0d, want frame %0d cause %0d",
+                         lost.valid, lost.frame_id, lost_cause, losts[Slot][lost_next].frame_id,
+                         losts[Slot][lost_next].cause));
+      lost_next++;
+    end else if (lost.valid === 1'b1) begin
+      report($sformatf("unexpected lost_o for frame %0d", lost.frame_id));
+    end
+  endtask
+
   task automatic check_masks();
     logic [7:0] pulse_expected;
-    while (loaded_i && inhibit_next < inhibits.size() && inhibits[inhibit_next].cyc <= cycle) begin
-      inhibit_expected = inhibits[inhibit_next].value;
+    while (loaded_i && inhibit_next < inhibits[Slot].size() && inhibits[Slot][inhibit_next].cyc <= cycle) begin
+      inhibit_expected = inhibits[Slot][inhibit_next].value;
       inhibit_next++;
     end
     if (inhibit !== inhibit_expected)
       report($sformatf("inhibit_o %h, want %h", inhibit, inhibit_expected));
     pulse_expected = '0;
-    if (loaded_i && pulse_next < pulses.size() && pulses[pulse_next].cyc == cycle) begin
-      pulse_expected = pulses[pulse_next].value;
+    if (loaded_i && pulse_next < pulses[Slot].size() && pulses[Slot][pulse_next].cyc == cycle) begin
+      pulse_expected = pulses[Slot][pulse_next].value;
       pulse_next++;
     end
     if (fault_pulse !== pulse_expected)
@@ -223,14 +273,20 @@ module dectb_port
   endtask
 
   function automatic int leftover();
-    if (optional_records != 0)
+    if (optional_records[Slot] != 0)
       $display("port %0d: %0d of %0d records of dropped messages were sent", Port, optional_seen,
-               optional_records);
-    if (record_next != records.size())
-      report($sformatf("%0d expected records not reached", records.size() - record_next));
-    if (event_next != events.size())
-      report($sformatf("%0d expected events not reached", events.size() - event_next));
-    if (access_next != accesses.size() || op_next != queue.size())
+               optional_records[Slot]);
+    if (record_next != records[Slot].size())
+      report($sformatf("%0d expected records not reached", records[Slot].size() - record_next));
+    if (event_next != events[Slot].size())
+      report($sformatf("%0d expected events not reached", events[Slot].size() - event_next));
+    if (resp_next != responses[Slot].size())
+      report($sformatf("%0d expected responses not reached", responses[Slot].size() - resp_next));
+    if (flag_next != flags[Slot].size())
+      report($sformatf("%0d expected flags not reached", flags[Slot].size() - flag_next));
+    if (lost_next != losts[Slot].size())
+      report($sformatf("%0d expected losses not reached", losts[Slot].size() - lost_next));
+    if (access_next != accesses[Slot].size() || op_next != queue.size())
       report($sformatf("%0d register accesses not acknowledged", queue.size() - op_next));
     return errors;
   endfunction

@@ -3,16 +3,20 @@
 
 import argparse
 import bisect
+import copy
 import os
 import random
 import sys
 from collections import defaultdict
 
 UDP, TCP, NONE = 0, 1, 3
-IGNORE, CASH, FUT, ACCEPTED, FILL, DONE = range(6)
-F_ID, F_PRICE, F_SIZE, F_SIDE, F_ORDER = range(5)
-WIDTH = [4, 4, 4, 1, 8]
-FIELD_NAMES = ["id", "price", "size", "side", "order"]
+IGNORE, CASH, FUT, ACCEPTED, FILL, DONE, CANCEL, REJECT = range(8)
+RESPONSE_KINDS = (ACCEPTED, FILL, DONE, CANCEL, REJECT)
+F_ID, F_PRICE, F_SIZE, F_SIDE, F_ORDER, F_LEAVES = range(6)
+NUM_FIELDS = 6
+WIDTH = [4, 4, 4, 1, 8, 4]
+FIELD_NAMES = ["id", "price", "size", "side", "order", "leaves"]
+CAUSE_SHORT, CAUSE_EXTENT, CAUSE_STOPPED = 5, 6, 7
 
 EV_GAP, EV_MALFORMED, EV_BAD_VERDICT = 0x10, 0x11, 0x12
 PRIO_GAP, PRIO_MALFORMED, PRIO_HELD, PRIO_CAPTURE = range(4)
@@ -25,29 +29,19 @@ POST_RESET_SLACK = 2
 MASK64 = (1 << 64) - 1
 LATENCIES = (0, 1, 2)
 
-REQUIRED = {
-    IGNORE: set(),
-    CASH: {F_ID, F_PRICE},
-    FUT: {F_ID, F_SIDE, F_PRICE, F_SIZE},
-    ACCEPTED: {F_ORDER},
-    FILL: {F_ORDER},
-    DONE: {F_ORDER},
-}
-ALLOWED = {
-    IGNORE: set(),
-    CASH: {F_ID, F_PRICE},
-    FUT: {F_ID, F_SIDE, F_PRICE, F_SIZE},
-    ACCEPTED: {F_ORDER, F_PRICE, F_SIZE},
-    FILL: {F_ORDER, F_PRICE, F_SIZE},
-    DONE: {F_ORDER, F_PRICE, F_SIZE},
-}
+REQUIRED = {IGNORE: set(), CASH: {F_ID, F_PRICE}, FUT: {F_ID, F_SIDE, F_PRICE, F_SIZE}}
+ALLOWED = {IGNORE: set(), CASH: {F_ID, F_PRICE}, FUT: {F_ID, F_SIDE, F_PRICE, F_SIZE}}
+for _kind in RESPONSE_KINDS:
+    REQUIRED[_kind] = {F_ORDER}
+    ALLOWED[_kind] = {F_ORDER, F_PRICE, F_SIZE, F_LEAVES}
 
 # register offsets
 R_KIND, R_FIELD0, R_CMD, R_STATUS, R_EXTENT, R_VALID = 0x000, 0x004, 0x018, 0x01C, 0x020, 0x024
 R_TYPE0, R_SEQ_LO, R_SEQ_HI, R_SEQ_CMD = 0x040, 0x080, 0x084, 0x088
 R_FAULT, R_CLEAR, R_COUNT0, R_MASK0, R_SEQ0, R_CNT0 = 0x0C0, 0x0C4, 0x0D0, 0x0E0, 0x100, 0x200
+R_LEAVES, R_RESP_RESET, R_RESP_STATE = 0x028, 0x240, 0x244
 CNT_NAMES = ["messages", "duplicates", "type_misses", "gaps", "malformed", "records",
-             "bad_verdicts", "event_drops"]
+             "bad_verdicts", "event_drops", "responses"]
 R_RECORDS = R_CNT0 + 4 * CNT_NAMES.index("records")
 
 
@@ -59,10 +53,12 @@ def le(data):
     return int.from_bytes(bytes(data), "little")
 
 
+def field_addr(f):
+    return R_LEAVES if f == F_LEAVES else R_FIELD0 + 4 * f
+
+
 def template_code(kind, offsets, enables):
-    if kind in (6, 7):
-        return 1
-    enabled = {f for f in range(5) if enables[f]}
+    enabled = {f for f in range(NUM_FIELDS) if enables[f]}
     if not REQUIRED[kind] <= enabled or not enabled <= ALLOWED[kind]:
         return 2
     if any(offsets[f] + WIDTH[f] - 1 > 65534 for f in enabled):
@@ -85,7 +81,7 @@ def template_code(kind, offsets, enables):
 
 
 def extent(offsets, enables):
-    ends = [offsets[f] + WIDTH[f] for f in range(5) if enables[f]]
+    ends = [offsets[f] + WIDTH[f] for f in range(NUM_FIELDS) if enables[f]]
     return max(ends) if ends else 0
 
 
@@ -99,12 +95,15 @@ class Beat:
     def payload(self):
         return self.kind == UDP and self.pay
 
+    def tcp(self):
+        return self.kind == TCP and self.pay
+
 
 class Template:
     def __init__(self, kind, fields):
         self.kind = kind
-        self.offsets = [0] * 5
-        self.enables = [0] * 5
+        self.offsets = [0] * NUM_FIELDS
+        self.enables = [0] * NUM_FIELDS
         for f, off in fields.items():
             self.offsets[f] = off
             self.enables[f] = 1
@@ -150,8 +149,8 @@ class Scenario:
 
     def stage(self, tmpl):
         self.write(R_KIND, tmpl.kind)
-        for f in range(5):
-            self.write(R_FIELD0 + 4 * f, (tmpl.enables[f] << 31) | tmpl.offsets[f])
+        for f in range(NUM_FIELDS):
+            self.write(field_addr(f), (tmpl.enables[f] << 31) | tmpl.offsets[f])
 
     def load_template(self, index, tmpl):
         self.stage(tmpl)
@@ -290,7 +289,7 @@ def message(length, typ, tmpl, values, rng):
     body = bytearray(rng.getrandbits(8) for _ in range(max(length, 3)))
     body[0], body[1], body[2] = length & 0xFF, (length >> 8) & 0xFF, typ
     if tmpl is not None:
-        for f in range(5):
+        for f in range(NUM_FIELDS):
             if tmpl.enables[f] and f in values:
                 off = tmpl.offsets[f]
                 raw = values[f].to_bytes(WIDTH[f], "little")
@@ -311,6 +310,7 @@ def field_values(rng):
         F_SIZE: rng.getrandbits(32),
         F_SIDE: rng.choice([0, 1, rng.getrandbits(8)]),
         F_ORDER: rng.getrandbits(64),
+        F_LEAVES: rng.getrandbits(32),
     }
 
 
@@ -325,9 +325,14 @@ class Packet:
     pass
 
 
+def new_stream():
+    return {"buf": [], "tmpl": None, "stop": False}
+
+
 class Model:
-    def __init__(self, sc):
+    def __init__(self, sc, port):
         self.sc = sc
+        self.port = port
         self.lat = sc.lat
         self.valid_cycles = sorted(sc.beats)
         self.vsb = sc.scoreboard()
@@ -340,6 +345,10 @@ class Model:
         self.inhibit = {}
         self.pulse = {}
         self.event_out = {}
+        self.responses = {}
+        self.flags = {}
+        self.losts = {}
+        self.resp_captures = defaultdict(list)
         self.results = []
         self.coverage = defaultdict(int)
         self.reset_state()
@@ -360,10 +369,17 @@ class Model:
         self.shadow = 0
         self.held = None
         self.open = []
+        self.pending = None
+        self.stream = new_stream()
+        self.committed_stream = new_stream()
+        self.held_stream = None
+        self.stopped = False
+        self.segment = {"fid": 0, "ch": 0, "stamp": 0, "first": -1, "open": False}
 
     def purge(self, cycle):
         for table in (self.records, self.events, self.fault_events, self.counts,
-                      self.captures, self.analyses, self.event_out, self.pulse):
+                      self.captures, self.analyses, self.event_out, self.pulse,
+                      self.responses, self.flags, self.losts, self.resp_captures):
             for key in [k for k in table if k >= cycle]:
                 del table[key]
 
@@ -479,7 +495,7 @@ class Model:
             tmpl = self.tmpl[entry]
             if tmpl.kind not in (CASH, FUT):
                 continue
-            ends = [offset + tmpl.offsets[f] + WIDTH[f] - 1 for f in range(5) if tmpl.enables[f]]
+            ends = [offset + tmpl.offsets[f] + WIDTH[f] - 1 for f in range(NUM_FIELDS) if tmpl.enables[f]]
             price_last = offset + tmpl.offsets[F_PRICE] + 3
             if max(ends) >= size:
                 continue
@@ -544,6 +560,7 @@ class Model:
             self.events[when].append((PRIO_MALFORMED, EV_MALFORMED, ch, pkt.fid,
                                       (malformed[2] << 16) | m))
             self.counts[when]["malformed"] += 1
+            self.flag(when, pkt.fid)
 
         if S is None:
             newspec = E
@@ -551,6 +568,137 @@ class Model:
             done = m if malformed else N
             newspec = max(E, (S + done) & MASK64)
         self.captures[e + 4].append(Capture(pkt, ch, pkt.fid, newspec))
+
+    def lose(self, cycle, fid, cause):
+        if cycle in self.losts:
+            raise ModelError("two lost pulses in cycle %d" % cycle)
+        self.losts[cycle] = (fid, cause)
+
+    def flag(self, cycle, fid):
+        if cycle in self.flags:
+            raise ModelError("two flags in cycle %d" % cycle)
+        self.flags[cycle] = fid
+
+    # order response stream
+
+    def tcp_beat(self, cycle, beat, first):
+        st = self.stream
+        saved = copy.deepcopy(st)
+        lo = beat.ps if first else 0
+        hi = beat.pe if beat.pl else 7
+        finding = None
+        for lane in range(lo, hi + 1):
+            buf = st["buf"]
+            buf.append((beat.data >> (8 * lane)) & 0xFF)
+            count = len(buf)
+            if count == 1:
+                st["start"] = self.segment["first"]
+            length = buf[0] | (buf[1] << 8) if count >= 2 else None
+            if count == 2 and length < 8:
+                finding = CAUSE_SHORT
+                break
+            if count == 3:
+                entry = self.lookup(buf[2])
+                if entry is not None and length < self.tmpl[entry].extent():
+                    finding = CAUSE_EXTENT
+                    break
+                st["tmpl"] = None if entry is None else copy.deepcopy(self.tmpl[entry])
+            if length is not None and count == length:
+                tmpl = st["tmpl"]
+                if tmpl is not None and tmpl.kind in RESPONSE_KINDS:
+                    values = []
+                    for f in (F_ORDER, F_PRICE, F_SIZE, F_LEAVES):
+                        if tmpl.enables[f]:
+                            start = tmpl.offsets[f]
+                            values.append(le(buf[start:start + WIDTH[f]]))
+                        else:
+                            values.append(0)
+                    when = cycle + 3
+                    if when in self.responses:
+                        raise ModelError("two responses in cycle %d" % when)
+                    self.responses[when] = (tmpl.kind, self.segment["fid"], self.segment["stamp"]) + \
+                        tuple(values)
+                    self.counts[when]["responses"] += 1
+                    self.coverage["response_kind_%d" % tmpl.kind] += 1
+                    if st.get("start") != self.segment["first"]:
+                        self.coverage["response_split"] += 1
+                st["buf"], st["tmpl"] = [], None
+        if finding is not None:
+            self.stream = saved
+            self.stream["stop"] = True
+            when = cycle + 2
+            self.events[when].append((PRIO_MALFORMED, EV_MALFORMED, self.segment["ch"],
+                                      self.segment["fid"], finding << 16))
+            self.counts[when]["malformed"] += 1
+            self.flag(when, self.segment["fid"])
+            self.lose(cycle + 1, self.segment["fid"], finding)
+            self.coverage["response_cause_%d" % finding] += 1
+
+    def resp_verdicts(self, cycle):
+        """Segment verdicts of this cycle; returns True when the stream is restored."""
+        captures = self.resp_captures.pop(cycle, [])
+        if len(captures) > 1:
+            raise ModelError("two segment captures in cycle %d" % cycle)
+        held_good = held_bad = held_resolved = False
+        if self.held_stream is not None:
+            verdict = self.verdict_now(cycle, self.held_stream[0])
+            if verdict is not None:
+                held_resolved = True
+                held_good, held_bad = verdict, not verdict
+        committed = self.committed_stream
+        if held_good:
+            committed = self.held_stream[1]
+        restore = held_bad
+        live = copy.deepcopy(self.stream)
+        new_held = None if held_resolved else self.held_stream
+        for fid in captures:
+            if self.held_stream is not None and not held_resolved:
+                if not self.stopped:
+                    self.lose(cycle + 1, fid, CAUSE_STOPPED)
+                self.stopped = True
+                self.coverage["response_stopped"] += 1
+            pending, badmask = self.vsb[cycle]
+            if not (pending >> fid) & 1:
+                verdict = not (badmask >> fid) & 1
+            else:
+                verdict = self.verdict_now(cycle, fid)
+            if verdict is None:
+                new_held = (fid, live)
+                self.coverage["response_held"] += 1
+            elif verdict:
+                if held_bad:
+                    raise ModelError("good segment behind a bad one in cycle %d" % cycle)
+                committed = live
+                self.coverage["response_commit"] += 1
+            else:
+                restore = True
+        self.held_stream = new_held
+        self.committed_stream = copy.deepcopy(committed)
+        if restore:
+            self.stream = copy.deepcopy(committed)
+            for when in (cycle + 1, cycle + 2):
+                if self.responses.pop(when, None) is not None:
+                    self.counts[when]["responses"] -= 1
+                    self.coverage["response_dropped"] += 1
+            self.coverage["response_restore"] += 1
+        return restore
+
+    def resp_reset(self, cycle):
+        self.stream = new_stream()
+        self.committed_stream = new_stream()
+        self.held_stream = None
+        self.stopped = False
+        if self.losts.get(cycle + 1, (0, 0))[1] == CAUSE_STOPPED:
+            del self.losts[cycle + 1]
+        for when in (cycle + 1, cycle + 2):
+            if self.responses.pop(when, None) is not None:
+                self.counts[when]["responses"] -= 1
+        for when in range(cycle + 1, cycle + 5):
+            self.resp_captures.pop(when, None)
+
+    def resp_state(self):
+        return (int(self.stopped) << 3) | (int(self.stream["stop"]) << 2) | \
+            (int(self.held_stream is not None) << 1) | int(len(self.stream["buf"]) != 0)
 
     # verdicts
 
@@ -566,23 +714,18 @@ class Model:
 
     # register map
 
-    def waits(self, write, addr, wdata):
-        if not write:
-            return False
-        if addr == R_CMD:
-            return (wdata >> 8) & 3 in (0, 2)
-        return R_TYPE0 <= addr < R_TYPE0 + 64 or addr == R_SEQ_CMD
-
     def read_reg(self, addr):
         if addr == R_KIND:
             return self.staging.kind, 0
-        if R_FIELD0 <= addr < R_FIELD0 + 20:
-            f = (addr - R_FIELD0) // 4
+        if R_FIELD0 <= addr < R_FIELD0 + 20 or addr == R_LEAVES:
+            f = F_LEAVES if addr == R_LEAVES else (addr - R_FIELD0) // 4
             return (self.staging.enables[f] << 31) | self.staging.offsets[f], 0
-        if addr in (R_CMD, R_SEQ_CMD, R_CLEAR):
+        if addr in (R_CMD, R_SEQ_CMD, R_CLEAR, R_RESP_RESET):
             return 0, 0
+        if addr == R_RESP_STATE:
+            return self.resp_state(), 0
         if addr == R_STATUS:
-            return self.status, 0
+            return self.status | (int(self.pending is not None) << 8), 0
         if addr == R_EXTENT:
             return extent(self.staging.offsets, self.staging.enables) & 0xFFFF, 0
         if addr == R_VALID:
@@ -609,7 +752,7 @@ class Model:
                 self.next_shadow = value >> 32
                 return value & 0xFFFFFFFF, 0
             return self.shadow, 0
-        if R_CNT0 <= addr < R_CNT0 + 32:
+        if R_CNT0 <= addr < R_CNT0 + 4 * len(CNT_NAMES):
             return self.counters[CNT_NAMES[(addr - R_CNT0) // 4]] & 0xFFFFFFFF, 0
         return 0, 1
 
@@ -617,42 +760,54 @@ class Model:
         """Apply a write at the edge; returns err."""
         if addr == R_KIND:
             nxt["staging_kind"] = wdata & 7
-        elif R_FIELD0 <= addr < R_FIELD0 + 20:
-            nxt["staging_field"] = ((addr - R_FIELD0) // 4, wdata >> 31, wdata & 0xFFFF)
+        elif R_FIELD0 <= addr < R_FIELD0 + 20 or addr == R_LEAVES:
+            f = F_LEAVES if addr == R_LEAVES else (addr - R_FIELD0) // 4
+            nxt["staging_field"] = (f, wdata >> 31, wdata & 0xFFFF)
         elif addr == R_CMD:
             index, opcode = wdata & 15, (wdata >> 8) & 3
+            if opcode in (0, 2) and self.pending is not None:
+                self.coverage["deferred_refused"] += 1
+                return 1
             if opcode == 0:
                 code = template_code(self.staging.kind, self.staging.offsets, self.staging.enables)
                 nxt["status"] = code
                 self.sc_coverage_code(code)
+                stored = Template(self.staging.kind, {})
+                stored.offsets, stored.enables = list(self.staging.offsets), list(self.staging.enables)
+                nxt["pending"] = {"tmpl": (index, stored) if not code else None,
+                                  "tmpl_valid": (index, int(not code))}
                 if code:
-                    nxt["tmpl_valid"] = (index, 0)
                     return 1
-                copy = Template(self.staging.kind, {})
-                copy.offsets, copy.enables = list(self.staging.offsets), list(self.staging.enables)
-                nxt["tmpl"] = (index, copy)
-                nxt["tmpl_valid"] = (index, 1)
             elif opcode == 1:
                 nxt["readback"] = index
             elif opcode == 2:
-                nxt["tmpl_valid"] = (index, 0)
+                nxt["pending"] = {"tmpl_valid": (index, 0)}
             else:
                 return 1
         elif R_TYPE0 <= addr < R_TYPE0 + 64:
-            nxt["type"] = ((addr - R_TYPE0) // 4, (wdata >> 8) & 1, wdata & 0xFF)
+            if self.pending is not None:
+                self.coverage["deferred_refused"] += 1
+                return 1
+            nxt["pending"] = {"type": ((addr - R_TYPE0) // 4, (wdata >> 8) & 1, wdata & 0xFF)}
         elif addr == R_SEQ_LO:
             nxt["seq_lo"] = wdata
         elif addr == R_SEQ_HI:
             nxt["seq_hi"] = wdata
         elif addr == R_SEQ_CMD:
-            nxt["seq_load"] = (wdata & 15, (self.seq_hi << 32) | self.seq_lo)
+            if self.pending is not None:
+                self.coverage["deferred_refused"] += 1
+                return 1
+            nxt["pending"] = {"seq_load": (wdata & 15, (self.seq_hi << 32) | self.seq_lo)}
+        elif addr == R_RESP_RESET:
+            nxt["resp_reset"] = True
         elif addr == R_CLEAR:
             nxt["clear"] = (wdata & 15, (wdata >> 8) & 0xFF)
         elif R_MASK0 <= addr < R_MASK0 + 16:
             word = (addr - R_MASK0) // 4
             nxt["mask"] = [(4 * word + k, (wdata >> (8 * k)) & 0xFF) for k in range(4)]
-        elif addr in (R_STATUS, R_EXTENT, R_VALID, R_FAULT) or R_COUNT0 <= addr < R_COUNT0 + 16 \
-                or R_SEQ0 <= addr < R_SEQ0 + 256 or R_CNT0 <= addr < R_CNT0 + 32:
+        elif addr in (R_STATUS, R_EXTENT, R_VALID, R_FAULT, R_RESP_STATE) or \
+                R_COUNT0 <= addr < R_COUNT0 + 16 or R_SEQ0 <= addr < R_SEQ0 + 256 or \
+                R_CNT0 <= addr < R_CNT0 + 4 * len(CNT_NAMES):
             pass
         else:
             return 1
@@ -763,17 +918,16 @@ class Model:
             self.next_shadow = None
             if op_issue is None and op_index < len(ops) and cycle >= max(ops[op_index][0], last_ack + 2):
                 op_issue = cycle
+            busy = any(p.applied is None or p.applied == cycle for p in self.open) or \
+                (beat is not None and beat.pay and beat.kind in (UDP, TCP))
+            apply_pending = self.pending is not None and not busy
             if op_issue is not None and cycle >= op_issue + self.lat:
                 _, write, addr, wdata, _, _ = ops[op_index]
-                busy = any(p.applied is None or p.applied == cycle for p in self.open) or \
-                    (beat is not None and beat.payload())
-                if not (self.waits(write, addr, wdata) and busy):
+                if True:
                     if write:
                         rdata, err = 0, self.write_reg(addr, wdata, nxt)
                     else:
                         rdata, err = self.read_reg(addr)
-                    if op_issue + self.lat < cycle:
-                        self.coverage["host_access_waited"] += 1
                     self.results.append((op_index, cycle, err, rdata, 0 if write else 1, addr,
                                          ops[op_index][5]))
                     clear = nxt.get("clear")
@@ -783,6 +937,34 @@ class Model:
                         raise ModelError("access %d follows a loosely timed one too soon" % (op_index + 1))
                     op_issue = None
                     op_index += 1
+
+            # segment verdicts, then the beat unless a restore or a stream reset drops it
+            resp_reset = self.port == 2 and nxt.get("resp_reset", False)
+            restored = self.resp_verdicts(cycle) if self.port == 2 else False
+            if self.port == 2 and beat is not None:
+                tcp_first = beat.tcp() and beat.pf
+                if tcp_first:
+                    self.segment = {"fid": beat.fid, "ch": beat.ch, "stamp": beat.stamp, "first": cycle,
+                                    "open": False}
+                if beat.tcp() and not restored and not resp_reset and not self.stopped \
+                        and not self.stream["stop"]:
+                    self.tcp_beat(cycle, beat, tcp_first)
+                ends = (beat.tcp() and beat.pl) or beat.eof
+                if (self.segment["open"] or tcp_first) and ends and not resp_reset:
+                    self.resp_captures[cycle + 4].append(self.segment["fid"])
+                self.segment["open"] = (self.segment["open"] or tcp_first) and not ends
+            if resp_reset:
+                self.resp_reset(cycle)
+
+            # deferred command
+            if apply_pending:
+                nxt.update({k: v for k, v in self.pending.items() if v is not None})
+                if cycle > self.pending_ack + 1:
+                    self.coverage["deferred_waited"] += 1
+                self.pending = None
+            if "pending" in nxt:
+                self.pending = nxt["pending"]
+                self.pending_ack = cycle
 
             # sequence copies
             for ch, value in spec_writes.items():
@@ -798,11 +980,14 @@ class Model:
 
             # faults
             events = set(self.fault_events.pop(cycle + 1, set()))
-            if cycle in sc.link_down:
+            if cycle in sc.link_down and (cycle - 1 not in sc.link_down or cycle - 1 in sc.reset):
                 events |= set(range(NUM_CH))
+                self.coverage["link_outage"] += 1
             if clear is not None:
                 ch, count = clear
-                if self.fcount[ch] == count and ch not in events:
+                if cycle in sc.link_down:
+                    self.coverage["clear_link_down"] += 1
+                elif self.fcount[ch] == count and ch not in events:
                     self.fault[ch] = 0
                     self.coverage["clear_taken"] += 1
                 elif ch in events and self.fcount[ch] == count:
@@ -868,8 +1053,9 @@ class Model:
         self.event_out = {k: v for k, v in self.event_out.items() if k < sc.end}
 
 
-def write_files(sc, model, outdir):
+def write_files(sc, models, outdir):
     lat = sc.lat
+    model = models[0]
     with open(os.path.join(outdir, "stim_%d.txt" % lat), "w") as out:
         for cycle in sorted(sc.beats):
             if cycle < FIRST_TRAFFIC:
@@ -906,8 +1092,13 @@ def write_files(sc, model, outdir):
                 raise ModelError("register access before the first traffic cycle")
             out.write("Q %d %d %x %x\n" % (cycle, write, addr, wdata))
         out.write("E %d\n" % sc.end)
+    for model in models:
+        write_expected(sc, model, os.path.join(outdir, "exp_%d_p%d.txt" % (lat, model.port)))
+
+
+def write_expected(sc, model, name):
     optional = 0
-    with open(os.path.join(outdir, "exp_%d.txt" % lat), "w") as out:
+    with open(name, "w") as out:
         for cycle in sorted(model.records):
             r = model.records[cycle]
             optional += r[-1]
@@ -930,6 +1121,15 @@ def write_files(sc, model, outdir):
             if addr == R_RECORDS and check:
                 check = 2
             out.write("A %d %d %d %x %d %d\n" % (index, cycle, err, rdata, check, slack))
+        for cycle in sorted(model.responses):
+            if cycle < sc.end:
+                out.write("R %d %d %x %x %x %x %x %x\n" % ((cycle,) + model.responses[cycle]))
+        for cycle in sorted(model.flags):
+            if cycle < sc.end:
+                out.write("F %d %x\n" % (cycle, model.flags[cycle]))
+        for cycle in sorted(model.losts):
+            if cycle < sc.end:
+                out.write("L %d %x %d\n" % ((cycle,) + model.losts[cycle]))
         out.write("O %d\n" % optional)
 
 
@@ -1251,8 +1451,8 @@ def test_templates(sc):
         if extent(tmpl.offsets, tmpl.enables) <= 0xFFFF:
             sc.read(R_EXTENT)
         sc.write(R_CMD, (1 << 8) | index)
-        for f in range(5):
-            sc.read(R_FIELD0 + 4 * f)
+        for f in range(NUM_FIELDS):
+            sc.read(field_addr(f))
         sc.read(R_KIND)
     sc.write(R_CMD, (3 << 8) | 2)
     sc.write(R_CMD, (2 << 8) | 1)
@@ -1283,7 +1483,7 @@ def test_templates(sc):
         feed.send(k, msgs, pay_start=rng.randrange(8))
     for k in range(16):
         sc.read(R_TYPE0 + 4 * k)
-    for addr in (0x028, 0x03C, 0x08C, 0x0BC, 0x0C8, 0x0CC, 0x0F0, 0x0FC, 0x220, 0x3FFC):
+    for addr in (0x02C, 0x03C, 0x08C, 0x0BC, 0x0C8, 0x0CC, 0x0F0, 0x0FC, 0x224, 0x248, 0x3FFC):
         sc.read(addr)
         sc.write(addr, 0xFFFFFFFF)
     for addr in (R_STATUS, R_EXTENT, R_VALID, R_FAULT, R_COUNT0, R_SEQ0, R_CNT0):
@@ -1353,6 +1553,13 @@ def test_faults(sc):
     sc.link_down.add(issue - 3)
     sc.cur = issue + 30
     sc.read(R_FAULT)
+    # a gap fault set on the pins in the cycle after the clear's acknowledge wins
+    issue = sc.cur + 20
+    info = feed.send(0, [msg()], seq=feed.seq[0] + 9, pay_start=0)
+    gap_pins = info["cycles"][6] + 3
+    sc.clear(0, at=gap_pins - 1 - sc.lat, snapshot=gap_pins - 1 - sc.lat)
+    sc.cur = max(sc.cur, gap_pins + 30)
+    sc.read(R_FAULT)
     # clear every channel, then masks change under a fault
     for ch in range(NUM_CH):
         sc.clear(ch)
@@ -1374,12 +1581,19 @@ def test_faults(sc):
         sc.write(R_MASK0, value, at=issue)
         sc.link_down.add(issue + sc.lat)
         sc.cur = issue + 30
-    # fault counts wrap after 255
-    for k in range(260):
+    # a long outage counts once, and a clear with the count read during it is refused
+    for k in range(300):
         sc.link_down.add(sc.cur + k)
-    sc.idle(270)
+    sc.idle(20)
     for word in range(4):
         sc.read(R_COUNT0 + 4 * word)
+    sc.clear(1)
+    sc.read(R_FAULT)
+    sc.cur = max(sc.cur, max(sc.link_down) + 5)
+    for word in range(4):
+        sc.read(R_COUNT0 + 4 * word)
+    sc.clear(1)
+    sc.read(R_FAULT)
     # gap and malformed on one packet, fault counted once per cycle
     for lane in range(8):
         ch = 10 + lane % 4
@@ -1428,6 +1642,19 @@ def test_host(sc):
             sc.write(R_FIELD0 + 4 * F_SIZE, (1 << 31) | 18, at=middle + 3)
             sc.write(R_FIELD0 + 4 * F_SIDE, (1 << 31) | 22, at=middle + 4)
             sc.write(R_CMD, 3, at=middle + 5)
+    # a second deferred command while one waits is refused, the first lands after the packet
+    msgs = [feed.random_message(0, length=11) for _ in range(30)]
+    info = feed.send(1, msgs, gap=2)
+    middle = info["cycles"][8]
+    sc.write(R_TYPE0 + 4 * 3, (1 << 8) | TYPE_CASH_LATE, at=middle)
+    sc.write(R_TYPE0 + 4 * 2, (1 << 8) | 0x78, at=middle + 2)
+    sc.read(R_STATUS, at=middle + 4)
+    sc.write(R_SEQ_CMD, 1, at=middle + 6)
+    sc.read(R_TYPE0 + 4 * 3, at=middle + 8)
+    sc.cur = max(sc.cur, info["close"] + 20)
+    sc.read(R_STATUS)
+    sc.read(R_TYPE0 + 4 * 3)
+    sc.read(R_TYPE0 + 4 * 2)
     # a read of the low word latches the high word
     sc.idle(10)
     sc.seq_load(6, 0x1111111122222222)
@@ -1507,6 +1734,119 @@ def test_tcp(sc):
     sc.read_state()
 
 
+RESPONSE_TEMPLATES = {
+    8: (0x50, Template(ACCEPTED, {F_ORDER: 3, F_PRICE: 11, F_SIZE: 15, F_LEAVES: 19})),
+    9: (0x51, Template(FILL, {F_SIZE: 3, F_ORDER: 8, F_PRICE: 20, F_LEAVES: 30})),
+    10: (0x52, Template(DONE, {F_ORDER: 3})),
+    11: (0x53, Template(CANCEL, {F_LEAVES: 3, F_ORDER: 7})),
+    12: (0x54, Template(REJECT, {F_ORDER: 40, F_PRICE: 4})),
+}
+
+
+def response_stream(sc, count, short=False):
+    """Response messages back to back, with a few of other kinds and type misses."""
+    rng = sc.rng
+    out = []
+    for _ in range(count):
+        pick = rng.random()
+        if short:
+            typ, tmpl = RESPONSE_TEMPLATES[10]
+            out.append(message(11, typ, tmpl, field_values(rng), rng))
+        elif pick < 0.8:
+            typ, tmpl = RESPONSE_TEMPLATES[rng.choice(list(RESPONSE_TEMPLATES))]
+            length = max(tmpl.extent(), 8) + rng.choice([0, 0, 1, 5, rng.randrange(40)])
+            out.append(message(length, typ, tmpl, field_values(rng), rng))
+        elif pick < 0.9:
+            typ, tmpl = TEMPLATES[1]
+            out.append(message(tmpl.extent() + 2, typ, tmpl, field_values(rng), rng))
+        else:
+            out.append(message(rng.randrange(8, 30), 0x3F, None, {}, rng))
+    return b"".join(out)
+
+
+def send_segments(sc, feed, data, sizes=(1, 40), verdicts=None, **kw):
+    """Cut the stream into segments and send each as a session segment on channel 0."""
+    rng = sc.rng
+    pos, infos = 0, []
+    while pos < len(data):
+        size = min(len(data) - pos, rng.randrange(sizes[0], sizes[1] + 1))
+        verdict = verdicts.pop(0) if verdicts else "good"
+        infos.append(sc.frame(data[pos:pos + size], ch=0, fid=feed.next_fid(), kind=TCP,
+                              pay_start=rng.randrange(8), header=6, verdict=verdict,
+                              verdict_delay=kw.get("verdict_delay", rng.randrange(0, 4)),
+                              gap=kw.get("gap", rng.randrange(1, 4)), tail=rng.randrange(0, 2)))
+        pos += size
+    return infos
+
+
+def test_responses(sc):
+    configure(sc)
+    for entry, (typ, tmpl) in RESPONSE_TEMPLATES.items():
+        sc.load_template(entry, tmpl)
+        sc.set_type(entry, typ)
+    sc.idle(10)
+    feed = Feed(sc)
+    rng = sc.rng
+    # split at every alignment, with market data packets between segments
+    for _ in range(6):
+        send_segments(sc, feed, response_stream(sc, 8))
+        feed.send(rng.randrange(16), [feed.random_message(rng.choice([0, 1])) for _ in range(3)])
+    sc.read(R_RESP_STATE)
+    # back-to-back 11-byte responses at full rate
+    send_segments(sc, feed, response_stream(sc, 60, short=True), sizes=(100, 300), gap=1)
+    # a bad segment with a split message, then its retransmission
+    for delay in (0, 2, 7):
+        data = response_stream(sc, 6)
+        cut = len(data) // 2 + rng.randrange(-5, 5)
+        send_segments(sc, feed, data[:cut], sizes=(cut, cut))
+        info = sc.frame(data[cut:], ch=0, fid=feed.next_fid(), kind=TCP, pay_start=rng.randrange(8),
+                        header=6, verdict="bad", verdict_delay=delay, gap=20)
+        sc.read(R_RESP_STATE)
+        send_segments(sc, feed, data[cut:], sizes=(8, 30))
+    # a chained segment behind a bad one, both sent again
+    data = response_stream(sc, 10)
+    cut = len(data) // 3
+    send_segments(sc, feed, data[:cut], verdicts=["bad"], sizes=(cut, cut), verdict_delay=9, gap=1)
+    send_segments(sc, feed, data[cut:], verdicts=["bad"] * 8, sizes=(len(data), len(data)),
+                  verdict_delay=1, gap=20)
+    send_segments(sc, feed, data, sizes=(10, 60))
+    # the restore drops the responses of the chained segment in flight
+    first = response_stream(sc, 3)
+    second = response_stream(sc, 20, short=True)
+    send_segments(sc, feed, first, verdicts=["bad"], sizes=(len(first), len(first)), verdict_delay=11,
+                  gap=0)
+    send_segments(sc, feed, second, verdicts=["bad"], sizes=(len(second), len(second)),
+                  verdict_delay=1, gap=20)
+    send_segments(sc, feed, first + second, sizes=(20, 80))
+    # malformed streams: a short length, then a length below the template's extent
+    for bad in (message(5, 0x52, None, {}, rng) + bytes(12),
+                message(12, 0x54, RESPONSE_TEMPLATES[12][1], field_values(rng), rng)):
+        head = response_stream(sc, 2)
+        sc.frame(head + bad + response_stream(sc, 2), ch=0, fid=feed.next_fid(), kind=TCP,
+                 pay_start=rng.randrange(8), header=6, verdict="bad", verdict_delay=1, gap=10)
+        sc.read(R_RESP_STATE)
+        send_segments(sc, feed, response_stream(sc, 4))
+    # a missing verdict stops the stream until the host resets it
+    partial = response_stream(sc, 3)
+    send_segments(sc, feed, partial[:-4], verdicts=[None], sizes=(len(partial), len(partial)), gap=4)
+    send_segments(sc, feed, partial[-4:] + response_stream(sc, 2), sizes=(200, 200), gap=10)
+    sc.read(R_RESP_STATE)
+    send_segments(sc, feed, response_stream(sc, 3))
+    sc.write(R_RESP_RESET, 1)
+    sc.read(R_RESP_STATE)
+    send_segments(sc, feed, response_stream(sc, 6))
+    # reset in the middle of a message, the next byte starts one
+    data = response_stream(sc, 4)
+    send_segments(sc, feed, data[:-3], sizes=(len(data), len(data)), gap=10)
+    sc.read(R_RESP_STATE)
+    sc.write(R_RESP_RESET, 0)
+    send_segments(sc, feed, response_stream(sc, 5))
+    sc.idle(20)
+    sc.read(R_RESP_STATE)
+    sc.read(R_CNT0 + 4 * CNT_NAMES.index("responses"))
+    sc.read_state()
+
+
 def test_random(sc):
     configure(sc)
     feed = Feed(sc)
@@ -1566,6 +1906,7 @@ TESTS = {
     "host": test_host,
     "reset": test_reset,
     "tcp": test_tcp,
+    "responses": test_responses,
     "random": test_random,
 }
 
@@ -1581,9 +1922,13 @@ REQUIRED_COVERAGE = {
                 "verdict_held", "held_replaced", "verdict_id_reuse", "event_dropped"],
     "malformed": ["malformed_cause_%d" % c for c in (1, 2, 3, 4)]
                  + ["type_miss", "findings_coincide", "optional_record"],
-    "templates": ["template_code_%d" % c for c in range(8)],
-    "faults": ["clear_taken", "clear_stale", "clear_lost_to_fault", "event_dropped"],
-    "host": ["host_access_waited"],
+    "templates": ["template_code_%d" % c for c in (0, 2, 3, 4, 5, 6, 7)],
+    "faults": ["clear_taken", "clear_stale", "clear_lost_to_fault", "event_dropped",
+               "clear_link_down", "link_outage"],
+    "host": ["deferred_waited", "deferred_refused"],
+    "responses": ["response_kind_%d" % k for k in RESPONSE_KINDS]
+                 + ["response_split", "response_restore", "response_held", "response_commit",
+                    "response_stopped", "response_dropped", "response_cause_5", "response_cause_6"],
 }
 
 
@@ -1591,9 +1936,12 @@ def build(name, seed, lat):
     sc = Scenario(name, seed, lat)
     TESTS[name](sc)
     sc.finish()
-    model = Model(sc)
-    model.run()
-    return sc, model
+    models = []
+    for port in (0, 2):
+        model = Model(sc, port)
+        model.run()
+        models.append(model)
+    return sc, models
 
 
 def main():
@@ -1605,8 +1953,9 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     for lat in LATENCIES:
-        sc, model = build(args.test, args.seed, lat)
-        write_files(sc, model, args.out)
+        sc, models = build(args.test, args.seed, lat)
+        write_files(sc, models, args.out)
+        model = models[1]
         missing = [k for k in REQUIRED_COVERAGE.get(args.test, []) if not model.coverage.get(k)]
         if missing:
             sys.exit("%s: stimulus misses %s" % (args.test, ", ".join(missing)))

@@ -97,10 +97,11 @@ module tb;
         $finish;
       end
       load_stimulus($sformatf("%s/stim_%0d.txt", vectors, latency[0]));
-      load_expected($sformatf("%s/exp_%0d.txt", vectors, latency[0]));
+      load_expected($sformatf("%s/exp_%0d_p0.txt", vectors, latency[0]), 0);
+      load_expected($sformatf("%s/exp_%0d_p2.txt", vectors, latency[0]), 1);
       if (beats.size() != 0 && beats[0].cyc <= cycle + 1) $fatal(1, "stimulus starts too early");
-      $display("register access latency %0d cycles, %0d beats, %0d records expected",
-               latency[0], beats.size(), records.size());
+      $display("register access latency %0d cycles, %0d beats, %0d records, %0d responses expected",
+               latency[0], beats.size(), records[0].size(), responses[1].size());
       loaded = 1'b1;
     end
     if (loaded && cycle == end_cycle) finish_test();
