@@ -19,6 +19,7 @@ module lpt_decision
     input  logic        [  MaxIndices-1:0]           index_block_i,
     input  logic        [MaxContracts-1:0]           fut_block_i,
     input  logic                                     halt_i,
+    input  vsb_t        [    NumPorts-1:0]           vsb_i,
     output obs_t                                     obs_o,
     output order_req_t                               order_req_o,
     input  req_t                                     reg_req_i,
@@ -181,6 +182,20 @@ module lpt_decision
     trig_port_q <= {trig_port_q[Depth-1:1], trig_port_in};
   end
 
+  // frames open in d, which the observation waits for
+  frame_set_t open_in;
+  frame_set_t [Depth-1:1] open_q;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      open_in[p] = vsb_i[p].pending;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    open_q <= {open_q[Depth-2:1], open_in};
+  end
+
   // contract lanes
   logic [MaxContracts-1:0] lane_obs_ok;
   logic [MaxContracts-1:0][MidW-1:0] lane_mid;
@@ -297,6 +312,7 @@ module lpt_decision
     obs_q.value <= (FixW'(obs_mid) <<< 15) - FixW'(obs_term);
     obs_q.stamp <= trig_q[Depth-1][FutPort].stamp;
     obs_q.frame_id <= trig_q[Depth-1][FutPort].frame_id;
+    obs_q.wait_set <= open_q[Depth-1];
   end
 
   always_comb begin
@@ -428,6 +444,12 @@ module lpt_decision
     order_req_o = order_q;
     order_req_o.valid = order_valid_q;
   end
+
+  // the bad bits are read by the filter at capture
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_bad;
+  assign unused_bad = ^vsb_i;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // assertions
   a_one_book_update :

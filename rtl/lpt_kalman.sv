@@ -42,15 +42,44 @@ module lpt_kalman
     WordReadyNs = 4'd6,
     WordReadySecLo = 4'd7,
     WordReadySecHi = 4'd8,
-    WordReadyFrame = 4'd9
+    WordReadyFrame = 4'd9,
+    WordQLevel = 4'd10,
+    WordQDrift = 4'd11,
+    WordRObs = 4'd12,
+    WordInterval = 4'd13,
+    WordInnovationLo = 4'd14,
+    WordInnovationHi = 4'd15
   } word_e;
 
-  // filter state, value order level, drift, p00, p01, p11
-  logic [MaxContracts-1:0][NumWords-1:0][31:0] state_q;
+  // filter state, host words in the order level, drift, p00, p01, p11
+  kal_state_t [MaxContracts-1:0] state_q;
+  tod_t [MaxContracts-1:0] last_stamp_q;
+  logic [MaxContracts-1:0] last_valid_q;
+  kal_param_t [MaxContracts-1:0] param_q;
+  logic [MaxContracts-1:0][31:0] interval_q;
+  logic [MaxContracts-1:0][63:0] innovation_q;
   logic [NumWords-1:0][31:0] staging_q;
   logic [NumWords-1:0][31:0] capture_q;
   logic [MaxContracts-1:0][FixW-1:0] basis_q;
   logic [MaxContracts-1:0] freeze_q;
+
+  // staged values, the narrow ones saturated
+  function automatic logic signed [KalValueW-1:0] narrow(logic [StateW-1:0] value);
+    if (value[StateW-1:KalValueW-1] == '0 || value[StateW-1:KalValueW-1] == '1) begin
+      return value[KalValueW-1:0];
+    end
+    return {value[StateW-1], {(KalValueW - 1) {!value[StateW-1]}}};
+  endfunction
+
+  kal_state_t staged_state;
+
+  assign staged_state = '{
+          level: {staging_q[2], staging_q[1], staging_q[0]},
+          drift: narrow({staging_q[5], staging_q[4], staging_q[3]}),
+          p00: narrow({staging_q[8], staging_q[7], staging_q[6]}),
+          p01: narrow({staging_q[11], staging_q[10], staging_q[9]}),
+          p11: narrow({staging_q[14], staging_q[13], staging_q[12]})
+      };
 
   // snapshot of the staged level, rounded to nearest with ties up
   logic signed [StateW-DropBits:0] level_shifted;
@@ -73,6 +102,7 @@ module lpt_kalman
 
   // observation slots
   logic [MaxContracts-1:0] capture;
+  logic [MaxContracts-1:0] take;
   logic [MaxContracts-1:0] pending;
   logic [MaxContracts-1:0] ready;
   logic [MaxContracts-1:0][FixW-1:0] ready_value;
@@ -95,9 +125,11 @@ module lpt_kalman
           .clk             (clk),
           .rst_ni          (rst_ni),
           .capture_i       (capture[c]),
+          .take_i          (take[c]),
           .value_i         (obs_i.value),
           .stamp_i         (obs_i.stamp),
           .frame_id_i      (obs_i.frame_id),
+          .wait_set_i      (obs_i.wait_set),
           .vbus_i          (vbus_i),
           .vsb_i           (vsb_i),
           .pending_o       (pending[c]),
@@ -122,12 +154,70 @@ module lpt_kalman
     end
   end
 
+  // round-robin start of one update at a time
+  logic [MaxContracts-1:0] eligible;
+  logic [ContractW-1:0] next_q;
+  logic [ContractW-1:0] pick;
+  logic pick_valid;
+  logic engine_busy;
+  logic start;
+  logic [ContractW-1:0] busy_contract_q;
+  logic cancel_q;
+
+  assign eligible = ready & ~freeze_q;
+
+  always_comb begin
+    pick = '0;
+    pick_valid = 1'b0;
+    for (int offset = MaxContracts - 1; offset >= 0; offset--) begin
+      if (eligible[ContractW'(next_q+ContractW'(offset))]) begin
+        pick = ContractW'(next_q + ContractW'(offset));
+        pick_valid = 1'b1;
+      end
+    end
+  end
+
+  assign start = pick_valid && !engine_busy;
+
+  always_comb begin
+    take = '0;
+    take[pick] = start;
+  end
+
+  logic engine_done;
+  kal_state_t engine_state;
+  logic signed [FixW-1:0] engine_basis;
+  logic [31:0] engine_interval;
+  logic signed [63:0] engine_innovation;
+  tod_t engine_stamp;
+
+  lpt_kalman_engine u_engine (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .start_i     (start),
+      .obs_value_i (ready_value[pick]),
+      .obs_stamp_i (ready_stamp[pick]),
+      .state_i     (state_q[busy_contract_q]),
+      .last_stamp_i(last_stamp_q[busy_contract_q]),
+      .last_valid_i(last_valid_q[busy_contract_q]),
+      .param_i     (param_q[busy_contract_q]),
+      .busy_o      (engine_busy),
+      .done_o      (engine_done),
+      .state_o     (engine_state),
+      .basis_o     (engine_basis),
+      .interval_o  (engine_interval),
+      .innovation_o(engine_innovation),
+      .stamp_o     (engine_stamp)
+  );
+
   // counters
   logic [31:0] taken_q;
   logic [31:0] discarded_q;
   logic [31:0] replaced_q;
   logic [31:0] ready_count_q;
   logic [31:0] frozen_q;
+  logic [31:0] updates_q;
+  logic [31:0] cancelled_q;
   logic [ 4:0] discarded_sum;
   logic [ 4:0] ready_sum;
   logic [ 3:0] replaced_sum;
@@ -149,6 +239,10 @@ module lpt_kalman
   logic [4:0] discarded_sum_q;
   logic [4:0] ready_sum_q;
   logic [3:0] replaced_sum_q;
+  logic update_event_q;
+  logic cancel_event_q;
+  logic update_write;
+  logic update_cancel;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -157,12 +251,16 @@ module lpt_kalman
       discarded_sum_q <= '0;
       ready_sum_q <= '0;
       replaced_sum_q <= '0;
+      update_event_q <= 1'b0;
+      cancel_event_q <= 1'b0;
     end else begin
       taken_event_q <= |capture;
       frozen_event_q <= frozen_drop;
       discarded_sum_q <= discarded_sum;
       ready_sum_q <= ready_sum;
       replaced_sum_q <= replaced_sum;
+      update_event_q <= update_write;
+      cancel_event_q <= update_cancel;
     end
   end
 
@@ -173,12 +271,16 @@ module lpt_kalman
       replaced_q <= '0;
       ready_count_q <= '0;
       frozen_q <= '0;
+      updates_q <= '0;
+      cancelled_q <= '0;
     end else begin
       taken_q <= taken_q + 32'(taken_event_q);
       discarded_q <= discarded_q + 32'(discarded_sum_q);
       replaced_q <= replaced_q + 32'(replaced_sum_q);
       ready_count_q <= ready_count_q + 32'(ready_sum_q);
       frozen_q <= frozen_q + 32'(frozen_event_q);
+      updates_q <= updates_q + 32'(update_event_q);
+      cancelled_q <= cancelled_q + 32'(cancel_event_q);
     end
   end
 
@@ -196,6 +298,7 @@ module lpt_kalman
   logic [NumShadow-1:0][31:0] shadow_q;
   logic shadow_basis;
   logic shadow_ready;
+  logic shadow_innovation;
   logic [ContractW-1:0] cmd_contract;
   op_e cmd_op;
   logic cmd_ok;
@@ -218,6 +321,7 @@ module lpt_kalman
     reg_rdata = '0;
     shadow_basis = 1'b0;
     shadow_ready = 1'b0;
+    shadow_innovation = 1'b0;
     if (reg_req_i.addr[1:0] != 2'b00) begin
       reg_hit = 1'b0;
     end else if (in_global) begin
@@ -232,6 +336,8 @@ module lpt_kalman
             4'h6: reg_rdata = replaced_q;
             4'h7: reg_rdata = ready_count_q;
             4'h8: reg_rdata = frozen_q;
+            4'h9: reg_rdata = updates_q;
+            4'hA: reg_rdata = cancelled_q;
             default: reg_hit = 1'b0;
           endcase
         end
@@ -260,7 +366,7 @@ module lpt_kalman
           reg_rdata = basis_q[contract][31:0];
           shadow_basis = 1'b1;
         end
-        WordBasisHi, WordReadyValueHi: reg_rdata = shadow_q[0];
+        WordBasisHi, WordReadyValueHi, WordInnovationHi: reg_rdata = shadow_q[0];
         WordObsStatus: reg_rdata = {30'h0, ready[contract], pending[contract]};
         WordReadyValueLo: begin
           reg_rdata = ready_value[contract][31:0];
@@ -270,6 +376,14 @@ module lpt_kalman
         WordReadySecLo: reg_rdata = shadow_q[2];
         WordReadySecHi: reg_rdata = shadow_q[3];
         WordReadyFrame: reg_rdata = shadow_q[4];
+        WordQLevel: reg_rdata = param_q[contract].q_level;
+        WordQDrift: reg_rdata = param_q[contract].q_drift;
+        WordRObs: reg_rdata = param_q[contract].r_obs;
+        WordInterval: reg_rdata = interval_q[contract];
+        WordInnovationLo: begin
+          reg_rdata = innovation_q[contract][31:0];
+          shadow_innovation = 1'b1;
+        end
         default: reg_hit = 1'b0;
       endcase
     end
@@ -286,6 +400,9 @@ module lpt_kalman
       if (reg_read && reg_hit && shadow_basis) begin
         shadow_q[0] <= basis_q[contract][63:32];
       end
+      if (reg_read && reg_hit && shadow_innovation) begin
+        shadow_q[0] <= innovation_q[contract][63:32];
+      end
       if (reg_read && reg_hit && shadow_ready) begin
         shadow_q[0] <= ready_value[contract][63:32];
         shadow_q[1] <= ready_stamp[contract].ns;
@@ -301,18 +418,51 @@ module lpt_kalman
   // writes and commands in the acknowledge cycle
   logic cmd_write;
   logic staging_write;
+  logic param_write;
+  logic init;
+  logic cancel_now;
 
   assign cmd_write = reg_write && in_global && (reg_req_i.addr[7:2] == 6'h00);
   assign staging_write = reg_write && in_global && (reg_req_i.addr[7:6] == 2'b01)
                       && (32'(global_word) < NumWords);
+  assign param_write = reg_write && in_contract
+                    && (word == WordQLevel || word == WordQDrift || word == WordRObs);
+  assign init = cmd_write && (cmd_op == OpInit);
+
+  // an initialization of the contract under update wins over the update
+  assign cancel_now = init && ((start && cmd_contract == pick)
+                    || (engine_busy && cmd_contract == busy_contract_q));
+  assign update_write = engine_done && !cancel_q && !cancel_now;
+  assign update_cancel = engine_done && (cancel_q || cancel_now);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= '0;
-      staging_q <= '0;
-      capture_q <= '0;
-      basis_q   <= '0;
-      freeze_q  <= '0;
+      next_q <= '0;
+      busy_contract_q <= '0;
+      cancel_q <= 1'b0;
+    end else begin
+      if (start) begin
+        next_q <= pick + ContractW'(1);
+        busy_contract_q <= pick;
+        cancel_q <= cancel_now;
+      end else if (cancel_now) begin
+        cancel_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= '0;
+      last_stamp_q <= '0;
+      last_valid_q <= '0;
+      param_q      <= '0;
+      interval_q   <= '0;
+      innovation_q <= '0;
+      staging_q    <= '0;
+      capture_q    <= '0;
+      basis_q      <= '0;
+      freeze_q     <= '0;
     end else begin
       if (staging_write) begin
         staging_q[global_word] <= reg_req_i.wdata;
@@ -320,12 +470,34 @@ module lpt_kalman
       if (reg_write && in_global && (reg_req_i.addr[7:2] == 6'h01)) begin
         freeze_q <= reg_req_i.wdata[MaxContracts-1:0] & MaxContracts'((1 << NumContracts) - 1);
       end
-      if (cmd_write && (cmd_op == OpInit)) begin
-        state_q[cmd_contract] <= staging_q;
+      if (param_write) begin
+        unique case (word)
+          WordQLevel: param_q[contract].q_level <= reg_req_i.wdata;
+          WordQDrift: param_q[contract].q_drift <= reg_req_i.wdata;
+          default: param_q[contract].r_obs <= reg_req_i.wdata;
+        endcase
+      end
+      if (update_write) begin
+        state_q[busy_contract_q] <= engine_state;
+        basis_q[busy_contract_q] <= engine_basis;
+        last_stamp_q[busy_contract_q] <= engine_stamp;
+        last_valid_q[busy_contract_q] <= 1'b1;
+        interval_q[busy_contract_q] <= engine_interval;
+        innovation_q[busy_contract_q] <= engine_innovation;
+      end
+      if (init) begin
+        state_q[cmd_contract] <= staged_state;
         basis_q[cmd_contract] <= staged_basis;
+        last_valid_q[cmd_contract] <= 1'b0;
       end
       if (cmd_write && (cmd_op == OpCapture)) begin
-        capture_q <= state_q[cmd_contract];
+        capture_q <= {
+          StateW'(state_q[cmd_contract].p11),
+          StateW'(state_q[cmd_contract].p01),
+          StateW'(state_q[cmd_contract].p00),
+          StateW'(state_q[cmd_contract].drift),
+          state_q[cmd_contract].level
+        };
       end
     end
   end
@@ -349,11 +521,25 @@ module lpt_kalman
   assert property (@(posedge clk) disable iff (!rst_ni)
     obs_i.valid |-> 32'(obs_i.contract) < NumContracts)
   else $error("observation of a contract that is not built");
-  a_basis_on_init :
+  for (genvar c = 0; c < MaxContracts; c++) begin : gen_basis_checks
+    logic own_write;
+
+    assign own_write = (update_write && busy_contract_q == ContractW'(c))
+                    || (init && cmd_contract == ContractW'(c));
+
+    a_basis_on_own_write :
+    assert property (@(posedge clk) disable iff (!rst_ni) !own_write |=> $stable(basis_o[c]))
+    else $error("snapshot of contract %0d changed without its own write", c);
+  end
+  a_one_take :
+  assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(take))
+  else $error("two ready slots taken in one cycle");
+  a_start_eligible :
+  assert property (@(posedge clk) disable iff (!rst_ni) start |-> ready[pick] && !freeze_q[pick])
+  else $error("update started without a ready observation");
+  a_done_busy_contract :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    !(cmd_write && (cmd_op == OpInit)) |=> $stable(
-      basis_q
-  ))
-  else $error("snapshot changed without a state change");
+    update_write |-> 32'(busy_contract_q) < NumContracts)
+  else $error("update of a contract that is not built");
 
 endmodule

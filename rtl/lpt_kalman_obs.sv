@@ -4,9 +4,11 @@ module lpt_kalman_obs
     input  logic                       clk,
     input  logic                       rst_ni,
     input  logic                       capture_i,
+    input  logic                       take_i,
     input  logic signed [    FixW-1:0] value_i,
     input  tod_t                       stamp_i,
     input  logic        [FrameIdW-1:0] frame_id_i,
+    input  frame_set_t                 wait_set_i,
     input  vbus_t       [NumPorts-1:0] vbus_i,
     input  vsb_t        [NumPorts-1:0] vsb_i,
     output logic                       pending_o,
@@ -19,22 +21,20 @@ module lpt_kalman_obs
     output logic        [         1:0] became_ready_o
 );
 
-  typedef logic [NumPorts-1:0][NumFrameIds-1:0] wait_t;
-
   typedef struct packed {
     logic signed [FixW-1:0] value;
     tod_t stamp;
     logic [FrameIdW-1:0] frame_id;
   } entry_t;
 
-  logic   pending_q;
-  wait_t  wait_q;
+  logic pending_q;
+  frame_set_t wait_q;
   entry_t entry_q;
-  logic   ready_q;
+  logic ready_q;
   entry_t ready_entry_q;
 
   // effect of this cycle's broadcasts on a wait set
-  function automatic logic hits_bad(wait_t wait_set, vbus_t [NumPorts-1:0] vbus);
+  function automatic logic hits_bad(frame_set_t wait_set, vbus_t [NumPorts-1:0] vbus);
     logic bad;
     bad = 1'b0;
     for (int p = 0; p < NumPorts; p++) begin
@@ -48,8 +48,8 @@ module lpt_kalman_obs
     return bad;
   endfunction
 
-  function automatic wait_t clear_good(wait_t wait_set, vbus_t [NumPorts-1:0] vbus);
-    wait_t remaining;
+  function automatic frame_set_t clear_good(frame_set_t wait_set, vbus_t [NumPorts-1:0] vbus);
+    frame_set_t remaining;
     remaining = wait_set;
     for (int p = 0; p < NumPorts; p++) begin
       if (vbus[p].done && vbus[p].good) begin
@@ -60,32 +60,36 @@ module lpt_kalman_obs
   endfunction
 
   // held observation
-  logic  old_discard;
-  logic  old_ready;
-  logic  old_waiting;
-  wait_t old_wait;
+  logic old_discard;
+  logic old_ready;
+  logic old_waiting;
+  frame_set_t old_wait;
 
   assign old_discard = pending_q && hits_bad(wait_q, vbus_i);
   assign old_wait = clear_good(wait_q, vbus_i);
   assign old_ready = pending_q && !old_discard && (old_wait == '0);
   assign old_waiting = pending_q && !old_discard && !old_ready;
 
-  // new observation
-  wait_t  new_wait_in;
-  wait_t  new_wait;
-  logic   own_bad;
-  logic   new_discard;
-  logic   new_ready;
+  // new observation, waiting on the frames open in its decision cycle
+  frame_set_t new_wait_in;
+  frame_set_t resolved_bad;
+  frame_set_t new_wait;
+  logic own_bad;
+  logic set_bad;
+  logic new_discard;
+  logic new_ready;
   entry_t new_entry;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      new_wait_in[p] = vsb_i[p].pending;
+      new_wait_in[p]  = wait_set_i[p] & vsb_i[p].pending;
+      resolved_bad[p] = wait_set_i[p] & ~vsb_i[p].pending & vsb_i[p].bad;
     end
   end
 
   assign own_bad = vsb_i[FutPort].bad[frame_id_i] && !vsb_i[FutPort].pending[frame_id_i];
-  assign new_discard = capture_i && (own_bad || hits_bad(new_wait_in, vbus_i));
+  assign set_bad = (resolved_bad != '0);
+  assign new_discard = capture_i && (own_bad || set_bad || hits_bad(new_wait_in, vbus_i));
   assign new_wait = clear_good(new_wait_in, vbus_i);
   assign new_ready = capture_i && !new_discard && (new_wait == '0);
   assign new_entry = '{value: value_i, stamp: stamp_i, frame_id: frame_id_i};
@@ -113,6 +117,8 @@ module lpt_kalman_obs
       end else if (old_ready) begin
         ready_q <= 1'b1;
         ready_entry_q <= entry_q;
+      end else if (take_i) begin
+        ready_q <= 1'b0;
       end
     end
   end
@@ -127,6 +133,9 @@ module lpt_kalman_obs
   assign became_ready_o = 2'(old_ready) + 2'(new_ready);
 
   // assertions
+  a_take_ready :
+  assert property (@(posedge clk) disable iff (!rst_ni) take_i |-> ready_q)
+  else $error("empty ready slot taken");
   a_pending_waits :
   assert property (@(posedge clk) disable iff (!rst_ni) pending_q |-> (wait_q != '0))
   else $error("pending observation with an empty wait set");

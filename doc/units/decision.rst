@@ -58,6 +58,10 @@ Ports
      - in
      - 1
      - trading halt from the risk gate
+   * - ``vsb_i[p]``
+     - in
+     - ``vsb_t``
+     - verdict scoreboard of port *p*
    * - ``obs_o``
      - out
      - ``obs_t``
@@ -221,9 +225,12 @@ An observation of contract *c* is taken in cycle *d* when all of these hold:
 
 ``ENABLE``, ``halt_i`` and the cooldown do not matter. ``obs_o`` is valid in
 cycle *d* + 6 with ``contract`` *c*, ``value`` = (``bid_px`` + ``ask_px``) x
-2^15 - *T* (exact, signed Q48.16), and the ``frame_id`` and ``stamp`` of
-``fut_trig_i`` of cycle *d*. At most one book changes per cycle, so there is at
-most one observation per cycle. In every other cycle ``obs_o.valid`` is clear.
+2^15 - *T* (exact, signed Q48.16), the ``frame_id`` and ``stamp`` of
+``fut_trig_i`` of cycle *d*, and ``wait_set`` entry *p* equal to
+``vsb_i[p].pending`` of cycle *d* for each port *p*. The filter holds the
+observation until these frames have good verdicts. At most one book changes
+per cycle, so there is at most one observation per cycle. In every other cycle
+``obs_o.valid`` is clear.
 
 Register writes
 ^^^^^^^^^^^^^^^

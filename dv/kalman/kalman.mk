@@ -1,0 +1,40 @@
+# Unit testbench of the basis filter update. The expected states come from
+# the reference update in kalman_ref.py, written from the specification, and
+# the vector generator fails when a tracking contract's fixed-point snapshot
+# is more than 2 LSB from the double-precision filter.
+
+KALMAN_BUILD ?= $(BUILD)/kalman_unit
+KALMAN_FILES := dv/kalman/kalman.f
+KALMAN_SEEDS ?= 1 2 3
+
+.PHONY: test-kalman
+
+test-kalman:
+	@mkdir -p $(KALMAN_BUILD); \
+	passed=0; failures=""; \
+	for seed in $(KALMAN_SEEDS); do \
+	  vectors=$(KALMAN_BUILD)/vectors.$$seed.txt; \
+	  log=$(KALMAN_BUILD)/kalman.$$seed.log; \
+	  python3 dv/kalman/gen_vectors.py $$seed $$vectors > $$log 2>&1 && status=0 || status=1; \
+	  if [ $$status = 0 ]; then \
+	    $(call sim_run,$(KALMAN_FILES),,tb,$$seed,+vectors=$$vectors) >> $$log 2>&1 || status=1; \
+	  fi; \
+	  if [ $$status = 0 ] && grep -q "^TEST kalman PASSED" $$log; then \
+	    passed=$$((passed + 1)); echo "PASS kalman.$$seed"; \
+	  else \
+	    failures="$$failures kalman.$$seed"; echo "FAIL kalman.$$seed ($$log)"; \
+	  fi; \
+	done; \
+	echo "kalman: $$passed passed, $$(echo $$failures | wc -w) failed"; \
+	[ -z "$$failures" ] || { echo "failing:$$failures"; exit 1; }
+
+# the filter alone through synthesis at the slow corner
+KALMAN_SYNTH := $(BUILD)/synth_kalman
+
+.PHONY: synth-kalman
+
+synth-kalman:
+	mkdir -p $(KALMAN_SYNTH)
+	grep '^rtl/' $(KALMAN_FILES) > $(KALMAN_SYNTH)/files.f
+	$(call synth_run,$(KALMAN_SYNTH)/files.f,lpt_kalman,$(ASAP7_SLOW_LIBS),$(ASAP7_DONT_USE),syn/lpt_kalman.sdc,$(KALMAN_SYNTH)/lpt_kalman.v,$(KALMAN_SYNTH)/cells.txt) > $(KALMAN_SYNTH)/synth.log 2>&1 || { tail -n 20 $(KALMAN_SYNTH)/synth.log; exit 1; }
+	grep -E 'FLOW-04[06]' $(KALMAN_SYNTH)/synth.log

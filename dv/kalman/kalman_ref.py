@@ -1,0 +1,106 @@
+#!/usr/bin/env python3
+"""Fixed-point and double-precision basis filter update, written from the
+update arithmetic of the basis filter specification."""
+
+M64 = (1 << 64) - 1
+
+
+def rnd(value, shift):
+    if shift > 0:
+        return (value + (1 << (shift - 1))) >> shift
+    return value << -shift
+
+
+def sat(value, bits):
+    high = (1 << (bits - 1)) - 1
+    return max(-high - 1, min(high, value))
+
+
+def pos(value):
+    return max(value, 0)
+
+
+def seed(index):
+    return (2**20 + 513 + 2 * index) // (2 * (513 + 2 * index))
+
+
+def interval(last, stamp, valid):
+    if not valid:
+        return 0
+    delta = (stamp[0] - last[0]) * 10**9 + (stamp[1] - last[1])
+    if delta < 0:
+        return 0
+    return min(delta, 2**32 - 1)
+
+
+def update(state, params, z, dt):
+    """state: level, drift, p00, p01, p11 as integers; returns the new state,
+    the innovation and the gains."""
+    level, drift, p00, p01, p11 = state
+    q0, q1, r = params
+    p01_old = p01
+    p01 = sat(p01 + sat(rnd(dt * p11, 32), 64), 64)
+    level = sat(level + rnd(drift * dt, 32), 96)
+    u = sat(p01_old + p01, 64)
+    p00 = sat(p00 + rnd(q0 * dt, 8), 64)
+    p00 = pos(sat(p00 + sat(rnd(dt * u, 32), 64), 64))
+    p11 = pos(sat(p11 + rnd(q1 * dt, 16), 64))
+    s = min(p00 + (r << 24), 2**63 - 1)
+    y = sat(rnd((z << 32) - level, 16), 64)
+    if s == 0:
+        return (level, drift, p00, p01, p11), y, 0, 0
+    shift = 62 - (s.bit_length() - 1)
+    x = (s << shift) >> 30
+    recip = seed((x >> 24) & 255) << 22
+    for _ in range(2):
+        e = sat(2**64 - x * recip, 64)
+        recip = sat(recip + sat(rnd(recip * e, 64), 64), 64)
+    k0 = min(rnd(p00 * recip, 32 - shift), 2**62)
+    k1 = sat(rnd(p01 * recip, 54 - shift), 64)
+    level = sat(level + rnd(k0 * y, 46), 96)
+    drift = sat(drift + sat(rnd(k1 * y, 24), 64), 64)
+    p11 = pos(sat(p11 - sat(rnd(k1 * p01, 40), 64), 64))
+    p00 = rnd(k0 * r, 38)
+    p01 = sat(rnd(k1 * r, 16), 64)
+    return (level, drift, p00, p01, p11), y, k0, k1
+
+
+def update_double(state, params, z, dt):
+    level, drift, p00, p01, p11 = state
+    q0, q1, r = params
+    level += drift * dt
+    p01_old = p01
+    p01 += dt * p11
+    p00 = max(0.0, p00 + dt * (p01_old + p01) + q0 * dt)
+    p11 = max(0.0, p11 + q1 * dt)
+    s = p00 + r
+    if s <= 0:
+        return (level, drift, p00, p01, p11)
+    k0 = p00 / s
+    k1 = p01 / s
+    y = z - level
+    level += k0 * y
+    drift += k1 * y
+    p11 = max(0.0, p11 - k1 * p01)
+    return (level, drift, k0 * r, k1 * r, p11)
+
+
+SCALES = (2.0**-48, 2.0**-80, 2.0**-48, 2.0**-80, 2.0**-112)
+PARAM_SCALES = (2.0**-56, 2.0**-128, 2.0**-24)
+
+
+def to_double(state):
+    return tuple(v * sc for v, sc in zip(state, SCALES))
+
+
+def params_double(params):
+    return tuple(v * sc for v, sc in zip(params, PARAM_SCALES))
+
+
+def snapshot(level):
+    return sat(rnd(level, 32), 64)
+
+
+def snapshot_double(level):
+    import math
+    return math.floor(level * 2**16 + 0.5)

@@ -1,0 +1,11 @@
+# basis filter alone, at the engine clock; library time unit is the picosecond
+set clock_period 2560
+create_clock -name clk -period $clock_period [get_ports clk]
+
+set data_inputs [get_ports {obs_i* vbus_i* vsb_i* reg_req_i*}]
+set_input_delay -clock clk -max 500 $data_inputs
+set_input_delay -clock clk -min 50 $data_inputs
+set_output_delay -clock clk -max 500 [all_outputs]
+set_output_delay -clock clk -min 50 [all_outputs]
+
+set_false_path -from [get_ports rst_ni]
