@@ -4,6 +4,7 @@ module lpt_order_tx
     parameter cfg_t Cfg = DefaultCfg,
     parameter type order_t = lpt_pkg::order_t,
     parameter type rpt_t = lpt_pkg::order_rpt_t,
+    parameter type host_t = lpt_pkg::host_rpt_t,
     parameter type req_t = lpt_pkg::reg_req_t,
     parameter type rsp_t = lpt_pkg::reg_rsp_t
 ) (
@@ -11,16 +12,19 @@ module lpt_order_tx
     input logic rst_ni,
 
     input order_t                order_i,
+    input logic                  order_req_valid_i,
     input logic                  kill_i,
     input vbus_t  [NumPorts-1:0] vbus_i,
     input vsb_t   [NumPorts-1:0] vsb_i,
     input tod_t                  tod_i,
+    input logic   [        31:0] rcv_ptr_i,
 
     output logic     [65:0] tx_block_o,
     output logic            order_room_o,
     output release_t        release_o,
     output rpt_t            report_o,
     output event_t          event_o,
+    output host_t           host_rpt_o,
 
     input  req_t reg_req_i,
     output rsp_t reg_rsp_o
@@ -32,7 +36,10 @@ module lpt_order_tx
   localparam int unsigned NumFields = 10;
   localparam int unsigned SumFields = 8;
   localparam int unsigned TemplateWords = 16;
+  localparam int unsigned HostWords = 32;
+  localparam int unsigned HostFields = 5;
   localparam int unsigned PadW = 8;
+  localparam int unsigned AheadW = LatRisk - 1;
 
   // configuration and session
   logic [TemplateWords-1:0][63:0] template_words;
@@ -46,7 +53,22 @@ module lpt_order_tx
   logic [MaxContracts-1:0][InstIdW-1:0] instrument;
   logic [15:0] ip_id;
   logic [31:0] send_ptr;
-  logic [31:0] recv_ptr;
+
+  // host frame
+  logic [HostWords-1:0][63:0] host_words;
+  logic [8:0] host_len;
+  logic host_patch;
+  logic host_invert;
+  logic [15:0] host_ip_base;
+  logic [15:0] host_tcp_base;
+  logic [HostFields-1:0][7:0] host_offset;
+  logic [HostFields-1:0] host_enable;
+  logic [HostFields-1:0] host_patched;
+  logic host_pending;
+  logic host_go;
+  logic start;
+  logic [AheadW-1:0] request_q;
+  logic request_ahead;
 
   // queue
   order_t head;
@@ -84,6 +106,10 @@ module lpt_order_tx
   logic [31:0] cur_ack_q;
   tod_t cur_stamp_q;
   logic started_q;
+  logic cur_host_q;
+  logic cur_patch_q;
+  logic cur_invert_q;
+  logic [8:0] cur_len_q;
 
   // builder inputs
   logic [OrderIdW-1:0] src_order_id;
@@ -97,6 +123,12 @@ module lpt_order_tx
   logic [7:0] cur_side;
   logic [15:0] ip_csum;
   logic [15:0] tcp_csum;
+  logic [SumFields-1:0] sum_odd;
+  logic [SumFields-1:0] sum_enable;
+  logic [15:0] sum_ip_base;
+  logic [15:0] sum_tcp_base;
+  logic flight_resolved;
+  logic flight_bad_any;
 
   // builder and encoder
   logic frame_ready;
@@ -110,10 +142,13 @@ module lpt_order_tx
   logic inverted;
   logic missing;
   logic frame_end;
+  logic order_end;
+  logic host_end;
   logic poison_end;
 
   // outputs
   logic report_valid_q;
+  logic host_valid_q;
   release_t release_q;
   event_t event_q;
 
@@ -146,15 +181,27 @@ module lpt_order_tx
       .field_offset_o  (field_offset),
       .field_enable_o  (field_enable),
       .instrument_o    (instrument),
+      .host_words_o    (host_words),
+      .host_len_o      (host_len),
+      .host_patch_o    (host_patch),
+      .host_invert_o   (host_invert),
+      .host_ip_base_o  (host_ip_base),
+      .host_tcp_base_o (host_tcp_base),
+      .host_offset_o   (host_offset),
+      .host_enable_o   (host_enable),
+      .host_pending_o  (host_pending),
+      .host_start_i    (host_go),
+      .host_end_i      (host_end),
       .ip_id_o         (ip_id),
       .send_ptr_o      (send_ptr),
-      .recv_ptr_o      (recv_ptr),
-      .ip_id_step_i    (go),
-      .send_advance_i  (frame_end && !inverted),
-      .count_sent_i    (frame_end),
-      .count_poisoned_i(frame_end && inverted),
+      .rcv_ptr_i       (rcv_ptr_i),
+      .ip_id_step_i    (go || (host_go && host_patch)),
+      .send_advance_i  (frame_end && !inverted && (!cur_host_q || cur_patch_q)),
+      .send_host_i     (cur_host_q),
+      .count_sent_i    (order_end),
+      .count_poisoned_i(poison_end),
       .count_purged_i  (purge),
-      .count_missing_i (frame_end && missing),
+      .count_missing_i (order_end && missing),
       .pad_beats_i     (pad_beats),
       .queue_count_i   (queue_count),
       .busy_i          (frame_busy)
@@ -179,19 +226,29 @@ module lpt_order_tx
   );
 
   assign frame_end = beat_valid && beat_term;
-  assign poison_end = frame_end && inverted;
+  assign order_end = frame_end && !cur_host_q;
+  assign host_end = frame_end && cur_host_q;
+  assign poison_end = order_end && inverted;
   assign go = frame_ready && !queue_empty && !slot_kill_q[read_slot_q] && !kill_i;
   assign purge = !queue_empty && slot_kill_q[read_slot_q] && !poison_end;
   assign pop = go || purge;
+
+  // a host frame takes the port only with no order queued, arriving or in the risk gate
+  assign request_ahead = order_req_valid_i || (|request_q);
+  assign host_go = frame_ready && host_pending && queue_empty && !push && !request_ahead;
+  assign host_patched = host_patch ? host_enable : '0;
+  assign start = go || host_go;
 
   // the risk gate samples room one cycle before its order arrives
   assign order_room_o = ready_q && ((queue_count + CountW'(push)) <= CountW'(QueueDepth - 1));
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q <= 1'b0;
+      ready_q   <= 1'b0;
+      request_q <= '0;
     end else begin
-      ready_q <= 1'b1;
+      ready_q   <= 1'b1;
+      request_q <= AheadW'({request_q, order_req_valid_i});
     end
   end
 
@@ -251,6 +308,9 @@ module lpt_order_tx
         flight_need_q <= slot_need[read_slot_q];
         flight_bad_q  <= slot_bad[read_slot_q];
         flight_id_q   <= slot_id_q[read_slot_q];
+      end else if (host_go) begin
+        flight_need_q <= '0;
+        flight_bad_q  <= '0;
       end else begin
         flight_need_q <= flight_need;
         flight_bad_q  <= flight_bad;
@@ -263,9 +323,14 @@ module lpt_order_tx
     if (go) begin
       cur_order_q <= head;
       cur_instrument_q <= instrument[head.req.contract];
+    end
+    if (start) begin
       cur_ip_id_q <= ip_id;
       cur_seq_q <= send_ptr;
-      cur_ack_q <= recv_ptr;
+      cur_ack_q <= rcv_ptr_i;
+      cur_len_q <= host_len;
+      cur_patch_q <= host_patch;
+      cur_invert_q <= host_invert;
     end
     if (started_q) begin
       cur_stamp_q <= tod_i;
@@ -274,9 +339,13 @@ module lpt_order_tx
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      started_q <= 1'b0;
+      started_q  <= 1'b0;
+      cur_host_q <= 1'b0;
     end else begin
-      started_q <= go;
+      started_q <= start;
+      if (start) begin
+        cur_host_q <= host_go;
+      end
     end
   end
 
@@ -292,7 +361,7 @@ module lpt_order_tx
       src_qty = head.req.qty;
       src_ip_id = ip_id;
       src_seq = send_ptr;
-      src_ack = recv_ptr;
+      src_ack = rcv_ptr_i;
     end else begin
       src_order_id = cur_order_q.order_id;
       src_instrument = cur_instrument_q;
@@ -309,6 +378,26 @@ module lpt_order_tx
     assign field_odd[field] = field_offset[field][0];
   end
 
+  // a host frame sums its identification, sequence and acknowledgment fields only
+  always_comb begin
+    sum_odd = field_odd;
+    sum_enable = field_enable[SumFields-1:0];
+    sum_ip_base = ip_base;
+    sum_tcp_base = tcp_base;
+    if (cur_host_q) begin
+      sum_enable = '0;
+      for (int field = 0; field < 3; field++) begin
+        sum_odd[SumFields-3+field] = host_offset[field][0];
+        sum_enable[SumFields-3+field] = host_patched[field];
+      end
+      sum_ip_base  = host_ip_base;
+      sum_tcp_base = host_tcp_base;
+    end
+  end
+
+  assign flight_resolved = cur_host_q || !(|flight_need_q);
+  assign flight_bad_any  = cur_host_q ? cur_invert_q : |flight_bad_q;
+
   lpt_tx_csum u_csum (
       .clk           (clk),
       .order_id_i    (cur_order_q.order_id),
@@ -319,10 +408,10 @@ module lpt_order_tx
       .ip_id_i       (cur_ip_id_q),
       .seq_i         (cur_seq_q),
       .ack_i         (cur_ack_q),
-      .field_odd_i   (field_odd),
-      .field_enable_i(field_enable[SumFields-1:0]),
-      .ip_base_i     (ip_base),
-      .tcp_base_i    (tcp_base),
+      .field_odd_i   (sum_odd),
+      .field_enable_i(sum_enable),
+      .ip_base_i     (sum_ip_base),
+      .tcp_base_i    (sum_tcp_base),
       .ip_csum_o     (ip_csum),
       .tcp_csum_o    (tcp_csum)
   );
@@ -335,6 +424,10 @@ module lpt_order_tx
       .max_frame_len_i(max_frame_len),
       .field_offset_i (field_offset),
       .field_enable_i (field_enable),
+      .host_words_i   (host_words),
+      .host_len_i     (host_len),
+      .host_offset_i  (host_offset),
+      .host_enable_i  (host_patched),
       .order_id_i     (src_order_id),
       .instrument_i   (src_instrument),
       .side_i         (src_side),
@@ -345,9 +438,10 @@ module lpt_order_tx
       .ack_i          (src_ack),
       .ip_csum_i      (ip_csum),
       .tcp_csum_i     (tcp_csum),
-      .start_i        (go),
-      .resolved_i     (!(|flight_need_q)),
-      .bad_i          (|flight_bad_q),
+      .start_i        (start),
+      .start_host_i   (host_go),
+      .resolved_i     (flight_resolved),
+      .bad_i          (flight_bad_any),
       .ready_o        (frame_ready),
       .busy_o         (frame_busy),
       .beat_valid_o   (beat_valid),
@@ -363,7 +457,7 @@ module lpt_order_tx
   lpt_tx_pcs u_pcs (
       .clk         (clk),
       .rst_ni      (rst_ni),
-      .start_i     (go),
+      .start_i     (start),
       .beat_valid_i(beat_valid),
       .beat_fcs_i  (beat_fcs),
       .beat_term_i (beat_term),
@@ -377,10 +471,12 @@ module lpt_order_tx
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       report_valid_q <= 1'b0;
+      host_valid_q <= 1'b0;
       release_q <= '0;
       event_q <= '0;
     end else begin
-      report_valid_q <= frame_end;
+      report_valid_q <= order_end;
+      host_valid_q <= host_end;
 
       release_q <= '0;
       if (poison_end) begin
@@ -422,6 +518,17 @@ module lpt_order_tx
     report_o.fcs_inverted = inverted;
   end
 
+  always_comb begin
+    host_rpt_o = '0;
+    host_rpt_o.valid = host_valid_q;
+    host_rpt_o.tx_stamp = cur_stamp_q;
+    host_rpt_o.length = cur_len_q;
+    host_rpt_o.patched = cur_patch_q;
+    host_rpt_o.tcp_seq = cur_patch_q ? cur_seq_q : '0;
+    host_rpt_o.tcp_ack = cur_patch_q ? cur_ack_q : '0;
+    host_rpt_o.fcs_inverted = cur_invert_q;
+  end
+
   assign release_o = release_q;
   assign event_o   = event_q;
 
@@ -444,8 +551,24 @@ module lpt_order_tx
     frame_end && !inverted |-> !(|flight_bad_q) && !(|flight_need_q))
   else $error("order reported good with a bad or missing verdict");
   a_report_source_held :
-  assert property (@(posedge clk) disable iff (!rst_ni) frame_end |-> !go)
+  assert property (@(posedge clk) disable iff (!rst_ni) frame_end |-> !start)
   else $error("order replaced before its report");
+  a_one_start :
+  assert property (@(posedge clk) disable iff (!rst_ni) !(go && host_go))
+  else $error("order and host frame started together");
+  a_host_after_orders :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    host_go |-> queue_empty && !push && !order_req_valid_i && !(|request_q))
+  else $error("host frame started with an order queued, arriving or requested");
+  a_order_requested :
+  assert property (@(posedge clk) disable iff (!rst_ni) order_i.req.valid |-> $past(
+      order_req_valid_i, LatRisk
+  ))
+  else $error("order arrived without its request from the decision unit");
+  a_host_fcs :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    frame_end && cur_host_q |-> inverted == cur_invert_q && !missing && pad_beats == '0)
+  else $error("host frame fcs or pad not as asked");
   a_release_with_poison :
   assert property (@(posedge clk) disable iff (!rst_ni)
     report_valid_q && inverted |-> release_q.valid && (release_q.entry == cur_order_q.entry))

@@ -2,7 +2,9 @@ module lpt_tx_frame
   import lpt_pkg::*;
 #(
     localparam int unsigned NumFields = 10,
+    localparam int unsigned HostFields = 5,
     localparam int unsigned TemplateWords = 16,
+    localparam int unsigned HostWords = 32,
     localparam int unsigned PadW = 8
 ) (
     input logic clk,
@@ -14,6 +16,10 @@ module lpt_tx_frame
     input logic [             10:0]       max_frame_len_i,
     input logic [    NumFields-1:0][ 6:0] field_offset_i,
     input logic [    NumFields-1:0]       field_enable_i,
+    input logic [    HostWords-1:0][63:0] host_words_i,
+    input logic [              8:0]       host_len_i,
+    input logic [   HostFields-1:0][ 7:0] host_offset_i,
+    input logic [   HostFields-1:0]       host_enable_i,
 
     // field values, of the queue head in the start cycle and of the order in flight after it
     input logic [OrderIdW-1:0] order_id_i,
@@ -29,6 +35,7 @@ module lpt_tx_frame
 
     // control
     input  logic start_i,
+    input  logic start_host_i,
     input  logic resolved_i,
     input  logic bad_i,
     output logic ready_o,
@@ -50,8 +57,10 @@ module lpt_tx_frame
   localparam int unsigned Lanes = 8;
   localparam int unsigned FieldIndexW = 6;
   localparam int unsigned FieldBytes = 2 ** FieldIndexW;
-  localparam int unsigned BeatW = 5;
-  localparam int unsigned PositionW = 8;
+  localparam int unsigned BeatW = 6;
+  localparam int unsigned PositionW = 9;
+  localparam int unsigned OffsetW = 8;
+  localparam int unsigned FirstHostField = NumFields - HostFields;
   localparam int unsigned GapW = 2;
 
   // cycles from the terminate beat to the next start, gap blocks plus one
@@ -67,8 +76,9 @@ module lpt_tx_frame
   logic [BeatW-1:0] beat_q;
   logic [PadW-1:0] pad_q;
   logic [GapW-1:0] gap_q;
-  logic [7:0] len_q;
+  logic [8:0] len_q;
   logic [PadW-1:0] pad_max_q;
+  logic host_q;
 
   logic [BeatW-1:0] tail_beat;
   logic [2:0] fcs_lane;
@@ -81,6 +91,9 @@ module lpt_tx_frame
   logic [PadW-1:0] pad_max;
 
   logic [BeatW-1:0] next_beat;
+  logic next_host;
+  logic [NumFields-1:0][OffsetW-1:0] next_offset;
+  logic [NumFields-1:0] next_enable;
   logic [63:0] word_q;
   logic [Lanes-1:0] next_hit;
   logic [Lanes-1:0][FieldIndexW-1:0] next_index;
@@ -94,7 +107,7 @@ module lpt_tx_frame
   logic [63:0] data;
 
   // frame position
-  assign tail_beat = len_q[7:3];
+  assign tail_beat = len_q[8:3];
   assign fcs_lane = len_q[2:0];
   assign body = active_q && !last_q && (beat_q < tail_beat);
   assign tail = active_q && !last_q && (beat_q == tail_beat);
@@ -123,6 +136,26 @@ module lpt_tx_frame
     end
   end
 
+  // an idle port prefetches beat 0 of an order, and a host frame takes its beat 0 unpatched
+  assign next_host = start_i ? start_host_i : (active_q && host_q);
+
+  // host frames patch the session fields only
+  always_comb begin
+    for (int field = 0; field < NumFields; field++) begin
+      next_offset[field] = {1'b0, field_offset_i[field]};
+      next_enable[field] = field_enable_i[field];
+      if (next_host) begin
+        next_enable[field] = 1'b0;
+      end
+    end
+    if (next_host) begin
+      for (int field = 0; field < HostFields; field++) begin
+        next_offset[FirstHostField+field] = host_offset_i[field];
+        next_enable[FirstHostField+field] = host_enable_i[field];
+      end
+    end
+  end
+
   // field map of the next beat
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -130,8 +163,8 @@ module lpt_tx_frame
       next_hit[lane]   = 1'b0;
       next_index[lane] = '0;
       for (int field = NumFields - 1; field >= 0; field--) begin
-        relative[lane][field] = position[lane] - {1'b0, field_offset_i[field]};
-        if (field_enable_i[field] && (position[lane] >= {1'b0, field_offset_i[field]}) &&
+        relative[lane][field] = position[lane] - {1'b0, next_offset[field]};
+        if (next_enable[field] && (position[lane] >= {1'b0, next_offset[field]}) &&
             (relative[lane][field] < PositionW'(FieldLen[field]))) begin
           next_hit[lane] = 1'b1;
           next_index[lane] = FieldIndexW'(FieldBase[field]) + relative[lane][field][FieldIndexW-1:0];
@@ -141,7 +174,7 @@ module lpt_tx_frame
   end
 
   always_ff @(posedge clk) begin
-    word_q  <= template_i[next_beat[3:0]];
+    word_q  <= next_host ? host_words_i[next_beat[4:0]] : template_i[next_beat[3:0]];
     hit_q   <= next_hit;
     index_q <= next_index;
   end
@@ -170,7 +203,13 @@ module lpt_tx_frame
   // patch and mask
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      lane_byte[lane] = hit_q[lane] ? field_bytes[index_q[lane]] : word_q[8*lane+:8];
+      if (start_i && start_host_i) begin
+        lane_byte[lane] = host_words_i[0][8*lane+:8];
+      end else if (hit_q[lane]) begin
+        lane_byte[lane] = field_bytes[index_q[lane]];
+      end else begin
+        lane_byte[lane] = word_q[8*lane+:8];
+      end
       if (start_i || body || (tail && (pad_q == '0) && (3'(lane) < fcs_lane))) begin
         data[8*lane+:8] = lane_byte[lane];
       end else begin
@@ -191,8 +230,9 @@ module lpt_tx_frame
       beat_q <= '0;
       pad_q <= '0;
       gap_q <= '0;
-      len_q <= 8'd60;
+      len_q <= 9'd60;
       pad_max_q <= '0;
+      host_q <= 1'b0;
       beat_valid_o <= 1'b0;
       beat_fcs_o <= 1'b0;
       beat_term_o <= 1'b0;
@@ -209,8 +249,14 @@ module lpt_tx_frame
         last_q <= 1'b0;
         beat_q <= BeatW'(1);
         pad_q <= '0;
-        len_q <= template_len_i;
-        pad_max_q <= pad_max;
+        host_q <= start_host_i;
+        if (start_host_i) begin
+          len_q <= host_len_i;
+          pad_max_q <= '0;
+        end else begin
+          len_q <= {1'b0, template_len_i};
+          pad_max_q <= pad_max;
+        end
       end else if (active_q) begin
         if (last_q) begin
           active_q <= 1'b0;
@@ -247,8 +293,12 @@ module lpt_tx_frame
   assert property (@(posedge clk) disable iff (!rst_ni) active_q |-> beat_q <= tail_beat)
   else $error("beat index past the template");
   a_len_range :
-  assert property (@(posedge clk) disable iff (!rst_ni) len_q >= 8'd60 && len_q <= 8'd128)
-  else $error("latched template length out of range");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    len_q >= 9'd60 && len_q <= (host_q ? 9'd256 : 9'd128))
+  else $error("latched frame length out of range");
+  a_host_no_pad :
+  assert property (@(posedge clk) disable iff (!rst_ni) active_q && host_q |-> pad_q == '0)
+  else $error("pad beat in a host frame");
   a_gap_after_term :
   assert property (@(posedge clk) disable iff (!rst_ni) beat_valid_o && beat_term_o |-> !active_q)
   else $error("frame active after its terminate beat");

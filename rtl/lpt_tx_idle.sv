@@ -32,19 +32,18 @@ module lpt_tx_idle (
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       scrambler_q <= '1;
-      block_q <= '0;
+      block_q <= {IdleBlock, SyncCtrl};
     end else begin
       scrambler_q <= line_bits[PayloadW+ScramblerW-1:PayloadW];
       block_q <= {line_bits[PayloadW+ScramblerW-1:ScramblerW], SyncCtrl};
     end
   end
 
+  // an unscrambled idle holds the line through reset, so the link partner keeps block lock
   assign tx_block_o = block_q;
 
   a_control_sync :
-  assert property (@(posedge clk) disable iff (!rst_ni) $past(
-      rst_ni
-  ) |-> tx_block_o[1:0] == SyncCtrl)
+  assert property (@(posedge clk) disable iff (!rst_ni) tx_block_o[1:0] == SyncCtrl)
   else $error("idle transmitter sent a block without a control sync header");
 
 endmodule

@@ -96,9 +96,10 @@ module lpt_tx_pcs
     scrambled = stream[StateW+63:StateW];
   end
 
+  // the line holds an unscrambled idle through reset, so the link partner keeps block lock
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      tx_block_o <= '0;
+      tx_block_o <= {IdlePayload, SyncControl};
       state_q <= '1;
     end else begin
       tx_block_o <= {scrambled, sync};

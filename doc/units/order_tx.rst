@@ -10,7 +10,10 @@ verdicts of its trigger frames are known. After the template the transmitter
 sends zero pad beats until every trigger verdict has arrived, and then the FCS,
 inverted when a trigger frame was bad. With the port idle, an order on
 ``order_i`` in cycle *o* = *t* + 27 gives its start block on ``tx_block_o`` in
-cycle *o* + 2 = *t* + 29.
+cycle *o* + 2 = *t* + 29. The host can also send frames of its own on the port
+from a 256-byte buffer. They go out only while no order is queued or still in
+the risk gate, and an order whose request meets one already started waits for
+its end and the gap.
 
 Ports
 ^^^^^
@@ -34,6 +37,11 @@ Ports
      - in
      - ``order_t``
      - passed order, ``order_i.req.valid`` for one cycle
+   * - ``order_req_valid_i``
+     - in
+     - 1
+     - order request of the decision unit at the risk gate's input, for one
+       cycle, whether or not the gate passes it
    * - ``kill_i``
      - in
      - 1
@@ -50,6 +58,10 @@ Ports
      - in
      - ``tod_t``
      - time of day
+   * - ``rcv_ptr_i``
+     - in
+     - 32
+     - receive pointer of the order session, from the session unit
    * - ``tx_block_o``
      - out
      - 66
@@ -71,6 +83,11 @@ Ports
      - out
      - ``event_t``
      - poisoned-order events, source 9, from a register
+   * - ``host_rpt_o``
+     - out
+     - ``host_rpt_t``
+     - host frame report when a frame ends, ``valid`` for one cycle, from a
+       register
    * - ``reg_req_i``, ``reg_rsp_o``
      - in, out
      - ``reg_req_t``, ``reg_rsp_t``
@@ -79,17 +96,21 @@ Ports
 Cycle names
 ^^^^^^^^^^^
 
-The following cycles describe one order. Every formula below uses them.
+The following cycles describe one frame, an order or a host frame. Every
+formula below uses them.
 
 .. list-table::
    :header-rows: 1
 
    * - Name
      - Cycle
-   * - *o*
+   * - *q*
+     - the order's request is on ``order_req_valid_i`` (*t* + 25)
+   * - *o* = *q* + 2
      - the order is on ``order_i``
    * - *d*
-     - the order leaves the queue and its start block is encoded
+     - the order leaves the queue, or the host frame starts, and its start
+       block is encoded
    * - *s* = *d* + 1
      - the start block is on ``tx_block_o``
    * - *e*
@@ -248,7 +269,7 @@ Where enabled fields overlap, the lowest-numbered field gives the byte.
 
 The session values of an order are read in cycle *d*. The IPv4 identification
 is the value of ``IP_ID``, the sequence number is ``SEND_PTR`` and the
-acknowledgment number is ``RECV_PTR``, each as held in cycle *d*, so the
+acknowledgment number is ``rcv_ptr_i``, each as held in cycle *d*, so the
 sequence number is the send pointer when the start block is launched.
 ``IP_ID`` becomes ``IP_ID`` + 1 (modulo 2^16, so 0xFFFF wraps to 0x0000) at
 the edge that ends cycle *d*. Its reset value 0x0000 is the first
@@ -330,7 +351,7 @@ pad short, because the FCS waits for every trigger.
 Frame end
 ^^^^^^^^^
 
-In cycle *e* of each frame, from registers:
+In cycle *e* of each order, from registers:
 
 * ``report_o`` carries the order (``order.req.valid`` set), ``tx_stamp`` equal
   to ``tod_i`` of cycle *s*, ``tcp_seq`` equal to the sequence number of the
@@ -343,7 +364,7 @@ At the edge that ends cycle *e* - 1, ``SEND_PTR`` advances by
 ``TCP_PAYLOAD_LEN`` (modulo 2^32) when the FCS is good, and ``ORDERS_SENT``,
 ``ORDERS_POISONED``, ``PAD_BEATS`` and ``VERDICT_MISSING`` count. A host write
 to ``SEND_PTR`` acknowledged in cycle *e* - 1 wins over the advance, which is
-then lost.
+then lost. These counters count orders only.
 
 .. list-table:: ``EvOrderPoisoned`` data
    :header-rows: 1
@@ -379,8 +400,171 @@ again, and start behind the marked ones once those have left.
 Host frames
 ^^^^^^^^^^^
 
-Host frames sent through AXI4-Lite are not built yet. The port carries orders
-and idle blocks only.
+The host writes a frame of *H* bytes (60 to 256, without its FCS) into the
+host frame buffer ``HOST_BUF_i``, its length into ``HOST_LEN``, and starts it
+by writing 1 to ``HOST_SEND``. ``HOST_BUF_i`` holds frame bytes 4 *i* to
+4 *i* + 3, byte 4 *i* in bits 7:0. The buffer is 2,048 bits of flip-flops, and
+there is one, so the host writes the next frame only after the previous one
+has gone. A write to ``HOST_LEN`` stores the written length limited to the
+range 60 to 256 (after the byte strobes).
+
+A host frame is one frame on the port like an order, with *T* replaced by *H*
+and no pad. It has *F* = *H* + 4 bytes, and its blocks, its Terminate and the
+gap *g* after it follow the frame and inter-packet gap rules above. The
+previous frame in the order queue rule can be a host frame. ``MAX_FRAME_LEN``
+does not apply. The FCS is the CRC-32 of bytes 0 to *H* - 1, inverted when
+``HOST_CTRL.invert`` is set. Frame bytes come from the buffer, or from the
+patched fields below.
+
+.. list-table:: Host frame state
+   :header-rows: 1
+
+   * - Bit
+     - Set at the edge that ends
+     - Cleared at the edge that ends
+   * - ``HOST_STATUS.pending``
+     - the acknowledge cycle of a write of 1 to ``HOST_SEND.send``
+     - cycle *d* of the host frame
+   * - ``HOST_STATUS.busy``
+     - the acknowledge cycle of a write of 1 to ``HOST_SEND.send``
+     - cycle *e* - 1 of the host frame
+
+While ``busy`` is set, the host frame registers (``HOST_SEND``,
+``HOST_CTRL``, ``HOST_LEN``, ``HOST_PAYLOAD_LEN``, ``HOST_IP_CSUM_BASE``,
+``HOST_TCP_CSUM_BASE``, ``HOST_FIELD_*`` and ``HOST_BUF_i``) refuse writes. A
+write whose request is first presented in a cycle with ``busy`` set is
+acknowledged with ``err`` and changes nothing. Reads are served as usual. A
+send command is a write with byte strobe 0 set and bit 0 equal to 1, and any
+other write to ``HOST_SEND`` with ``busy`` low does nothing.
+
+Host frame start
+""""""""""""""""
+
+The host frame starts in cycle *d* (its start block is on ``tx_block_o`` in
+cycle *s* = *d* + 1) when all of the following hold in cycle *d*:
+
+* ``HOST_STATUS.pending`` is set,
+* the port is free, by the rule of the order queue,
+* the order queue is empty,
+* ``order_i.req.valid`` is low,
+* ``order_req_valid_i`` is low in cycle *d* - 1 and in cycle *d*.
+
+The last condition holds a host frame back while a request is in the risk
+gate, because its order can reach ``order_i`` in cycle *d* + 1 or *d* + 2. It
+applies to every request, passed or refused, since the gate's verdict is not
+known in time. An order therefore never waits for a host frame that had not
+started when its request left the decision unit, and a host frame waits for as
+long as requests keep arriving. Orders purged by a kill are in the queue until
+they leave it, so a host frame waits for them too.
+
+A host frame can still start between an order's trigger cycle *t* and its
+request cycle *q* = *t* + 25, and that order then waits for it. Holding host
+frames back for every trigger in flight would keep them off the port whenever
+a feed frame carries prices, which starves them on a busy feed, so the
+transmitter looks ahead only as far as the risk gate's input.
+
+Session patching
+""""""""""""""""
+
+A host frame is patched when ``HOST_CTRL.patch`` is set. It then takes the
+session values of cycle *d* exactly as an order does (``IP_ID``, ``SEND_PTR``
+and ``rcv_ptr_i``), and ``IP_ID`` steps at the edge that ends cycle *d*. Five
+fields are placed by the ``HOST_FIELD_*`` registers, each with an 8-bit byte
+offset and an enable bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bytes
+     - Value
+   * - ``HOST_FIELD_IP_ID``
+     - 2
+     - IPv4 identification
+   * - ``HOST_FIELD_TCP_SEQ``
+     - 4
+     - TCP sequence number
+   * - ``HOST_FIELD_TCP_ACK``
+     - 4
+     - TCP acknowledgment number
+   * - ``HOST_FIELD_IP_CSUM``
+     - 2
+     - IPv4 header checksum
+   * - ``HOST_FIELD_TCP_CSUM``
+     - 2
+     - TCP checksum
+
+Every field is big-endian. Placement follows the patched field rules of the
+order template with *H* in place of *T*, and where enabled fields overlap, the
+field higher in the table gives the byte. Frame bytes 0 to 7 are never patched,
+whatever the offsets. The checksums follow the checksum rules of the order
+template, with ``HOST_IP_CSUM_BASE`` plus the identification field for IPv4
+and ``HOST_TCP_CSUM_BASE`` plus the sequence and acknowledgment fields for
+TCP, and the same earliest bytes (16 for the IPv4 checksum field, 32 for the
+TCP checksum field).
+
+An unpatched host frame leaves exactly as written in the buffer, with its FCS.
+It changes neither ``IP_ID`` nor ``SEND_PTR``.
+
+Host frame end
+""""""""""""""
+
+At the edge that ends cycle *e* - 1 of a host frame, ``HOST_SENT`` counts, and
+for a patched frame whose FCS is good ``SEND_PTR`` advances by
+``HOST_PAYLOAD_LEN`` (modulo 2^32). A host write to ``SEND_PTR`` acknowledged
+in that cycle wins, as for orders. In cycle *e*, ``host_rpt_o`` carries the
+fields below from registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``valid``
+     - 1, in cycle *e* only
+   * - ``tx_stamp``
+     - ``tod_i`` of cycle *s*
+   * - ``length``
+     - *H*
+   * - ``patched``
+     - ``HOST_CTRL.patch``
+   * - ``tcp_seq``, ``tcp_ack``
+     - the sequence and acknowledgment numbers taken in cycle *d*, zero for an
+       unpatched frame
+   * - ``fcs_inverted``
+     - ``HOST_CTRL.invert``
+
+A host frame gives no ``report_o``, ``release_o`` or ``event_o``, and the
+``ORDERS_*``, ``PAD_BEATS`` and ``VERDICT_MISSING`` counters ignore it. A
+poisoned order between two patched host frames consumes no sequence space, so
+the second host frame carries the sequence number that follows the first.
+
+Wait of an order
+""""""""""""""""
+
+The wait is counted from the order's request cycle *q*. Take a host frame
+that starts in cycle *d*\ :sub:`h`, so its start block is on ``tx_block_o`` in
+cycle *d*\ :sub:`h` + 1. An order with *q* <= *d*\ :sub:`h` (requested before
+that start block) is never delayed by it. An order with *q* > *d*\ :sub:`h`
+and no other order ahead of it is on ``order_i`` in cycle *o* = *q* + 2 and
+leaves the queue in cycle max(*o* + 1, *e*\ :sub:`h` + *g*\ :sub:`h`). Its
+extra wait over an idle port is
+
+*W* = max(0, *e*\ :sub:`h` + *g*\ :sub:`h` - *q* - 3) cycles,
+
+which is less than the rest of the host frame after cycle *q* plus the gap.
+*W* is largest for *q* = *d*\ :sub:`h` + 1, where it is (*H* + 4) / 8 (integer
+division) plus *g*\ :sub:`h` - 2. The longest wait is 32 cycles, for
+*H* = 256 (*F* = 260, 32 data blocks and a Terminate in lane 4, so *g* = 2).
+
+Kill and reset of host frames
+"""""""""""""""""""""""""""""
+
+``kill_i`` does not act on host frames. A pending host frame stays pending and
+starts once the purged orders have left the queue, and a started one is sent in
+full, so the host can send a cancel right after a kill. Reset clears
+``pending`` and ``busy``, forgets a host frame in flight, and returns the
+buffer and every host frame register to its reset value.
 
 Registers
 ^^^^^^^^^
@@ -407,16 +591,21 @@ The host must not change the template, ``TEMPLATE_LEN``, the field registers or
 the checksum bases while an order is queued or being sent. Such a change can
 give that order a wrong frame or checksum, but it never changes the frame
 length or the timing of a frame that has started, because the length, *K* and
-*P*\ :sub:`max` are taken in cycle *d*. ``IP_ID``, ``SEND_PTR`` and
-``RECV_PTR`` may be written at any time with the effects given above.
+*P*\ :sub:`max` are taken in cycle *d*. ``IP_ID`` and ``SEND_PTR`` may be
+written at any time with the effects given above. ``RECV_PTR`` reads
+``rcv_ptr_i`` of the request cycle, and writes to it are ignored.
 
 Reset
 ^^^^^
 
-Reset empties the queue, forgets the frame in progress, returns every register
-to its reset value and sets the scrambler state to all ones. ``tx_block_o``
-holds all zeros in reset and in the first cycle after it, and idle blocks
-follow. ``release_o.valid``, ``report_o.order.req.valid`` and
+Reset empties the queue, forgets the frame in progress (an order or a host
+frame), returns every register and the host frame buffer to its reset value and
+sets the scrambler state to all ones. ``tx_block_o`` holds an unscrambled
+idle block (sync header 2'b01, payload 0x0000_0000_0000_001E as sent) in reset
+and in the first cycle after it, and scrambled idle blocks follow. The sync
+header stays valid through a reset of any length, so the link partner keeps
+block lock. Its descrambler gives errored blocks for the unscrambled ones and
+for the first scrambled block, and descrambles every later block correctly. ``release_o.valid``, ``report_o.order.req.valid``, ``host_rpt_o.valid`` and
 ``event_o.valid`` are low in reset and in the first cycle after it. Orders in
 the queue at reset are lost without a release, because the risk gate is reset
 at the same time.

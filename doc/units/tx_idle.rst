@@ -2,8 +2,7 @@ Idle transmitter
 ================
 
 ``lpt_tx_idle`` drives ``tx_block_o`` of the two cash ports, which never send
-frames. It sends one scrambled 25GBASE-R control block every cycle from
-reset on. While the port's receiver has block lock it sends idle, and while
+frames. It sends one 25GBASE-R control block every cycle, in reset as well. While the port's receiver has block lock it sends idle, and while
 it has none it sends remote fault, so the link partner learns that its
 transmission is not being received.
 
@@ -71,5 +70,10 @@ of the link partner locks after its 64 tests.
 Reset
 -----
 
-In reset ``tx_block_o`` holds all zeros (an invalid sync header). The first
-block after reset is remote fault, because the receive PCS has no lock then.
+In reset and in the first cycle after it, ``tx_block_o`` holds the idle block
+unscrambled, with sync header 2'b01 and payload bits 0x0000_0000_0000_001E as
+sent. The sync header stays valid through a reset of any length, so the link
+partner keeps block lock. Its descrambler gives errored blocks for the
+unscrambled ones and for the first scrambled block. The first scrambled block,
+in the second cycle after reset, is remote fault, because the receive PCS has
+no lock then.

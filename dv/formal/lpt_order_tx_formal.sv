@@ -5,9 +5,11 @@ module lpt_order_tx_formal
     input logic                        rst_ni,
     input logic                        track_i,
     input order_t                      order_i,
+    input logic                        order_req_valid_i,
     input logic                        kill_i,
     input vbus_t        [NumPorts-1:0] vbus_i,
     input tod_t                        tod_i,
+    input logic         [        31:0] rcv_ptr_i,
     input reg_req_t                    reg_req_i
 );
 
@@ -17,24 +19,28 @@ module lpt_order_tx_formal
   release_t release_o;
   order_rpt_t report_o;
   event_t event_o;
+  host_rpt_t host_rpt_o;
   reg_rsp_t reg_rsp_o;
 
   // built with Cfg set to the reduced build by the proof script
   lpt_order_tx u_dut (
-      .clk         (clk),
-      .rst_ni      (rst_ni),
-      .order_i     (order_i),
-      .kill_i      (kill_i),
-      .vbus_i      (vbus_i),
-      .vsb_i       (vsb_i),
-      .tod_i       (tod_i),
-      .tx_block_o  (tx_block_o),
-      .order_room_o(order_room_o),
-      .release_o   (release_o),
-      .report_o    (report_o),
-      .event_o     (event_o),
-      .reg_req_i   (reg_req_i),
-      .reg_rsp_o   (reg_rsp_o)
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .order_i          (order_i),
+      .order_req_valid_i(order_req_valid_i),
+      .kill_i           (kill_i),
+      .vbus_i           (vbus_i),
+      .vsb_i            (vsb_i),
+      .tod_i            (tod_i),
+      .rcv_ptr_i        (rcv_ptr_i),
+      .tx_block_o       (tx_block_o),
+      .order_room_o     (order_room_o),
+      .release_o        (release_o),
+      .report_o         (report_o),
+      .event_o          (event_o),
+      .host_rpt_o       (host_rpt_o),
+      .reg_req_i        (reg_req_i),
+      .reg_rsp_o        (reg_rsp_o)
   );
 
   logic tracking;
@@ -138,15 +144,19 @@ module lpt_order_tx_formal
     end
   end
 
-  // writes go to TEMPLATE_LEN and MAX_FRAME_LEN only, which set the frame
-  // and pad lengths, and the frame contents stay those of reset because the CRC
-  // over symbolic template words is out of the solver's reach at this depth
+  // writes go to TEMPLATE_LEN, MAX_FRAME_LEN, HOST_LEN and HOST_SEND only,
+  // which set the frame and pad lengths and put host frames between orders, and
+  // the frame contents stay those of reset because the CRC over symbolic
+  // template words is out of the solver's reach at this depth
   localparam logic [13:0] OffTemplateLen = 14'h004;
   localparam logic [13:0] OffMaxFrameLen = 14'h008;
+  localparam logic [13:0] OffHostSend = 14'h024;
+  localparam logic [13:0] OffHostLen = 14'h02C;
 
   always_comb begin
     if (reg_req_i.valid && reg_req_i.write) begin
-      assume ((reg_req_i.addr == OffTemplateLen) || (reg_req_i.addr == OffMaxFrameLen));
+      assume ((reg_req_i.addr == OffTemplateLen) || (reg_req_i.addr == OffMaxFrameLen) ||
+              (reg_req_i.addr == OffHostSend) || (reg_req_i.addr == OffHostLen));
     end
   end
 

@@ -2,13 +2,15 @@
 """Writes the order transmitter testbench's frames as a classic pcap file and checks it.
 
 The testbench prints one line per capture segment ("S name") and one per frame
-decoded from the wire ("F start end consistent inverted hex"). The frames of
-every segment whose frames are all real Ethernet, IPv4 and TCP packets go into
-one pcap file, which tshark reads back. Every frame must have valid IPv4 and
-TCP checksums and an FCS status that matches the testbench's expectation (bad
-exactly when the FCS was to be inverted). Within a segment the TCP sequence
-number must advance by the TCP payload length after each good frame and stay
-after each poisoned one.
+decoded from the wire ("F start end kind inverted hex"). Kind 1 is a real
+Ethernet, IPv4 and TCP packet of the session, kind 2 a host frame sent as
+written, whose FCS alone is checked, and kind 0 a frame with fields where no
+real packet has them. The frames of every segment without kind 0 go into one
+pcap file, which tshark reads back. Every frame must have an FCS status that
+matches the testbench's expectation (bad exactly when the FCS was to be
+inverted), and every kind 1 frame valid IPv4 and TCP checksums. Within a
+segment the TCP sequence number of kind 1 frames must advance by the TCP
+payload length after each good one and stay after each poisoned one.
 
 The FCS is read with eth.fcs set to Always, because the setting TRUE leaves
 the FCS of a VLAN-tagged frame as a VLAN trailer, and the PRP trailer
@@ -35,8 +37,10 @@ def read_segments(path):
             current = {"name": words[1], "frames": []}
             segments.append(current)
         elif words[0] == "F" and len(words) == 6 and current is not None:
-            start, end, consistent, inverted = (int(word) for word in words[1:5])
-            current["frames"].append({"start": start, "end": end, "consistent": consistent == 1,
+            start, end, kind, inverted = (int(word) for word in words[1:5])
+            if kind not in (0, 1, 2):
+                sys.exit(f"{path}:{number}: unknown frame kind {kind}")
+            current["frames"].append({"start": start, "end": end, "kind": kind,
                                       "inverted": inverted == 1, "data": bytes.fromhex(words[5])})
         else:
             sys.exit(f"{path}:{number}: unparsed line")
@@ -83,12 +87,17 @@ def check(path, frames):
         if frame["segment"] != segment:
             segment = frame["segment"]
             expected_seq = None
-        if len(row) != len(FIELDS) or any(value == "" for value in row):
+        if len(row) != len(FIELDS) or row[0] == "":
             problems.append(f"frame {number} ({segment}): unparsed line {','.join(row)}")
             continue
         fcs, ip_status, tcp_status, seq, length = row
         if fcs not in (BAD if frame["inverted"] else GOOD):
             problems.append(f"frame {number} ({segment}): FCS status {fcs}, inverted {frame['inverted']}")
+        if frame["kind"] == 2:
+            continue
+        if any(value == "" for value in row):
+            problems.append(f"frame {number} ({segment}): unparsed line {','.join(row)}")
+            continue
         if ip_status not in GOOD:
             problems.append(f"frame {number} ({segment}): IPv4 checksum status {ip_status}")
         if tcp_status not in GOOD:
@@ -116,7 +125,7 @@ def main():
     for segment in read_segments(args.frames):
         if not segment["frames"]:
             continue
-        if not all(frame["consistent"] for frame in segment["frames"]):
+        if any(frame["kind"] == 0 for frame in segment["frames"]):
             skipped += 1
             continue
         segments += 1
@@ -132,7 +141,7 @@ def main():
     for problem in problems:
         print(f"{args.pcap}: {problem}")
     print(f"{args.pcap}: {len(frames)} frames in {segments} segments checked, {skipped} segments "
-          f"with template-only frames skipped, {len(problems)} errors")
+          f"with fields outside a real layout skipped, {len(problems)} errors")
     return 1 if problems else 0
 
 

@@ -7,6 +7,7 @@ ORDER_TX_RANDOM_STATE_SEED ?= 5
 ORDER_TX_FILES = dv/order_tx/order_tx.f
 ORDER_TX_TEST ?=
 ORDER_TX_ARGS = $(if $(ORDER_TX_TEST),+test=$(ORDER_TX_TEST))
+ORDER_TX_COVERAGE ?= --coverage-line
 
 .PHONY: test-order-tx test-order-tx-verilator
 
@@ -34,11 +35,13 @@ test-order-tx:
 	  > $(ORDER_TX_BUILD)/random_state.log 2>&1 && status=0 || status=$$?
 	check_run $(ORDER_TX_BUILD)/random_state.log random_state $$status
 
-# the same testbench in Verilator, which measures line and branch coverage
+# the same testbench in Verilator, which measures line and branch coverage. The test tasks end
+# up in one coroutine of some 180,000 lines, which the C++ compiler does not finish at -Os, so
+# the generated code is compiled without optimization.
 test-order-tx-verilator:
 	mkdir -p $(ORDER_TX_BUILD)/verilator
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -j 4 --top-module tb -Mdir $(ORDER_TX_BUILD)/verilator \
-	  -o tb_order_tx $(VERILATOR_COVERAGE) -f $(ORDER_TX_FILES) > $(ORDER_TX_BUILD)/verilator/build.log 2>&1 \
+	  -o tb_order_tx $(ORDER_TX_COVERAGE) --MAKEFLAGS OPT_FAST=-O0 -f $(ORDER_TX_FILES) > $(ORDER_TX_BUILD)/verilator/build.log 2>&1 \
 	  || { tail -n 40 $(ORDER_TX_BUILD)/verilator/build.log; exit 1; }
 	$(ORDER_TX_BUILD)/verilator/tb_order_tx +seed=1 +frames=$(ORDER_TX_BUILD)/verilator/seed1.txt $(ORDER_TX_ARGS) \
 	  > $(ORDER_TX_BUILD)/verilator/seed1.log 2>&1 && status=0 || status=$$?

@@ -227,4 +227,85 @@ package order_tx_ref_pkg;
     endfunction
   endclass
 
+  localparam int HostFields = 5;
+  localparam int HostFieldIpId = 0;
+  localparam int HostFieldTcpSeq = 1;
+  localparam int HostFieldTcpAck = 2;
+  localparam int HostFieldIpCsum = 3;
+  localparam int HostFieldTcpCsum = 4;
+  localparam int HostFieldLength[HostFields] = '{2, 4, 4, 2, 2};
+
+  // a host frame as a real TCP segment of the order session, up to 256 bytes
+  class HostLayout;
+    int length;
+    byte unsigned bytes[256];
+    bit [7:0] offset[HostFields];
+    bit enable[HostFields];
+    int tcp_payload;
+    logic [15:0] ip_base;
+    logic [15:0] tcp_base;
+
+    function void put16(int position, logic [15:0] value);
+      bytes[position] = value[15:8];
+      bytes[position+1] = value[7:0];
+    endfunction
+
+    // the IPv4 packet fills the frame but for trailer bytes at its end
+    // returns 0 when the headers do not fit
+    function bit build(Rng rng, int frame_length, int vlans, int ip_options, int tcp_options,
+                       int trailer);
+      int ip_start = 14 + 4 * vlans;
+      int tcp_start = ip_start + 20 + 4 * ip_options;
+      int payload_start = tcp_start + 20 + 4 * tcp_options;
+      int packet_end = frame_length - trailer;
+      int total = packet_end - ip_start;
+      byte_queue_t frame;
+      longint unsigned sum;
+
+      if (packet_end < payload_start) return 0;
+      length = frame_length;
+      tcp_payload = packet_end - payload_start;
+      foreach (bytes[i]) bytes[i] = i < frame_length ? rng.range(0, 255) : 0;
+      for (int i = packet_end; i < frame_length; i++) bytes[i] = 0;
+
+      bytes[0] &= 8'hFE;
+      for (int i = 0; i < vlans; i++) begin
+        put16(12 + 4 * i, (vlans == 2 && i == 0) ? 16'h88A8 : 16'h8100);
+        bytes[14+4*i] &= 8'h0F;
+      end
+      put16(ip_start - 2, 16'h0800);
+
+      bytes[ip_start] = 8'h45 + ip_options;
+      bytes[ip_start+1] = 0;
+      put16(ip_start + 2, total);
+      put16(ip_start + 6, 16'h4000);
+      bytes[ip_start+8] = 64;
+      bytes[ip_start+9] = 6;
+      bytes[ip_start+12] = 10;
+      bytes[ip_start+16] = 10;
+      for (int i = 0; i < 4 * ip_options; i++) bytes[ip_start+20+i] = 8'h01;
+
+      bytes[tcp_start+12] = (5 + tcp_options) << 4;
+      bytes[tcp_start+13] = 8'h18;
+      put16(tcp_start + 18, 0);
+      for (int i = 0; i < 4 * tcp_options; i++) bytes[tcp_start+20+i] = 8'h01;
+
+      offset[HostFieldIpId] = ip_start + 4;
+      offset[HostFieldTcpSeq] = tcp_start + 4;
+      offset[HostFieldTcpAck] = tcp_start + 8;
+      offset[HostFieldIpCsum] = ip_start + 10;
+      offset[HostFieldTcpCsum] = tcp_start + 16;
+      foreach (enable[i]) enable[i] = 1;
+
+      for (int i = 0; i < packet_end; i++) frame.push_back(bytes[i]);
+      for (int field = 0; field < HostFields; field++)
+        for (int i = 0; i < HostFieldLength[field]; i++) frame[offset[field]+i] = 0;
+      ip_base = fold16(word_sum(frame, ip_start, tcp_start - 1));
+      sum = word_sum(frame, ip_start + 12, ip_start + 19) + 6 + (total - (tcp_start - ip_start));
+      sum += word_sum(frame, tcp_start, packet_end - 1);
+      tcp_base = fold16(sum);
+      return 1;
+    endfunction
+  endclass
+
 endpackage

@@ -28,6 +28,18 @@ module tb;
   localparam logic [13:0] RegRecvPtr = 14'h018;
   localparam logic [13:0] RegIpCsumBase = 14'h01C;
   localparam logic [13:0] RegTcpCsumBase = 14'h020;
+  localparam logic [13:0] RegHostSend = 14'h024;
+  localparam logic [13:0] RegHostCtrl = 14'h028;
+  localparam logic [13:0] RegHostLen = 14'h02C;
+  localparam logic [13:0] RegHostStatus = 14'h030;
+  localparam logic [13:0] RegHostPayloadLen = 14'h034;
+  localparam logic [13:0] RegHostIpCsumBase = 14'h038;
+  localparam logic [13:0] RegHostTcpCsumBase = 14'h03C;
+  localparam logic [13:0] RegHostField0 = 14'h0A0;
+  localparam logic [13:0] RegHostSent = 14'h0D4;
+  localparam logic [13:0] RegHostBuf0 = 14'h200;
+  localparam int HostWaitBound = 32;
+  localparam int RequestAhead = 2;
   localparam logic [13:0] RegField0 = 14'h040;
   localparam logic [13:0] RegInstrument0 = 14'h080;
   localparam logic [13:0] RegOrdersSent = 14'h0C0;
@@ -47,15 +59,18 @@ module tb;
   logic clk;
   logic rst_ni;
   order_t order_in;
+  logic order_req_valid;
   logic kill;
   vbus_t [NumPorts-1:0] vbus;
   vsb_t [NumPorts-1:0] vsb;
   tod_t tod;
+  logic [31:0] rcv_ptr;
   logic [65:0] tx_block;
   logic order_room;
   release_t release_out;
   order_rpt_t report;
   event_t event_out;
+  host_rpt_t host_rpt;
   reg_req_t reg_req;
   reg_rsp_t reg_rsp;
 
@@ -63,23 +78,27 @@ module tb;
     .Cfg    (Cfg),
     .order_t(order_t),
     .rpt_t  (order_rpt_t),
+    .host_t (host_rpt_t),
     .req_t  (reg_req_t),
     .rsp_t  (reg_rsp_t)
   ) dut (
-    .clk         (clk),
-    .rst_ni      (rst_ni),
-    .order_i     (order_in),
-    .kill_i      (kill),
-    .vbus_i      (vbus),
-    .vsb_i       (vsb),
-    .tod_i       (tod),
-    .tx_block_o  (tx_block),
-    .order_room_o(order_room),
-    .release_o   (release_out),
-    .report_o    (report),
-    .event_o     (event_out),
-    .reg_req_i   (reg_req),
-    .reg_rsp_o   (reg_rsp)
+    .clk              (clk),
+    .rst_ni           (rst_ni),
+    .order_i          (order_in),
+    .order_req_valid_i(order_req_valid),
+    .kill_i           (kill),
+    .vbus_i           (vbus),
+    .vsb_i            (vsb),
+    .tod_i            (tod),
+    .rcv_ptr_i        (rcv_ptr),
+    .tx_block_o       (tx_block),
+    .order_room_o     (order_room),
+    .release_o        (release_out),
+    .report_o         (report),
+    .event_o          (event_out),
+    .host_rpt_o       (host_rpt),
+    .reg_req_i        (reg_req),
+    .reg_rsp_o        (reg_rsp)
   );
 
   initial begin
@@ -154,7 +173,10 @@ module tb;
     bit decided = 0;
     bit inverted = 0;
     bit missing = 0;
-    bit consistent = 0;
+    int consistent = 0;
+    bit host = 0;
+    bit patched = 0;
+    bit invert = 0;
     logic [31:0] seq;
     logic [31:0] ack;
     logic [15:0] ip_id;
@@ -174,6 +196,7 @@ module tb;
   } reg_txn_t;
 
   OrderRec orders[$];
+  OrderRec hosts[$];
   OrderRec queue[$];
   OrderRec current;
   bit frame_since_reset;
@@ -184,7 +207,6 @@ module tb;
   logic [15:0] m_tcp_payload_len;
   logic [15:0] m_ip_id;
   logic [31:0] m_send_ptr;
-  logic [31:0] m_recv_ptr;
   logic [15:0] m_ip_base;
   logic [15:0] m_tcp_base;
   logic [8:0] m_field[NumFields];
@@ -196,6 +218,21 @@ module tb;
   logic [31:0] m_pad_beats;
   logic [31:0] m_verdict_missing;
   bit m_consistent;
+  logic [31:0] m_host_buf[64];
+  logic [8:0] m_host_len;
+  bit m_host_patch;
+  bit m_host_invert;
+  logic [15:0] m_host_payload_len;
+  logic [15:0] m_host_ip_base;
+  logic [15:0] m_host_tcp_base;
+  logic [8:0] m_host_field[HostFields];
+  bit m_host_pending;
+  bit m_host_busy;
+  logic [31:0] m_host_sent;
+  int m_host_consistent;
+  int m_host_send_ack;
+  bit m_request_prev;
+  int host_wait_max;
 
   reg_txn_t m_reg;
 
@@ -217,6 +254,12 @@ module tb;
     CoverStartAfterPurge,
     CoverSendPtrWrite,
     CoverQueueFull,
+    CoverHostRefused,
+    CoverHostHeld,
+    CoverHostWaitBound,
+    CoverHostKill,
+    CoverHostGapStart,
+    CoverHostRequestHeld,
     CoverLane0
   } cover_e;
   localparam int NumCovers = CoverLane0 + 8;
@@ -226,13 +269,16 @@ module tb;
                                     "pad_max_good", "pad_max_missing", "pad_max_zero",
                                     "bad_during_pad", "gap_start", "purge_blocked",
                                     "kill_arrival", "start_after_purge", "send_ptr_write",
-                                    "queue_full", "lane0", "lane1", "lane2", "lane3", "lane4",
+                                    "queue_full", "host_refused", "host_held",
+                                    "host_wait_bound", "host_kill", "host_gap_start",
+                                    "host_request_held", "lane0", "lane1", "lane2", "lane3", "lane4",
                                     "lane5", "lane6", "lane7"};
   int last_purge = -10;
   order_rpt_t seen_reports[longint unsigned];
   release_t exp_release[int];
   order_rpt_t exp_report[int];
   event_t exp_event[int];
+  host_rpt_t exp_host[int];
 
   // monitor state
   logic [57:0] descrambler;
@@ -254,7 +300,6 @@ module tb;
     m_tcp_payload_len = 0;
     m_ip_id = 0;
     m_send_ptr = 0;
-    m_recv_ptr = 0;
     m_ip_base = 0;
     m_tcp_base = 0;
     foreach (m_field[i]) m_field[i] = 0;
@@ -266,7 +311,23 @@ module tb;
     m_pad_beats = 0;
     m_verdict_missing = 0;
     m_consistent = 0;
+    foreach (m_host_buf[i]) m_host_buf[i] = 0;
+    m_host_len = 60;
+    m_host_patch = 0;
+    m_host_invert = 0;
+    m_host_payload_len = 0;
+    m_host_ip_base = 0;
+    m_host_tcp_base = 0;
+    foreach (m_host_field[i]) m_host_field[i] = 0;
+    m_host_pending = 0;
+    m_host_busy = 0;
+    m_host_sent = 0;
+    m_host_consistent = 2;
+    m_host_send_ack = -1;
+    m_request_prev = 0;
+    hosts.delete();
     m_reg.pending = 0;
+    exp_host.delete();
     exp_release.delete();
     exp_report.delete();
     exp_event.delete();
@@ -281,6 +342,9 @@ module tb;
     if (word >= RegField0 && word < RegField0 + 4 * NumFields) return {23'd0, m_field[(word-RegField0)>>2]};
     if (word >= RegInstrument0 && word < RegInstrument0 + 4 * NumContractsBuilt)
       return m_instrument[(word-RegInstrument0)>>2];
+    if (word >= RegHostBuf0 && word < RegHostBuf0 + 14'h100) return m_host_buf[(word-RegHostBuf0)>>2];
+    if (word >= RegHostField0 && word < RegHostField0 + 4 * HostFields)
+      return {23'd0, m_host_field[(word-RegHostField0)>>2]};
     case (word)
       RegStatus: return {23'd0, status_busy(), 5'd0, 3'(queue.size())};
       RegTemplateLen: return {24'd0, m_template_len};
@@ -288,7 +352,15 @@ module tb;
       RegTcpPayloadLen: return {16'd0, m_tcp_payload_len};
       RegIpId: return {16'd0, m_ip_id};
       RegSendPtr: return m_send_ptr;
-      RegRecvPtr: return m_recv_ptr;
+      RegRecvPtr: return rcv_ptr;
+      RegHostSend: return 0;
+      RegHostCtrl: return {30'd0, m_host_invert, m_host_patch};
+      RegHostLen: return {23'd0, m_host_len};
+      RegHostStatus: return {30'd0, m_host_busy, m_host_pending};
+      RegHostPayloadLen: return {16'd0, m_host_payload_len};
+      RegHostIpCsumBase: return {16'd0, m_host_ip_base};
+      RegHostTcpCsumBase: return {16'd0, m_host_tcp_base};
+      RegHostSent: return m_host_sent;
       RegIpCsumBase: return {16'd0, m_ip_base};
       RegTcpCsumBase: return {16'd0, m_tcp_base};
       RegOrdersSent: return m_orders_sent;
@@ -301,6 +373,14 @@ module tb;
         return 0;
       end
     endcase
+  endfunction
+
+  function automatic bit host_register(logic [13:0] addr);
+    logic [13:0] word = {addr[13:2], 2'b00};
+    if (word >= RegHostBuf0 && word < RegHostBuf0 + 14'h100) return 1;
+    if (word >= RegHostField0 && word < RegHostField0 + 4 * HostFields) return 1;
+    return word inside {RegHostSend, RegHostCtrl, RegHostLen, RegHostPayloadLen, RegHostIpCsumBase,
+                        RegHostTcpCsumBase};
   endfunction
 
   function automatic bit status_busy();
@@ -327,6 +407,12 @@ module tb;
     end else if (word >= RegInstrument0 && word < RegInstrument0 + 4 * NumContractsBuilt) begin
       m_instrument[(word-RegInstrument0)>>2] = merge(m_instrument[(word-RegInstrument0)>>2],
                                                      wdata, wstrb, 32'hFFFF_FFFF);
+    end else if (word >= RegHostBuf0 && word < RegHostBuf0 + 14'h100) begin
+      m_host_buf[(word-RegHostBuf0)>>2] = merge(m_host_buf[(word-RegHostBuf0)>>2], wdata, wstrb,
+                                                32'hFFFF_FFFF);
+    end else if (word >= RegHostField0 && word < RegHostField0 + 4 * HostFields) begin
+      m_host_field[(word-RegHostField0)>>2] = merge(m_host_field[(word-RegHostField0)>>2], wdata,
+                                                    wstrb, 32'h1FF);
     end else begin
       case (word)
         RegTemplateLen: begin
@@ -337,7 +423,23 @@ module tb;
         RegTcpPayloadLen: m_tcp_payload_len = merge(m_tcp_payload_len, wdata, wstrb, 32'hFFFF);
         RegIpId: m_ip_id = merge(m_ip_id, wdata, wstrb, 32'hFFFF);
         RegSendPtr: m_send_ptr = merge(m_send_ptr, wdata, wstrb, 32'hFFFF_FFFF);
-        RegRecvPtr: m_recv_ptr = merge(m_recv_ptr, wdata, wstrb, 32'hFFFF_FFFF);
+        RegHostSend: begin
+          if (wstrb[0] && wdata[0]) begin
+            m_host_pending = 1;
+            m_host_busy = 1;
+            m_host_send_ack = cyc;
+          end
+        end
+        RegHostCtrl: begin
+          if (wstrb[0]) {m_host_invert, m_host_patch} = wdata[1:0];
+        end
+        RegHostLen: begin
+          value = merge(m_host_len, wdata, wstrb, 32'h1FF);
+          m_host_len = value < 60 ? 9'd60 : value > 256 ? 9'd256 : value[8:0];
+        end
+        RegHostPayloadLen: m_host_payload_len = merge(m_host_payload_len, wdata, wstrb, 32'hFFFF);
+        RegHostIpCsumBase: m_host_ip_base = merge(m_host_ip_base, wdata, wstrb, 32'hFFFF);
+        RegHostTcpCsumBase: m_host_tcp_base = merge(m_host_tcp_base, wdata, wstrb, 32'hFFFF);
         RegIpCsumBase: m_ip_base = merge(m_ip_base, wdata, wstrb, 32'hFFFF);
         RegTcpCsumBase: m_tcp_base = merge(m_tcp_base, wdata, wstrb, 32'hFFFF);
         default: ;
@@ -426,6 +528,64 @@ module tb;
     end
   endfunction
 
+  function automatic void host_field_bytes(int field, OrderRec rec, logic [15:0] ip_csum,
+                                          logic [15:0] tcp_csum, output byte unsigned value[4]);
+    logic [31:0] number;
+    case (field)
+      HostFieldIpId: number = {rec.ip_id, 16'd0};
+      HostFieldTcpSeq: number = rec.seq;
+      HostFieldTcpAck: number = rec.ack;
+      HostFieldIpCsum: number = {ip_csum, 16'd0};
+      default: number = {tcp_csum, 16'd0};
+    endcase
+    for (int i = 0; i < 4; i++) value[i] = number[31-8*i-:8];
+  endfunction
+
+  function automatic longint unsigned host_field_sum(int field, OrderRec rec);
+    byte unsigned value[4];
+    longint unsigned sum = 0;
+    int offset = m_host_field[field][7:0];
+    if (!m_host_field[field][8]) return 0;
+    host_field_bytes(field, rec, 0, 0, value);
+    for (int i = 0; i < HostFieldLength[field]; i++)
+      sum += ((offset + i) % 2 == 0) ? 256 * value[i] : value[i];
+    return sum;
+  endfunction
+
+  // host buffer bytes, patched when asked, taken in the start cycle
+  function automatic void build_host_frame(OrderRec rec);
+    byte unsigned value[4];
+    logic [15:0] ip_csum;
+    logic [15:0] tcp_csum;
+    int length = m_host_len;
+
+    rec.length = length;
+    rec.beat_of_end = length / 8;
+    rec.pad_max = 0;
+    rec.frame.delete();
+    for (int i = 0; i < length; i++) rec.frame.push_back(m_host_buf[i/4][8*(i%4)+:8]);
+    if (!rec.patched) return;
+
+    ip_csum = ~fold16(m_host_ip_base + host_field_sum(HostFieldIpId, rec));
+    tcp_csum = ~fold16(m_host_tcp_base + host_field_sum(HostFieldTcpSeq, rec) +
+                       host_field_sum(HostFieldTcpAck, rec));
+    for (int field = HostFields - 1; field >= 0; field--) begin
+      int offset = m_host_field[field][7:0];
+      if (!m_host_field[field][8]) continue;
+      host_field_bytes(field, rec, ip_csum, tcp_csum, value);
+      for (int i = 0; i < HostFieldLength[field]; i++)
+        if (offset + i < length && offset + i >= 8) rec.frame[offset+i] = value[i];
+    end
+
+    if (m_host_consistent == 1) begin
+      logic [15:0] ip_full = ipv4_checksum(rec.frame);
+      logic [15:0] tcp_full = tcp_checksum(rec.frame);
+      if (ip_full != ip_csum || tcp_full != tcp_csum)
+        fail($sformatf("reference: host frame checksums %04x %04x, sum rule %04x %04x", ip_full,
+                       tcp_full, ip_csum, tcp_csum));
+    end
+  endfunction
+
   function automatic bit any_pending(OrderRec rec);
     for (int p = 0; p < NumPorts; p++) if (rec.ord.req.trig[p].valid && rec.pending[p]) return 1;
     return 0;
@@ -442,7 +602,7 @@ module tb;
     rec.decided = 1;
     rec.pad_beats = rec.pads;
     rec.missing = any_pending(rec);
-    rec.inverted = rec.missing || any_bad(rec);
+    rec.inverted = rec.missing || any_bad(rec) || rec.invert;
 
     // the pad formula of the specification must agree with the decisions taken cycle by cycle
     if (rec.missing) expected_pad = rec.pad_max;
@@ -465,6 +625,19 @@ module tb;
     for (int i = 0; i < 4; i++) rec.frame.push_back(crc[8*i+:8]);
     rec.e = rec.s + 1 + rec.frame.size() / 8;
     rec.g = (rec.frame.size() % 8 <= 3) ? 1 : 2;
+
+    if (rec.host) begin
+      exp_host[rec.e] = '{
+          valid: 1'b1,
+          tx_stamp: rec.stamp,
+          length: 9'(rec.length),
+          patched: rec.patched,
+          tcp_seq: rec.patched ? rec.seq : 32'd0,
+          tcp_ack: rec.patched ? rec.ack : 32'd0,
+          fcs_inverted: rec.invert
+      };
+      return;
+    end
 
     exp_report[rec.e] = '{
         order: rec.ord,
@@ -575,7 +748,7 @@ module tb;
         foreach (mon_frame[i]) text = {text, $sformatf("%02x", mon_frame[i])};
         frames_seen++;
         $fdisplay(dump_file, "F %0d %0d %0d %0d %s", mon_start, x,
-                  current != null && current.consistent, current != null && current.inverted,
+                  current != null ? current.consistent : 0, current != null && current.inverted,
                   text);
         mon_in_frame = 0;
       end
@@ -588,6 +761,7 @@ module tb;
     release_t release_expected = '0;
     order_rpt_t report_expected = '0;
     event_t event_expected = '0;
+    host_rpt_t host_expected = '0;
 
     // wire
     block = {descramble(tx_block[65:2]), tx_block[1:0]};
@@ -620,6 +794,13 @@ module tb;
                      report.tx_stamp, report_expected.order.order_id, report_expected.tcp_seq,
                      report_expected.pad_beats, report_expected.fcs_inverted,
                      report_expected.tx_stamp));
+    if (exp_host.exists(x)) begin
+      host_expected = exp_host[x];
+      exp_host.delete(x);
+    end
+    if (host_rpt.valid !== host_expected.valid ||
+        (host_expected.valid && host_rpt !== host_expected))
+      fail($sformatf("host_rpt_o %p, expected %p", host_rpt, host_expected));
     if (exp_event.exists(x)) begin
       event_expected = exp_event[x];
       exp_event.delete(x);
@@ -657,6 +838,10 @@ module tb;
       m_reg.wdata = reg_req.wdata;
       m_reg.wstrb = reg_req.wstrb;
       m_reg.rdata = reg_value(reg_req.addr, m_reg.err);
+      if (reg_req.write && host_register(reg_req.addr) && m_host_busy) begin
+        m_reg.err = 1;
+        covers[CoverHostRefused]++;
+      end
     end else if (m_reg.pending && x > m_reg.first && reg_req.valid &&
                  (reg_req.write != m_reg.write || reg_req.addr != m_reg.addr)) begin
       fail("register request changed before its ack");
@@ -674,7 +859,11 @@ module tb;
     end
 
     // frame end counters at the edge that ends e - 1
-    if (current != null && current.decided && x == current.e - 1) begin
+    if (current != null && current.decided && current.host && x == current.e - 1) begin
+      if (current.patched && !current.inverted) m_send_ptr += m_host_payload_len;
+      m_host_sent++;
+      m_host_busy = 0;
+    end else if (current != null && current.decided && x == current.e - 1) begin
       if (!current.inverted) m_send_ptr += m_tcp_payload_len;
       m_orders_sent++;
       if (current.inverted) m_orders_poisoned++;
@@ -683,6 +872,9 @@ module tb;
     end
 
     // kill marks the queue and the arriving order
+    if (kill && (m_host_pending || (current != null && current.host && !(current.decided &&
+                                                                         x >= current.e))))
+      covers[CoverHostKill]++;
     if (kill) begin
       foreach (queue[i]) begin
         if (!queue[i].marked) begin
@@ -696,7 +888,8 @@ module tb;
     if (queue.size() > 0) begin
       OrderRec head = queue[0];
       if (head.marked && head.mark_cycle < x) begin
-        if (current != null && current.decided && current.inverted && x == current.e - 1)
+        if (current != null && current.decided && !current.host && current.inverted &&
+            x == current.e - 1)
           covers[CoverPurgeBlocked]++;
         else begin
           head.leave = x;
@@ -717,7 +910,7 @@ module tb;
         head.d = x;
         head.s = x + 1;
         head.seq = m_send_ptr;
-        head.ack = m_recv_ptr;
+        head.ack = rcv_ptr;
         head.ip_id = m_ip_id;
         build_frame(head);
         head.consistent = m_consistent;
@@ -726,6 +919,29 @@ module tb;
         m_ip_id++;
         void'(queue.pop_front());
       end
+      if (m_host_pending) covers[CoverHostHeld]++;
+    end else if (m_host_pending && !order_in.req.valid && port_free(x) &&
+                 (order_req_valid || m_request_prev)) begin
+      covers[CoverHostRequestHeld]++;
+    end else if (m_host_pending && !order_in.req.valid && port_free(x)) begin
+      OrderRec host = new();
+      if (frame_since_reset && x == current.e + current.g) covers[CoverHostGapStart]++;
+      host.host = 1;
+      host.o = x;
+      host.d = x;
+      host.s = x + 1;
+      host.seq = m_send_ptr;
+      host.ack = rcv_ptr;
+      host.ip_id = m_ip_id;
+      host.patched = m_host_patch;
+      host.invert = m_host_invert;
+      host.consistent = m_host_consistent;
+      build_host_frame(host);
+      current = host;
+      frame_since_reset = 1;
+      if (host.patched) m_ip_id++;
+      m_host_pending = 0;
+      hosts.push_back(host);
     end
 
     // arriving order captures its triggers from the scoreboard
@@ -755,6 +971,8 @@ module tb;
       else queue.push_back(arriving);
     end
 
+    m_request_prev = order_req_valid;
+
     // register write at the edge that ends its ack cycle
     if (m_reg.pending && x == m_reg.first + 1) begin
       if (m_reg.write && m_reg.addr[13:2] == RegSendPtr[13:2] && current != null &&
@@ -769,7 +987,8 @@ module tb;
     if (!rst_ni) begin
       model_reset();
       rst_seen = 1;
-      if (tx_block !== '0) fail($sformatf("tx block %s in reset", block_text(tx_block)));
+      if (tx_block !== {IdlePayload, SyncControl})
+        fail($sformatf("tx block %s in reset", block_text(tx_block)));
       if (order_room !== 1'b0 || release_out.valid !== 1'b0 || report.order.req.valid !== 1'b0 ||
           event_out.valid !== 1'b0 || reg_rsp.ack !== 1'b0)
         fail("an output valid in reset");
@@ -777,8 +996,8 @@ module tb;
       // first cycle after reset
       rst_seen = 0;
       descrambler = '1;
-      if (tx_block !== '0) fail($sformatf("tx block %s in the first cycle after reset",
-                                          block_text(tx_block)));
+      if (tx_block !== {IdlePayload, SyncControl})
+        fail($sformatf("tx block %s in the first cycle after reset", block_text(tx_block)));
       if (order_room !== 1'b0 || release_out.valid !== 1'b0 || report.order.req.valid !== 1'b0 ||
           event_out.valid !== 1'b0)
         fail("an output valid in the first cycle after reset");
@@ -793,6 +1012,7 @@ module tb;
       end
       if (order_in.req.valid) fail("testbench: order in the first cycle after reset");
       room_prev = 0;
+      m_request_prev = order_req_valid;
     end else begin
       model_step(cyc);
     end
@@ -808,6 +1028,9 @@ module tb;
   } pending_order_t;
 
   pending_order_t order_fifo[$];
+  order_t staged[int];
+  bit sched_request[int];
+  int driven_cycle = -1;
   vbus_t sched_vbus[NumPorts][int];
   bit sched_kill[int];
   int sent_cycle[longint unsigned];
@@ -818,23 +1041,47 @@ module tb;
   initial begin
     rst_ni = 1;
     order_in = '0;
+    order_req_valid = 0;
     kill = 0;
+    rcv_ptr = 32'h0BAD_CAFE;
     vbus = '0;
     reg_req = '0;
     #0.5 rst_ni = 0;
   end
 
+  // risk gate: a request two cycles ahead of its order, made only when room in the next cycle is
+  // certain, so refused requests come from the schedule alone
+  function automatic bit room_ahead(int x);
+    return queue.size() + order_in.req.valid + staged.exists(x + 1) <= QueueDepth - 1;
+  endfunction
+
+  function automatic void issue_request(int x);
+    if (order_req_valid || !rst_ni || rst_seen) return;
+    if (sched_request.exists(x)) begin
+      sched_request.delete(x);
+      order_req_valid = 1;
+    end else if (order_fifo.size() > 0 && order_fifo[0].earliest <= x + RequestAhead &&
+                 room_ahead(x)) begin
+      staged[x+RequestAhead] = order_fifo[0].ord;
+      void'(order_fifo.pop_front());
+      order_req_valid = 1;
+    end
+  endfunction
+
   // stimulus of each cycle is applied at its falling edge
   always @(negedge clk) begin
     order_t next_order;
     next_order = '0;
-    if (rst_ni && order_fifo.size() > 0 && order_fifo[0].earliest <= cyc && room_prev &&
-        !rst_seen) begin
-      next_order = order_fifo[0].ord;
+    if (staged.exists(cyc)) begin
+      next_order = staged[cyc];
+      staged.delete(cyc);
+      if (!room_prev) fail("testbench: order sent without room");
       sent_cycle[next_order.order_id] = cyc;
-      void'(order_fifo.pop_front());
     end
     order_in = next_order;
+    order_req_valid = 0;
+    issue_request(cyc);
+    driven_cycle = cyc;
     kill = sched_kill.exists(cyc);
     if (kill) sched_kill.delete(cyc);
     for (int p = 0; p < NumPorts; p++) begin
@@ -924,12 +1171,20 @@ module tb;
     ord.req.trig[port].frame_id = id;
   endfunction
 
+  // an order due two cycles ahead is requested at once when this cycle's stimulus is out
   function automatic void send_order(order_t ord, int at);
     pending_order_t item;
     schedule_check(at);
     item.ord = ord;
     item.earliest = at;
     order_fifo.push_back(item);
+    if (driven_cycle == cyc) issue_request(cyc);
+  endfunction
+
+  // a request that the risk gate refuses, so no order follows it
+  function automatic void schedule_request(int at);
+    schedule_check(at);
+    sched_request[at] = 1;
   endfunction
 
   function automatic OrderRec find_order(longint unsigned order_id);
@@ -963,11 +1218,13 @@ module tb;
   task automatic wait_quiet();
     int limit = cyc + 20000;
     while (cyc < limit) begin
-      if (order_fifo.size() == 0 && !order_in.req.valid && !kill && queue.size() == 0 &&
+      if (order_fifo.size() == 0 && staged.size() == 0 && sched_request.size() == 0 &&
+          !order_req_valid && !order_in.req.valid && !kill && queue.size() == 0 &&
           !m_reg.pending &&
           sched_vbus[0].size() == 0 && sched_vbus[1].size() == 0 && sched_vbus[2].size() == 0 &&
           sched_kill.size() == 0 &&
           (current == null || (current.decided && cyc > current.e + current.g + 1)) &&
+          !m_host_busy && exp_host.size() == 0 &&
           exp_release.size() == 0 && exp_report.size() == 0)
         return;
       next_cycle();
@@ -1034,6 +1291,9 @@ module tb;
     next_cycle();
     rst_ni = 0;
     order_fifo.delete();
+    staged.delete();
+    sched_request.delete();
+    order_req_valid = 0;
     foreach (sched_vbus[p]) sched_vbus[p].delete();
     sched_kill.delete();
     reg_req = '0;

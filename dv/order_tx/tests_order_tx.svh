@@ -21,10 +21,24 @@
       "reset_mid_frame",
       "session_counters",
       "length_in_flight",
-      "random_traffic"
+      "random_traffic",
+      "host_lengths",
+      "host_patch_layouts",
+      "host_field_edges",
+      "host_back_to_back",
+      "host_order_wait",
+      "host_request_sweep",
+      "host_kill",
+      "host_reset",
+      "host_buffer_write",
+      "host_poison_between",
+      "host_random",
+      "reset_idle"
   };
 
   int capture_count = 0;
+  int host_gap_lengths[4] = '{60, 63, 64, 67};
+  logic [31:0] host_lengths_written[6] = '{10, 300, 59, 32'h0000_0105, 32'hFFFF_FE40, 257};
   int reuse_points[$] = '{-6, -1, 0, 1, 4};
 
   // a new capture segment, so sequence numbers restart only where the test says
@@ -37,7 +51,7 @@
 
   task automatic read_all_registers();
     logic [31:0] value;
-    for (int word = 0; word < 14'h180; word += 4) reg_read(word, value);
+    for (int word = 0; word < 14'h300; word += 4) reg_read(word, value);
   endtask
 
   // order with a pending trigger on each port of the mask, verdict offsets relative to the
@@ -94,6 +108,9 @@
     for (int field = 0; field < NumFields; field++) rw.push_back(RegField0 + 4 * field);
     for (int c = 0; c < MaxContracts; c++) rw.push_back(RegInstrument0 + 4 * c);
     for (int i = 0; i < 32; i++) rw.push_back(RegTemplate0 + 4 * i);
+    rw = {rw, RegHostCtrl, RegHostLen, RegHostPayloadLen, RegHostIpCsumBase, RegHostTcpCsumBase};
+    for (int field = 0; field < HostFields; field++) rw.push_back(RegHostField0 + 4 * field);
+    for (int i = 0; i < 64; i += 7) rw.push_back(RegHostBuf0 + 4 * i);
 
     // every writable register with random data and strobes, then read back
     for (int round = 0; round < 3; round++) begin
@@ -119,6 +136,12 @@
     reg_write(RegTemplateLen, 32'h0000_0080);
     reg_read(RegTemplateLen, value);
 
+    // host frame length limits
+    foreach (host_lengths_written[i]) begin
+      reg_write(RegHostLen, host_lengths_written[i], i == 3 ? 4'b1110 : 4'hF);
+      reg_read(RegHostLen, value);
+    end
+
     // read-only registers ignore writes
     reg_write(RegStatus, 32'hFFFF_FFFF);
     reg_write(RegOrdersSent, 32'h1234_5678);
@@ -126,6 +149,10 @@
     reg_write(RegOrdersPurged, 32'h1234_5678);
     reg_write(RegPadBeats, 32'h1234_5678);
     reg_write(RegVerdictMissing, 32'h1234_5678);
+    reg_write(RegHostStatus, 32'hFFFF_FFFF);
+    reg_write(RegHostSent, 32'h1234_5678);
+    reg_write(RegRecvPtr, 32'h1234_5678);
+    reg_write(RegHostSend, 32'hFFFF_FFFE);
     read_all_registers();
 
     // address bits 1:0 are ignored
@@ -134,11 +161,12 @@
     reg_access(0, RegIpId | 14'h2, 0, 0, value, err);
 
     // unmapped offsets answer with err, reads and writes alike
-    for (int word = 14'h024; word < 14'h040; word += 4) reg_access(0, word, 0, 0, value, err);
+    for (int word = 14'h0B4; word < 14'h0C0; word += 4) reg_access(0, word, 0, 0, value, err);
     for (int word = 14'h068; word < 14'h080; word += 4) reg_access(1, word, '1, 4'hF, value, err);
-    for (int word = 14'h0D4; word < 14'h100; word += 4) reg_access(0, word, 0, 0, value, err);
+    for (int word = 14'h0D8; word < 14'h100; word += 4) reg_access(0, word, 0, 0, value, err);
     reg_access(0, 14'h180, 0, 0, value, err);
-    reg_access(1, 14'h200, 32'h1, 4'hF, value, err);
+    reg_access(1, 14'h1FC, 32'h1, 4'hF, value, err);
+    reg_access(1, 14'h300, 32'h1, 4'hF, value, err);
     reg_access(0, 14'h3FFC, 0, 0, value, err);
     read_all_registers();
   endtask
@@ -190,7 +218,7 @@
       if (!layout.build(rng, vlans, ip_options, tcp_options, -1, rng.range(0, 5))) continue;
       load_layout(layout);
       reg_write(RegSendPtr, rng.next32());
-      reg_write(RegRecvPtr, rng.next32());
+      rcv_ptr = rng.next32();
       reg_write(RegIpId, rng.next32());
       capture($sformatf("layout%0d", round));
       for (int i = 0; i < 4; i++) begin
@@ -248,7 +276,7 @@
     for (int align = 0; align < 8; align++) begin
       raw_layout(align, 0);
       reg_write(RegSendPtr, rng.next32());
-      reg_write(RegRecvPtr, rng.next32());
+      rcv_ptr = rng.next32();
       reg_write(RegIpId, rng.next32());
       for (int i = 0; i < 3; i++) begin
         ord = random_order();
@@ -295,13 +323,13 @@
         reg_write(RegInstrument0 + 4 * ord.req.contract, 0);
         reg_write(RegIpId, 0);
         reg_write(RegSendPtr, 0);
-        reg_write(RegRecvPtr, 0);
+        rcv_ptr = 0;
       end
       probe = new();
       probe.ord = ord;
       probe.ip_id = m_ip_id;
       probe.seq = m_send_ptr;
-      probe.ack = m_recv_ptr;
+      probe.ack = rcv_ptr;
       ip_fields = fold16(field_sum(FieldIpId, probe));
       tcp_fields = 0;
       for (int field = 0; field <= FieldTcpAck; field++)
@@ -815,7 +843,7 @@
     ord = random_order();
     send_order(ord, o + 1);
     wait_until(o + 5);
-    reg_write(RegRecvPtr, rng.next32());
+    rcv_ptr = rng.next32();
     reg_write(RegIpId, rng.next32());
     wait_quiet();
     read_all_registers();
@@ -881,13 +909,519 @@
                                  RegPadBeats, RegSendPtr};
         reg_read(pick[rng.range(0, 5)], value);
       end else if (rng.chance(1)) begin
-        reg_write(RegRecvPtr, rng.next32());
+        rcv_ptr = rng.next32();
+        next_cycle();
       end else begin
         next_cycle();
       end
     end
     wait_quiet();
     read_all_registers();
+  endtask
+
+  // host frames
+
+  HostLayout host_layout;
+
+  // buffer words 0 to the frame end, from a layout or random bytes
+  task automatic load_host_bytes(byte unsigned bytes[256], int length);
+    for (int i = 0; i < (length + 3) / 4; i++)
+      reg_write(RegHostBuf0 + 4 * i, {bytes[4*i+3], bytes[4*i+2], bytes[4*i+1], bytes[4*i]});
+    reg_write(RegHostLen, length);
+  endtask
+
+  task automatic load_host_random(int length, bit invert = 0);
+    byte unsigned bytes[256];
+    foreach (bytes[i]) bytes[i] = rng.range(0, 255);
+    load_host_bytes(bytes, length);
+    reg_write(RegHostCtrl, {30'd0, invert, 1'b0});
+    reg_write(RegHostPayloadLen, rng.range(1, 200));
+    m_host_consistent = 2;
+  endtask
+
+  // a real segment of the session, patched unless told otherwise
+  task automatic load_host_layout(int length, bit patch = 1, bit invert = 0, int vlans = -1);
+    host_layout = new();
+    if (vlans < 0) vlans = rng.range(0, 2);
+    if (!host_layout.build(rng, length, vlans, rng.range(0, 2), rng.range(0, 2),
+                           rng.chance(30) ? rng.range(1, 3) : 0) &&
+        !host_layout.build(rng, length, 0, 0, 0, 0))
+      fail("testbench: host layout does not fit");
+    load_host_bytes(host_layout.bytes, host_layout.length);
+    reg_write(RegHostCtrl, {30'd0, invert, patch});
+    reg_write(RegHostPayloadLen, host_layout.tcp_payload);
+    reg_write(RegHostIpCsumBase, host_layout.ip_base);
+    reg_write(RegHostTcpCsumBase, host_layout.tcp_base);
+    for (int field = 0; field < HostFields; field++)
+      reg_write(RegHostField0 + 4 * field, {23'd0, host_layout.enable[field],
+                                            host_layout.offset[field]});
+    m_host_consistent = patch ? 1 : 2;
+  endtask
+
+  // send command, returns with the frame pending from this cycle
+  task automatic host_send();
+    reg_write(RegHostSend, 1);
+  endtask
+
+  task automatic wait_host_idle();
+    int limit = cyc + 5000;
+    while (m_host_busy && cyc < limit) next_cycle();
+    if (m_host_busy) fail("host frame never ended");
+  endtask
+
+  task automatic host_lengths();
+    int lengths[$] = '{60, 61, 62, 63, 64, 65, 66, 67, 128, 200, 252, 253, 255, 256};
+    capture("host_raw");
+    foreach (lengths[i]) begin
+      logic [31:0] value;
+      load_host_random(lengths[i], i % 5 == 4);
+      host_send();
+      wait_quiet();
+      reg_read(RegSendPtr, value);
+      reg_read(RegIpId, value);
+    end
+    capture("host_shortest");
+    load_host_layout(60, 1, 0, 0);
+    host_send();
+    wait_quiet();
+    host_send();
+    wait_quiet();
+    capture("host_unpatched");
+    load_host_layout(rng.range(60, 256), 0);
+    host_send();
+    wait_quiet();
+    capture("host_longest");
+    load_host_layout(256);
+    host_send();
+    wait_quiet();
+    host_send();
+    wait_quiet();
+    read_all_registers();
+  endtask
+
+  task automatic host_patch_layouts();
+    for (int round = 0; round < 12; round++) begin
+      load_host_layout(rng.range(60, 256), 1, round % 6 == 5);
+      reg_write(RegSendPtr, rng.next32());
+      reg_write(RegIpId, rng.next32());
+      rcv_ptr = rng.next32();
+      capture($sformatf("host_layout%0d", round));
+      for (int i = 0; i < 3; i++) begin
+        host_send();
+        wait_quiet();
+        if (i == 1) rcv_ptr = rng.next32();
+      end
+    end
+  endtask
+
+  // fields anywhere, overlapping, in bytes 0 to 7 and past the frame end, checked by the sum rule
+  task automatic host_field_edges();
+    capture("host_edges");
+    for (int round = 0; round < 16; round++) begin
+      int length = rng.range(60, 256);
+      load_host_random(length);
+      reg_write(RegHostCtrl, 1);
+      reg_write(RegHostIpCsumBase, rng.next32());
+      reg_write(RegHostTcpCsumBase, rng.next32());
+      reg_write(RegHostPayloadLen, rng.range(0, 200));
+      for (int field = 0; field < HostFields; field++) begin
+        int offset = rng.range(0, 255);
+        if (field == HostFieldIpCsum) offset = rng.range(16, 255);
+        if (field == HostFieldTcpCsum) offset = rng.range(32, 255);
+        if (round % 4 == 0 && field < HostFieldIpCsum) offset = rng.range(0, 9);
+        if (round % 4 == 1) offset = length - rng.range(0, 3);
+        reg_write(RegHostField0 + 4 * field, {23'd0, 1'(rng.chance(85)), 8'(offset)});
+      end
+      m_host_consistent = 0;
+      reg_write(RegSendPtr, rng.next32());
+      rcv_ptr = rng.next32();
+      host_send();
+      wait_quiet();
+    end
+  endtask
+
+  // the same buffer sent again as soon as busy falls, and host frames behind orders
+  task automatic host_back_to_back();
+    order_t ord;
+    standard_layout();
+    foreach (host_gap_lengths[i]) begin
+      load_host_layout(host_gap_lengths[i]);
+      capture($sformatf("host_b2b%0d", i));
+      host_send();
+      for (int k = 0; k < 3; k++) begin
+        wait_host_idle();
+        host_send();
+      end
+      wait_quiet();
+
+      // host frame pending behind a burst of orders, then orders behind the host frame
+      for (int j = 0; j < 3; j++) begin
+        ord = random_order();
+        send_order(ord, cyc + 3 + j);
+      end
+      host_send();
+      for (int j = 0; j < 2; j++) begin
+        ord = random_order();
+        send_order(ord, cyc + 40 + 10 * j);
+      end
+      wait_quiet();
+    end
+  endtask
+
+  // an order at every cycle from the host frame's start cycle to past its gap, the wait counted
+  // from its request two cycles ahead
+  task automatic host_wait_sweep(int length, int extra);
+    order_t ord;
+    OrderRec rec;
+    OrderRec host;
+    int o;
+    int q;
+    int wait_cycles_seen;
+    int expected;
+    for (int k = 0; k <= (length + 4) / 8 + extra; k++) begin
+      o = cyc + 2 + k;
+      ord = random_order();
+      send_order(ord, o);
+      host_send();
+      wait_quiet();
+      rec = find_order(ord.order_id);
+      host = hosts[hosts.size()-1];
+      if (rec == null || rec.s < 0) begin
+        fail("order of the wait sweep not sent");
+        continue;
+      end
+      q = rec.o - RequestAhead;
+      wait_cycles_seen = rec.s - (rec.o + 2);
+      expected = (host.d < q) ? host.e + host.g - q - 3 : 0;
+      if (expected < 0) expected = 0;
+      if (wait_cycles_seen != expected)
+        fail($sformatf("order at host offset %0d waited %0d cycles, expected %0d", k,
+                       wait_cycles_seen, expected));
+      if (wait_cycles_seen > HostWaitBound)
+        fail($sformatf("order waited %0d cycles, beyond the bound of %0d", wait_cycles_seen,
+                       HostWaitBound));
+      if (q <= host.d && rec.d > host.d)
+        fail($sformatf("host frame started in cycle %0d ahead of an order requested in %0d",
+                       host.d, q));
+      if (wait_cycles_seen > host_wait_max) host_wait_max = wait_cycles_seen;
+      if (wait_cycles_seen == HostWaitBound) covers[CoverHostWaitBound]++;
+    end
+  endtask
+
+  task automatic host_order_wait();
+    standard_layout();
+    load_instruments();
+    capture("host_wait256");
+    load_host_layout(256);
+    host_wait_sweep(256, 4);
+    foreach (host_gap_lengths[i]) begin
+      capture($sformatf("host_wait%0d", host_gap_lengths[i]));
+      load_host_layout(host_gap_lengths[i]);
+      host_wait_sweep(host_gap_lengths[i], 3);
+    end
+    $display("host frame wait: longest %0d cycles, bound %0d", host_wait_max, HostWaitBound);
+  endtask
+
+  function automatic string offset(int value);
+    return value < 0 ? $sformatf(" - %0d", -value) : $sformatf(" + %0d", value);
+  endfunction
+
+  // HOST_SEND acknowledged in cycle a against an order request in cycle a + k, passed by the risk
+  // gate or refused. A request in cycle d or d - 1 holds the host frame back from cycle d.
+  task automatic host_request_sweep();
+    int lengths[2] = '{256, 64};
+    standard_layout();
+    load_instruments();
+    foreach (lengths[i]) begin
+      load_host_layout(lengths[i]);
+      capture($sformatf("host_request%0d", lengths[i]));
+      for (int refused = 0; refused < 2; refused++) begin
+        for (int k = -3; k <= 4; k++) begin
+          order_t ord;
+          OrderRec rec;
+          OrderRec host;
+          int c;
+          int a;
+          int q;
+          int expected;
+          wait_quiet();
+          c = cyc + 5;
+          a = c + 1;
+          q = a + k;
+          if (refused) begin
+            schedule_request(q);
+          end else begin
+            ord = random_order();
+            send_order(ord, q + RequestAhead);
+          end
+          wait_until(c);
+          host_send();
+          wait_quiet();
+          host = hosts[hosts.size()-1];
+          if (m_host_send_ack != a) begin
+            fail($sformatf("testbench: send acknowledged in cycle %0d, planned %0d",
+                           m_host_send_ack, a));
+            continue;
+          end
+          if (refused) begin
+            expected = (k == 0 || k == 1) ? q + RequestAhead : a + 1;
+            if (host.d != expected)
+              fail($sformatf("refused request at a%s: host frame started in a%s, expected a%s",
+                             offset(k), offset(host.d - a), offset(expected - a)));
+            continue;
+          end
+          rec = find_order(ord.order_id);
+          if (rec == null || rec.s < 0 || rec.o != q + RequestAhead) begin
+            fail($sformatf("testbench: order of request a%s not on order_i two cycles later",
+                           offset(k)));
+            continue;
+          end
+          if (k <= 1) begin
+            if (rec.s != rec.o + 2)
+              fail($sformatf("order requested at a%s waited %0d cycles for a later host frame",
+                             offset(k), rec.s - rec.o - 2));
+            if (host.d != rec.e + rec.g)
+              fail($sformatf("host frame behind the order of a%s started in e%s, expected e%s",
+                             offset(k), offset(host.d - rec.e), offset(rec.g)));
+          end else begin
+            expected = host.e + host.g - q - 3;
+            if (expected < 0) expected = 0;
+            if (host.d != a + 1)
+              fail($sformatf("host frame started in a%s with a request at a%s", offset(host.d - a),
+                             offset(k)));
+            if (rec.s - (rec.o + 2) != expected)
+              fail($sformatf("order requested at a%s waited %0d cycles, expected %0d", offset(k),
+                             rec.s - rec.o - 2, expected));
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic host_kill();
+    order_t ord;
+    order_t first;
+    logic [3:0] id;
+    int o;
+    standard_layout();
+    load_host_layout(rng.range(60, 256));
+    capture("host_kill");
+
+    // host frame pending behind orders that a kill purges
+    o = cyc + 4;
+    first = random_order();
+    id = open_frame(0, cyc + 1);
+    set_trigger(first, 0, id);
+    frame_done(0, id, 1, o + 1 + m_template_len / 8 + 20);
+    send_order(first, o);
+    for (int i = 1; i <= 3; i++) begin
+      ord = random_order();
+      send_order(ord, o + i);
+    end
+    host_send();
+    schedule_kill(cyc + 4);
+    wait_quiet();
+
+    // kill during a host frame, with orders queued behind it
+    for (int shift = 0; shift < 3; shift++) begin
+      host_send();
+      for (int i = 0; i < 3; i++) begin
+        ord = random_order();
+        send_order(ord, cyc + 2 + i);
+      end
+      schedule_kill(cyc + 5 + 4 * shift);
+        wait_quiet();
+    end
+
+    // kill with only the host frame pending, in its start cycle
+    schedule_kill(cyc + 2);
+    host_send();
+    wait_quiet();
+    read_all_registers();
+  endtask
+
+  task automatic host_reset();
+    logic [31:0] value;
+    bit err;
+    order_t ord;
+    for (int round = 0; round < 5; round++) begin
+      standard_layout();
+      load_host_layout(256);
+      reg_write(RegSendPtr, rng.next32());
+      capture("host_before");
+      ord = random_order();
+      if (round == 0) send_order(ord, cyc + 3);
+      host_send();
+      wait_cycles(round == 0 ? 1 : 4 * round + 3);
+
+      rst_ni = 0;
+      order_fifo.delete();
+      foreach (sched_vbus[p]) sched_vbus[p].delete();
+      sched_kill.delete();
+      foreach (next_frame_id[p]) next_frame_id[p] = 0;
+      wait_cycles(2);
+      rst_ni = 1;
+      capture("host_after");
+      case (round)
+        0: reg_access(0, RegHostStatus, 0, 0, value, err);
+        1: reg_access(1, RegHostBuf0, 32'h1234_5678, 4'hF, value, err);
+        2: reg_access(1, RegHostSend, 1, 4'hF, value, err);
+        3: reg_access(0, RegHostBuf0 + 4 * 63, 0, 0, value, err);
+        default: reg_access(0, RegHostSent, 0, 0, value, err);
+      endcase
+      wait_quiet();
+      read_all_registers();
+      load_host_layout(rng.range(60, 256));
+      host_send();
+      wait_quiet();
+    end
+  endtask
+
+  // every host frame register refuses writes from the send command to cycle e - 1
+  task automatic host_buffer_write();
+    logic [31:0] value;
+    OrderRec host;
+    order_t ord;
+    logic [13:0] targets[$] = '{RegHostBuf0, RegHostBuf0 + 4 * 30, RegHostLen, RegHostCtrl,
+                                RegHostSend, RegHostPayloadLen, RegHostIpCsumBase,
+                                RegHostTcpCsumBase, RegHostField0, RegHostField0 + 16};
+    standard_layout();
+    load_host_layout(200);
+    capture("host_write");
+
+    // refused while pending behind orders and while sent, reads served
+    for (int i = 0; i < 3; i++) begin
+      ord = random_order();
+      send_order(ord, cyc + 2 + i);
+    end
+    host_send();
+    foreach (targets[i]) begin
+      reg_write(targets[i], rng.next32());
+      reg_read(targets[i], value);
+      reg_read(RegHostStatus, value);
+    end
+    wait_quiet();
+
+    // a write in cycle e - 1 is refused and one in cycle e is taken
+    for (int shift = -1; shift <= 0; shift++) begin
+      int sent_before = hosts.size();
+      host_send();
+      while (hosts.size() == sent_before || !hosts[hosts.size()-1].decided) next_cycle();
+      host = hosts[hosts.size()-1];
+      wait_until(host.e + shift);
+      reg_write(RegHostBuf0 + 4 * 2, rng.next32());
+      reg_read(RegHostBuf0 + 4 * 2, value);
+      wait_quiet();
+      load_host_layout(200);
+    end
+    host_send();
+    wait_quiet();
+  endtask
+
+  // patched host frames around orders, a poisoned one consuming no sequence space
+  task automatic host_poison_between();
+    order_t ord;
+    logic [3:0] id;
+    OrderRec first;
+    OrderRec second;
+    int o;
+    standard_layout();
+    load_instruments();
+    load_host_layout(rng.range(80, 256));
+    for (int round = 0; round < 2; round++) begin
+      capture($sformatf("host_poison%0d", round));
+      host_send();
+      wait_quiet();
+      first = hosts[hosts.size()-1];
+
+      o = cyc + 4;
+      ord = random_order();
+      id = open_frame(1, cyc + 1);
+      set_trigger(ord, 1, id);
+      frame_done(1, id, round == 1, o + 4);
+      send_order(ord, o);
+      wait_quiet();
+      expect_outcome(ord, 0, round == 0);
+
+      host_send();
+      wait_quiet();
+      second = hosts[hosts.size()-1];
+      if (second.seq != first.seq + m_host_payload_len + (round == 1 ? m_tcp_payload_len : 0))
+        fail($sformatf("host frame sequence %08x after %08x", second.seq, first.seq));
+    end
+  endtask
+
+  task automatic host_random();
+    int end_cycle;
+    logic [31:0] value;
+    standard_layout(rng.range(0, 2));
+    load_instruments();
+    load_host_layout(rng.range(60, 256));
+    capture("host_random");
+    end_cycle = cyc + 6000;
+    while (cyc < end_cycle) begin
+      if (order_fifo.size() < 2 && rng.chance(6)) begin
+        order_t ord = random_order();
+        int o = cyc + 3;
+        for (int p = 0; p < NumPorts; p++) begin
+          if (rng.chance(30)) begin
+            logic [3:0] id = open_frame(p, cyc + 1);
+            int verdict = o + rng.range(-1, 30);
+            set_trigger(ord, p, id);
+            while (sched_vbus[p].exists(verdict) && sched_vbus[p][verdict].done) verdict++;
+            frame_done(p, id, rng.chance(85), verdict);
+          end
+        end
+        send_order(ord, o);
+      end
+      if (rng.chance(2)) schedule_request(cyc + 1 + rng.range(0, 3));
+      if (rng.chance(1)) schedule_kill(cyc + 1 + rng.range(0, 5));
+      if (rng.chance(2)) rcv_ptr = rng.next32();
+      if (!m_host_busy && rng.chance(3)) begin
+        if (rng.chance(15)) load_host_layout(rng.range(60, 256), rng.chance(80), rng.chance(10));
+        host_send();
+      end else if (rng.chance(3)) begin
+        logic [13:0] pick[5] = '{RegHostStatus, RegHostSent, RegSendPtr, RegStatus, RegHostBuf0};
+        reg_read(pick[rng.range(0, 4)], value);
+      end else if (m_host_busy && rng.chance(1)) begin
+        reg_write(RegHostBuf0 + 4 * rng.range(0, 63), rng.next32());
+      end else begin
+        next_cycle();
+      end
+    end
+    wait_quiet();
+    read_all_registers();
+  endtask
+
+  // reset held for 100 cycles in the middle of a frame, every block a control block
+  task automatic reset_idle();
+    order_t ord;
+    OrderRec rec;
+    int held;
+    int after;
+    standard_layout();
+    load_instruments();
+    ord = random_order();
+    send_order(ord, cyc + 2);
+    wait_started(ord, rec);
+    wait_until(rec.s + 3);
+    if (tx_block[1:0] !== SyncData) fail("testbench: reset not in the data blocks of a frame");
+    held = 0;
+    after = 0;
+    fork
+      do_reset(100);
+      begin
+        @(negedge rst_ni);
+        while (after < 20) begin
+          @(posedge clk);
+          if (!rst_ni) held++;
+          else after++;
+          if (tx_block[1:0] !== SyncControl)
+            fail($sformatf("sync header %b %0d cycles into reset", tx_block[1:0], held + after));
+        end
+      end
+    join
+    if (held != 100) fail($sformatf("testbench: reset held for %0d cycles", held));
   endtask
 
   task automatic run_test(int index);
@@ -915,6 +1449,18 @@
       "session_counters": session_counters();
       "length_in_flight": length_in_flight();
       "random_traffic": random_traffic();
+      "host_lengths": host_lengths();
+      "host_patch_layouts": host_patch_layouts();
+      "host_field_edges": host_field_edges();
+      "host_back_to_back": host_back_to_back();
+      "host_order_wait": host_order_wait();
+      "host_request_sweep": host_request_sweep();
+      "host_kill": host_kill();
+      "host_reset": host_reset();
+      "host_buffer_write": host_buffer_write();
+      "host_poison_between": host_poison_between();
+      "host_random": host_random();
+      "reset_idle": reset_idle();
       default: fail("testbench: unknown test");
     endcase
   endtask
