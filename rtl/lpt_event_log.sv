@@ -2,17 +2,26 @@ module lpt_event_log
   import lpt_pkg::*;
 #(
     parameter type rpt_t = order_rpt_t,
+    parameter type host_t = host_rpt_t,
+    parameter type rec_t = resp_rec_t,
+    parameter type seg_t = seg_rpt_t,
     parameter type req_t = reg_req_t,
     parameter type rsp_t = reg_rsp_t,
     parameter int unsigned EventDepth = 16,
     parameter int unsigned ReportDepth = 32,
-    parameter int unsigned ReportMargin = 8
+    parameter int unsigned ReportMargin = 8,
+    parameter int unsigned HostDepth = 8,
+    parameter int unsigned RespDepth = 32,
+    parameter int unsigned SegDepth = 16
 ) (
     input  logic                         clk,
     input  logic                         rst_ni,
     input  event_t [NumEventSources-1:0] event_i,
     input  rpt_t                         report_i,
     output logic                         report_room_o,
+    input  host_t                        host_rpt_i,
+    input  rec_t                         resp_rec_i,
+    input  seg_t                         seg_rpt_i,
     input  tod_t                         tod_i,
     output logic                         m_axis_tvalid,
     input  logic                         m_axis_tready,
@@ -24,20 +33,28 @@ module lpt_event_log
     output rsp_t                         reg_rsp_o
 );
 
-  localparam int unsigned EventPtrW = $clog2(EventDepth);
   localparam int unsigned EventCountW = $clog2(EventDepth + 1);
-  localparam int unsigned ReportPtrW = $clog2(ReportDepth);
-  localparam int unsigned ReportCountW = $clog2(ReportDepth + 1);
   localparam int unsigned RankW = $clog2(NumEventSources + 1);
+  localparam int unsigned ReportCountW = $clog2(ReportDepth + 1);
+  localparam int unsigned HostCountW = $clog2(HostDepth + 1);
+  localparam int unsigned RespCountW = $clog2(RespDepth + 1);
+  localparam int unsigned SegCountW = $clog2(SegDepth + 1);
   localparam int unsigned ReportW = $bits(rpt_t);
+  localparam int unsigned HostW = $bits(host_t);
+  localparam int unsigned RespW = $bits(rec_t);
+  localparam int unsigned SegW = $bits(seg_t);
   localparam int unsigned BeatW = 4;
   localparam int unsigned EventBeats = 3;
   localparam int unsigned ReportBeats = 14;
+  localparam int unsigned RecordBeats = 3;
   localparam int unsigned DropW = 32;
-  localparam int unsigned NumIrqBits = 4;
+  localparam int unsigned NumIrqBits = 8;
 
   localparam logic [7:0] TypeEvent = 8'h01;
   localparam logic [7:0] TypeReport = 8'h02;
+  localparam logic [7:0] TypeResp = 8'h03;
+  localparam logic [7:0] TypeSeg = 8'h04;
+  localparam logic [7:0] TypeHost = 8'h05;
 
   // register offsets
   localparam logic [13:0] AddrControl = 14'h000;
@@ -48,6 +65,13 @@ module lpt_event_log
   localparam logic [13:0] AddrEventDrops = 14'h014;
   localparam logic [13:0] AddrReportDrops = 14'h018;
   localparam logic [13:0] AddrConfig = 14'h01C;
+  localparam logic [13:0] AddrHostLevel = 14'h020;
+  localparam logic [13:0] AddrRespLevel = 14'h024;
+  localparam logic [13:0] AddrSegLevel = 14'h028;
+  localparam logic [13:0] AddrHostDrops = 14'h02C;
+  localparam logic [13:0] AddrRespDrops = 14'h030;
+  localparam logic [13:0] AddrSegDrops = 14'h034;
+  localparam logic [13:0] AddrConfigRecords = 14'h038;
 
   // register fields
   localparam int unsigned CtrlStreamEnable = 0;
@@ -56,6 +80,10 @@ module lpt_event_log
   localparam int unsigned IrqReportPending = 1;
   localparam int unsigned IrqEventOverflow = 2;
   localparam int unsigned IrqReportOverflow = 3;
+  localparam int unsigned IrqHostOverflow = 4;
+  localparam int unsigned IrqRespOverflow = 5;
+  localparam int unsigned IrqSegOverflow = 6;
+  localparam int unsigned IrqRecordPending = 7;
 
   typedef struct packed {
     logic [3:0] input_num;
@@ -65,9 +93,12 @@ module lpt_event_log
     tod_t stamp;
   } entry_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     RecNone,
     RecReport,
+    RecHost,
+    RecResp,
+    RecSeg,
     RecEvent
   } record_e;
 
@@ -135,6 +166,60 @@ module lpt_event_log
     return data;
   endfunction
 
+  // the valid bit of a stored record is always set and is not sent
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [63:0] host_beat(host_t report, logic [BeatW-1:0] beat);
+    logic [63:0] data;
+    data = '0;
+    case (beat)
+      0: begin
+        data[7:0]   = TypeHost;
+        data[8]     = report.patched;
+        data[9]     = report.fcs_inverted;
+        data[24:16] = report.length;
+        data[63:32] = report.tx_stamp.ns;
+      end
+      1: data = {report.tcp_ack, report.tcp_seq};
+      default: data[47:0] = report.tx_stamp.sec;
+    endcase
+    return data;
+  endfunction
+
+  function automatic logic [63:0] resp_beat(rec_t record, logic [BeatW-1:0] beat);
+    logic [63:0] data;
+    data = '0;
+    case (beat)
+      0: begin
+        data[7:0]   = TypeResp;
+        data[10:8]  = record.kind;
+        data[15:12] = record.frame_id;
+        data[19:16] = record.outcome;
+        data[63:32] = record.leaves;
+      end
+      1: data = record.order_id;
+      default: data = {record.size, record.price};
+    endcase
+    return data;
+  endfunction
+
+  function automatic logic [63:0] seg_beat(seg_t record, logic [BeatW-1:0] beat);
+    logic [63:0] data;
+    data = '0;
+    case (beat)
+      0: begin
+        data[7:0]   = TypeSeg;
+        data[10:8]  = record.kind;
+        data[15:12] = record.frame_id;
+        data[23:16] = record.flags;
+        data[63:32] = record.stamp.ns;
+      end
+      1: data = {record.ack, record.seq};
+      default: data = {record.length, record.stamp.sec};
+    endcase
+    return data;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   function automatic logic [DropW-1:0] saturate_add(logic [DropW-1:0] count,
                                                     logic [DropW-1:0] amount);
     logic [DropW:0] sum;
@@ -142,39 +227,33 @@ module lpt_event_log
     return sum[DropW] ? '1 : sum[DropW-1:0];
   endfunction
 
-  // registered event inputs
-  event_t [NumEventSources-1:0] event_q;
-  tod_t event_stamp_q;
-
-  // event queue, several writes per cycle
-  entry_t event_mem_q[EventDepth];
-  logic [EventPtrW-1:0] event_wr_ptr_q;
-  logic [EventPtrW-1:0] event_rd_ptr_q;
-  logic [EventCountW-1:0] event_count_q;
-
-  logic [NumEventSources-1:0][RankW-1:0] rank;
-  logic [NumEventSources-1:0] accept;
-  logic [RankW-1:0] num_valid;
-  logic [RankW-1:0] num_accepted;
-  logic [RankW-1:0] num_dropped;
-  logic [EventCountW-1:0] event_free;
-  entry_t event_head;
-  logic event_pop;
-
-  // report queue
-  logic [ReportPtrW-1:0] report_wr_ptr_q;
-  logic [ReportPtrW-1:0] report_rd_ptr_q;
+  // record queues
   logic [ReportCountW-1:0] report_count_q;
   logic [ReportCountW-1:0] report_count_next;
   logic report_head_q;
   logic report_room_q;
-  logic report_valid;
-  logic report_push;
   logic report_drop;
-  logic report_read;
   logic report_pop;
   logic [ReportW-1:0] report_rdata;
   rpt_t report_head;
+
+  logic [HostCountW-1:0] host_count_q;
+  logic host_head_q;
+  logic host_drop;
+  logic host_pop;
+  logic [HostW-1:0] host_rdata;
+
+  logic [RespCountW-1:0] resp_count_q;
+  logic resp_head_q;
+  logic resp_drop;
+  logic resp_pop;
+  logic [RespW-1:0] resp_rdata;
+
+  logic [SegCountW-1:0] seg_count_q;
+  logic seg_head_q;
+  logic seg_drop;
+  logic seg_pop;
+  logic [SegW-1:0] seg_rdata;
 
   // stream
   record_e record_q;
@@ -194,8 +273,14 @@ module lpt_event_log
   logic [NumIrqBits-1:0] irq_enable_q;
   logic event_overflow_q;
   logic report_overflow_q;
+  logic host_overflow_q;
+  logic resp_overflow_q;
+  logic seg_overflow_q;
   logic [DropW-1:0] event_drops_q;
   logic [DropW-1:0] report_drops_q;
+  logic [DropW-1:0] host_drops_q;
+  logic [DropW-1:0] resp_drops_q;
+  logic [DropW-1:0] seg_drops_q;
   logic irq_q;
   logic [NumIrqBits-1:0] irq_status;
 
@@ -209,113 +294,107 @@ module lpt_event_log
   logic clear_drops;
   logic [NumIrqBits-1:0] irq_clear;
 
-  // input stage
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_q <= '0;
-      event_stamp_q <= '0;
-    end else begin
-      event_q <= event_i;
-      event_stamp_q <= tod_i;
-    end
-  end
+  // event queue, several writes per cycle
+  logic [EventCountW-1:0] event_count_q;
+  logic [RankW-1:0] num_dropped;
+  entry_t event_head;
+  logic event_pop;
 
-  // rank of each event among the valid ones of its cycle
-  always_comb begin
-    num_valid = '0;
-    for (int source = 0; source < NumEventSources; source++) begin
-      rank[source] = num_valid;
-      num_valid = num_valid + RankW'(event_q[source].valid);
-    end
-  end
+  lpt_event_queue #(
+      .Depth(EventDepth)
+  ) u_event_queue (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .event_i      (event_i),
+      .tod_i        (tod_i),
+      .pop_i        (event_pop),
+      .head_input_o (event_head.input_num),
+      .head_code_o  (event_head.code),
+      .head_source_o(event_head.source),
+      .head_data_o  (event_head.data),
+      .head_stamp_o (event_head.stamp),
+      .level_o      (event_count_q),
+      .dropped_o    (num_dropped)
+  );
 
-  assign event_free = EventCountW'(EventDepth) - event_count_q;
-
-  always_comb begin
-    num_accepted = '0;
-    for (int source = 0; source < NumEventSources; source++) begin
-      accept[source] = event_q[source].valid && (EventCountW'(rank[source]) < event_free);
-      num_accepted   = num_accepted + RankW'(accept[source]);
-    end
-    num_dropped = num_valid - num_accepted;
-  end
-
-  // each slot takes the accepted event whose rank lands on it
-  always_ff @(posedge clk) begin
-    for (int slot = 0; slot < EventDepth; slot++) begin
-      for (int source = 0; source < NumEventSources; source++) begin
-        if (accept[source] && (EventPtrW'(event_wr_ptr_q + EventPtrW'(rank[source])) ==
-                               EventPtrW'(slot))) begin
-          event_mem_q[slot].input_num <= 4'(source);
-          event_mem_q[slot].code <= event_q[source].code;
-          event_mem_q[slot].source <= event_q[source].source;
-          event_mem_q[slot].data <= event_q[source].data;
-          event_mem_q[slot].stamp <= event_stamp_q;
-        end
-      end
-    end
-  end
-
-  assign event_head = event_mem_q[event_rd_ptr_q];
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_wr_ptr_q <= '0;
-      event_rd_ptr_q <= '0;
-      event_count_q  <= '0;
-    end else begin
-      event_wr_ptr_q <= event_wr_ptr_q + EventPtrW'(num_accepted);
-      event_rd_ptr_q <= event_rd_ptr_q + EventPtrW'(event_pop);
-      event_count_q  <= event_count_q + EventCountW'(num_accepted) - EventCountW'(event_pop);
-    end
-  end
-
-  // report queue
-  assign report_valid = report_i.order.req.valid;
-  assign report_push = report_valid && (report_count_q != ReportCountW'(ReportDepth));
-  assign report_drop = report_valid && !report_push;
-  assign report_read = (report_count_q != '0) && !report_head_q;
-  assign report_count_next = report_count_q + ReportCountW'(report_push) -
-      ReportCountW'(report_pop);
-
-  lpt_ram_1r1w #(
+  // record queues
+  lpt_log_queue #(
       .Depth(ReportDepth),
       .Width(ReportW)
-  ) u_report_ram (
-      .clk    (clk),
-      .re_i   (report_read),
-      .raddr_i(report_rd_ptr_q),
-      .rdata_o(report_rdata),
-      .we_i   (report_push),
-      .waddr_i(report_wr_ptr_q),
-      .wdata_i(report_i)
+  ) u_report_queue (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .push_i      (report_i.order.req.valid),
+      .data_i      (report_i),
+      .pop_i       (report_pop),
+      .head_o      (report_rdata),
+      .head_ready_o(report_head_q),
+      .drop_o      (report_drop),
+      .level_o     (report_count_q)
   );
+
+  assign report_count_next = report_count_q
+                           + ReportCountW'(report_i.order.req.valid && !report_drop)
+                           - ReportCountW'(report_pop);
 
   assign report_head = rpt_t'(report_rdata);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      report_wr_ptr_q <= '0;
-      report_rd_ptr_q <= '0;
-      report_count_q  <= '0;
-      report_head_q   <= 1'b0;
-      report_room_q   <= 1'b0;
+      report_room_q <= 1'b0;
     end else begin
-      report_wr_ptr_q <= report_wr_ptr_q + ReportPtrW'(report_push);
-      report_rd_ptr_q <= report_rd_ptr_q + ReportPtrW'(report_pop);
-      report_count_q  <= report_count_next;
-      if (report_read) begin
-        report_head_q <= 1'b1;
-      end else if (report_pop) begin
-        report_head_q <= 1'b0;
-      end
       report_room_q <= (report_count_next <= ReportCountW'(ReportDepth - ReportMargin));
     end
   end
 
+  lpt_log_queue #(
+      .Depth(HostDepth),
+      .Width(HostW)
+  ) u_host_queue (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .push_i      (host_rpt_i.valid),
+      .data_i      (host_rpt_i),
+      .pop_i       (host_pop),
+      .head_o      (host_rdata),
+      .head_ready_o(host_head_q),
+      .drop_o      (host_drop),
+      .level_o     (host_count_q)
+  );
+
+  lpt_log_queue #(
+      .Depth(RespDepth),
+      .Width(RespW)
+  ) u_resp_queue (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .push_i      (resp_rec_i.valid),
+      .data_i      (resp_rec_i),
+      .pop_i       (resp_pop),
+      .head_o      (resp_rdata),
+      .head_ready_o(resp_head_q),
+      .drop_o      (resp_drop),
+      .level_o     (resp_count_q)
+  );
+
+  lpt_log_queue #(
+      .Depth(SegDepth),
+      .Width(SegW)
+  ) u_seg_queue (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .push_i      (seg_rpt_i.valid),
+      .data_i      (seg_rpt_i),
+      .pop_i       (seg_pop),
+      .head_o      (seg_rdata),
+      .head_ready_o(seg_head_q),
+      .drop_o      (seg_drop),
+      .level_o     (seg_count_q)
+  );
+
   assign report_room_o = report_room_q;
 
-  // record framing, a report goes ahead of an event between records
+  // record framing, the queues in a fixed order between records
   assign can_load = !tvalid_q || m_axis_tready;
 
   always_comb begin
@@ -330,23 +409,42 @@ module lpt_event_log
         if (report_count_q != '0) begin
           emit = report_head_q;
           emit_record = RecReport;
+        end else if (host_count_q != '0) begin
+          emit = host_head_q;
+          emit_record = RecHost;
+        end else if (resp_count_q != '0) begin
+          emit = resp_head_q;
+          emit_record = RecResp;
+        end else if (seg_count_q != '0) begin
+          emit = seg_head_q;
+          emit_record = RecSeg;
         end else if (event_count_q != '0) begin
           emit = 1'b1;
           emit_record = RecEvent;
         end
       end
     end
-    if (emit_record == RecReport) begin
-      emit_last = (emit_beat == BeatW'(ReportBeats - 1));
-      emit_data = report_beat(report_head, emit_beat);
-    end else begin
-      emit_last = (emit_beat == BeatW'(EventBeats - 1));
-      emit_data = event_beat(event_head, emit_beat);
-    end
+    emit_last = (emit_beat == BeatW'(RecordBeats - 1));
+    unique case (emit_record)
+      RecReport: begin
+        emit_last = (emit_beat == BeatW'(ReportBeats - 1));
+        emit_data = report_beat(report_head, emit_beat);
+      end
+      RecHost: emit_data = host_beat(host_t'(host_rdata), emit_beat);
+      RecResp: emit_data = resp_beat(rec_t'(resp_rdata), emit_beat);
+      RecSeg:  emit_data = seg_beat(seg_t'(seg_rdata), emit_beat);
+      default: begin
+        emit_last = (emit_beat == BeatW'(EventBeats - 1));
+        emit_data = event_beat(event_head, emit_beat);
+      end
+    endcase
   end
 
   assign report_pop = emit && emit_last && (emit_record == RecReport);
-  assign event_pop  = emit && emit_last && (emit_record == RecEvent);
+  assign host_pop = emit && emit_last && (emit_record == RecHost);
+  assign resp_pop = emit && emit_last && (emit_record == RecResp);
+  assign seg_pop = emit && emit_last && (emit_record == RecSeg);
+  assign event_pop = emit && emit_last && (emit_record == RecEvent);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -380,6 +478,11 @@ module lpt_event_log
   assign irq_status[IrqReportPending] = (report_count_q != '0);
   assign irq_status[IrqEventOverflow] = event_overflow_q;
   assign irq_status[IrqReportOverflow] = report_overflow_q;
+  assign irq_status[IrqHostOverflow] = host_overflow_q;
+  assign irq_status[IrqRespOverflow] = resp_overflow_q;
+  assign irq_status[IrqSegOverflow] = seg_overflow_q;
+  assign irq_status[IrqRecordPending] = (host_count_q != '0) || (resp_count_q != '0)
+                                     || (seg_count_q != '0);
 
   // register bus, answered one cycle after the request
   assign access = reg_req_i.valid && !ack_q;
@@ -399,6 +502,17 @@ module lpt_event_log
         read_value[7:0]   = 8'(EventDepth);
         read_value[15:8]  = 8'(ReportDepth);
         read_value[23:16] = 8'(ReportMargin);
+      end
+      AddrHostLevel: read_value = 32'(host_count_q);
+      AddrRespLevel: read_value = 32'(resp_count_q);
+      AddrSegLevel: read_value = 32'(seg_count_q);
+      AddrHostDrops: read_value = host_drops_q;
+      AddrRespDrops: read_value = resp_drops_q;
+      AddrSegDrops: read_value = seg_drops_q;
+      AddrConfigRecords: begin
+        read_value[7:0]   = 8'(HostDepth);
+        read_value[15:8]  = 8'(RespDepth);
+        read_value[23:16] = 8'(SegDepth);
       end
       default: read_hit = 1'b0;
     endcase
@@ -434,8 +548,14 @@ module lpt_event_log
       irq_enable_q <= '0;
       event_overflow_q <= 1'b0;
       report_overflow_q <= 1'b0;
+      host_overflow_q <= 1'b0;
+      resp_overflow_q <= 1'b0;
+      seg_overflow_q <= 1'b0;
       event_drops_q <= '0;
       report_drops_q <= '0;
+      host_drops_q <= '0;
+      resp_drops_q <= '0;
+      seg_drops_q <= '0;
       irq_q <= 1'b0;
     end else begin
       if (write_en && (reg_req_i.addr == AddrControl)) begin
@@ -457,8 +577,27 @@ module lpt_event_log
         report_overflow_q <= 1'b0;
       end
 
+      if (host_drop) begin
+        host_overflow_q <= 1'b1;
+      end else if (irq_clear[IrqHostOverflow]) begin
+        host_overflow_q <= 1'b0;
+      end
+      if (resp_drop) begin
+        resp_overflow_q <= 1'b1;
+      end else if (irq_clear[IrqRespOverflow]) begin
+        resp_overflow_q <= 1'b0;
+      end
+      if (seg_drop) begin
+        seg_overflow_q <= 1'b1;
+      end else if (irq_clear[IrqSegOverflow]) begin
+        seg_overflow_q <= 1'b0;
+      end
+
       event_drops_q <= saturate_add(clear_drops ? '0 : event_drops_q, DropW'(num_dropped));
       report_drops_q <= saturate_add(clear_drops ? '0 : report_drops_q, DropW'(report_drop));
+      host_drops_q <= saturate_add(clear_drops ? '0 : host_drops_q, DropW'(host_drop));
+      resp_drops_q <= saturate_add(clear_drops ? '0 : resp_drops_q, DropW'(resp_drop));
+      seg_drops_q <= saturate_add(clear_drops ? '0 : seg_drops_q, DropW'(seg_drop));
 
       irq_q <= |(irq_status & irq_enable_q);
     end
@@ -480,37 +619,11 @@ module lpt_event_log
       m_axis_tlast
   ))
   else $error("stream beat changed before tready");
-  a_event_count :
-  assert property (@(posedge clk) disable iff (!rst_ni) event_count_q <= EventCountW'(EventDepth))
-  else $error("event queue level beyond depth");
-  a_report_count :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-    report_count_q <= ReportCountW'(ReportDepth))
-  else $error("report queue level beyond depth");
-  a_event_pop_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_ni) event_pop |-> (event_count_q != '0))
-  else $error("event popped from an empty queue");
-  a_report_pop_loaded :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-    report_pop |-> report_head_q && (report_count_q != '0))
-  else $error("report popped before it was read");
-  a_event_pointers :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-    EventPtrW'(event_wr_ptr_q - event_rd_ptr_q) == EventPtrW'(event_count_q))
-  else $error("event queue pointers disagree with the level");
-  a_report_pointers :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-    ReportPtrW'(report_wr_ptr_q - report_rd_ptr_q) == ReportPtrW'(report_count_q))
-  else $error("report queue pointers disagree with the level");
   a_ack_needs_request :
   assert property (@(posedge clk) disable iff (!rst_ni) ack_q |-> reg_req_i.valid)
   else $error("ack without a request");
 
   initial begin
-    assert (EventDepth == (1 << EventPtrW))
-    else $fatal(1, "event queue depth must be a power of two");
-    assert (ReportDepth == (1 << ReportPtrW))
-    else $fatal(1, "report queue depth must be a power of two");
     assert (ReportMargin < ReportDepth)
     else $fatal(1, "report margin must be below the report depth");
   end

@@ -5,6 +5,8 @@ module lpt_risk_gate
     parameter type order_req_t = lpt_pkg::order_req_t,
     parameter type order_t = lpt_pkg::order_t,
     parameter type resp_t = lpt_pkg::resp_t,
+    parameter type rpt_t = lpt_pkg::order_rpt_t,
+    parameter type rec_t = lpt_pkg::resp_rec_t,
     parameter type req_t = lpt_pkg::reg_req_t,
     parameter type rsp_t = lpt_pkg::reg_rsp_t
 ) (
@@ -15,12 +17,16 @@ module lpt_risk_gate
     input  vbus_t      vbus_i,
     input  vsb_t       vsb_i,
     input  release_t   release_i,
+    input  rpt_t       sent_i,
+    input  logic       session_halt_i,
     input  logic       order_room_i,
     input  logic       report_room_i,
     output order_t     order_o,
+    output rec_t       resp_rec_o,
     output logic       halt_o,
     output logic       kill_o,
     output event_t     event_o,
+    output event_t     alert_o,
     input  req_t       reg_req_i,
     output rsp_t       reg_rsp_o
 );
@@ -31,7 +37,9 @@ module lpt_risk_gate
   localparam int unsigned PosW = 48;
   localparam int unsigned OpenW = 40;
   localparam int unsigned TokenW = 16;
+  localparam int unsigned LevelW = 9;
   localparam int unsigned NumChecks = 10;
+  localparam int unsigned NumCounts = 10;
   localparam int unsigned CollarW = PriceW + 4;
   localparam int unsigned ExcessW = PosW + 3;
 
@@ -47,36 +55,6 @@ module lpt_risk_gate
   localparam int unsigned ChkToken = 8;
   localparam int unsigned ChkTable = 9;
 
-  typedef enum logic [4:0] {
-    WordControl = 5'd0,
-    WordMaxSize = 5'd1,
-    WordCollar = 5'd2,
-    WordInterval = 5'd3,
-    WordDepth = 5'd4,
-    WordTokens = 5'd5,
-    WordFreeLo = 5'd6,
-    WordFreeHi = 5'd7,
-    WordRelease = 5'd8,
-    WordCountLo = 5'd9,
-    WordCountHi = 5'd10,
-    WordPassed = 5'd12,
-    WordRefused = 5'd13,
-    WordReleased = 5'd14,
-    WordHostReleased = 5'd15,
-    WordStray = 5'd16,
-    WordLastRefuse = 5'd17
-  } global_word_e;
-
-  typedef enum logic [2:0] {
-    WordLimit = 3'd0,
-    WordPosLo = 3'd1,
-    WordPosHi = 3'd2,
-    WordOpenBuyLo = 3'd3,
-    WordOpenBuyHi = 3'd4,
-    WordOpenSellLo = 3'd5,
-    WordOpenSellHi = 3'd6
-  } contract_word_e;
-
   // host state
   logic kill_q;
   logic halt_q;
@@ -86,23 +64,39 @@ module lpt_risk_gate
   logic [TokenW-1:0] depth_q;
   logic [MaxContracts-1:0][SizeW-1:0] limit_q;
 
-  // trading state
-  logic [31:0] refill_count_q;
-  logic [TokenW-1:0] tokens_q;
-  logic [NumEntries-1:0] free_q;
-  logic [NumEntries-1:0][ContractW-1:0] entry_contract_q;
-  logic [NumEntries-1:0] entry_sell_q;
-  logic [NumEntries-1:0][SizeW-1:0] entry_qty_q;
-  logic [MaxContracts-1:0][PosW-1:0] position_q;
-  logic [MaxContracts-1:0][1:0][OpenW-1:0] open_q;
-  logic [CounterW-1:0] order_count_q;
-
-  // host commands decoded in the acknowledge cycle
+  // host commands in the acknowledge cycle
   logic host_release;
   logic [EntryW-1:0] host_release_entry;
   logic tokens_write;
+  logic [TokenW-1:0] tokens_value;
   logic interval_write;
   logic kill_set;
+  logic position_write;
+  logic [ContractW-1:0] position_contract;
+  logic [PosW-1:0] position_value;
+  logic queue_full_clear;
+
+  // trading state
+  logic [31:0] refill_count_q;
+  logic [TokenW-1:0] tokens_q;
+  logic [NumEntries-1:0] open_q;
+  logic [NumEntries-1:0] in_tx_q;
+  logic [NumEntries-1:0] free;
+  logic [NumEntries-1:0][ContractW-1:0] entry_contract_q;
+  logic [NumEntries-1:0] entry_sell_q;
+  logic [NumEntries-1:0][SizeW-1:0] entry_qty_q;
+  logic [NumEntries-1:0][CounterW-1:0] entry_counter_q;
+  logic [MaxContracts-1:0][PosW-1:0] position_q;
+  logic [MaxContracts-1:0][1:0][OpenW-1:0] open_total_q;
+  logic [CounterW-1:0] order_count_q;
+
+  // halts
+  logic session_halt_q;
+  logic queue_full_q;
+  logic halt_any;
+
+  assign free = ~open_q & ~in_tx_q;
+  assign halt_any = halt_q || session_halt_q || queue_full_q;
 
   // stage 0: checks on the request alone
   order_req_t req_q;
@@ -132,12 +126,22 @@ module lpt_risk_gate
     touch_sum_q <= CollarW'(order_req_i.book.bid_px) + CollarW'(order_req_i.book.ask_px);
   end
 
+  // response reaching the totals in this cycle, from registers of u_resp
+  logic total_valid_q;
+  logic total_fill_q;
+  logic total_overfill_q;
+  logic [ContractW-1:0] total_contract_q;
+  logic total_sell_q;
+  logic [SizeW-1:0] total_open_q;
+  logic [SizeW-1:0] total_size_q;
+
   // stage 1: checks on the state
   logic [ContractW-1:0] contract;
   logic sell;
   logic signed [PosW-1:0] position;
   logic [OpenW-1:0] open_side;
   logic signed [ExcessW-1:0] excess;
+  logic overfill_here;
   logic [NumChecks-1:0] failed;
   logic pass;
   logic refuse;
@@ -147,24 +151,28 @@ module lpt_risk_gate
   assign contract = req_q.contract;
   assign sell = (req_q.side == SideSell);
   assign position = position_q[contract];
-  assign open_side = open_q[contract][sell];
+  assign open_side = open_total_q[contract][sell];
   assign excess = (sell ? -ExcessW'(position) : ExcessW'(position))
                 + ExcessW'(open_side)
                 + ExcessW'(req_q.qty)
                 - ExcessW'(limit_q[contract]);
 
+  // an overfill raises its side's exposure at the edge that ends this cycle
+  assign overfill_here = total_valid_q && total_overfill_q && (total_contract_q == contract)
+                      && (total_sell_q == sell);
+
   always_comb begin
     failed = '0;
     failed[ChkKill] = kill_q;
-    failed[ChkHalt] = halt_q;
+    failed[ChkHalt] = halt_any;
     failed[ChkOrderRoom] = !order_room_i;
     failed[ChkReportRoom] = !report_room_i;
     failed[ChkZero] = zero_q;
     failed[ChkSize] = size_q;
     failed[ChkCollar] = (price_high_q - touch_sum_q > 0) || (price_low_q + touch_sum_q > 0);
-    failed[ChkLimit] = excess > 0;
+    failed[ChkLimit] = (excess > 0) || overfill_here;
     failed[ChkToken] = (tokens_q == '0);
-    failed[ChkTable] = (free_q == '0);
+    failed[ChkTable] = (free == '0);
   end
 
   assign pass   = req_valid_q && (failed == '0);
@@ -173,7 +181,7 @@ module lpt_risk_gate
   always_comb begin
     alloc_entry = '0;
     for (int e = NumEntries - 1; e >= 0; e--) begin
-      if (free_q[e]) begin
+      if (free[e]) begin
         alloc_entry = EntryW'(e);
       end
     end
@@ -211,63 +219,146 @@ module lpt_risk_gate
     order_o.req.valid = order_valid_q;
   end
 
-  // releases, applied one cycle after they are named
+  // releases and order reports, applied one cycle after they are named
   logic tx_release_q;
   logic [EntryW-1:0] tx_release_entry_q;
+  logic sent_q;
+  logic [EntryW-1:0] sent_entry_q;
   logic host_release_q;
   logic [EntryW-1:0] host_release_entry_q;
   logic tx_release;
   logic host_release_ok;
   logic stray_tx;
   logic stray_host;
-  logic [NumEntries-1:0] released;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       tx_release_q <= 1'b0;
       tx_release_entry_q <= '0;
+      sent_q <= 1'b0;
+      sent_entry_q <= '0;
       host_release_q <= 1'b0;
       host_release_entry_q <= '0;
     end else begin
       tx_release_q <= release_i.valid;
       tx_release_entry_q <= release_i.entry;
+      sent_q <= sent_i.order.req.valid;
+      sent_entry_q <= sent_i.order.entry;
       host_release_q <= host_release;
       host_release_entry_q <= host_release_entry;
     end
   end
 
-  assign tx_release = tx_release_q && !free_q[tx_release_entry_q];
-  assign stray_tx = tx_release_q && free_q[tx_release_entry_q];
-  assign host_release_ok = host_release_q && !free_q[host_release_entry_q]
-                        && !(tx_release && (tx_release_entry_q == host_release_entry_q));
-  assign stray_host = host_release_q && free_q[host_release_entry_q]
+  assign tx_release = tx_release_q && open_q[tx_release_entry_q];
+  assign stray_tx = tx_release_q && !open_q[tx_release_entry_q];
+  assign host_release_ok = host_release_q && open_q[host_release_entry_q]
+                        && !(tx_release_q && (tx_release_entry_q == host_release_entry_q));
+  assign stray_host = host_release_q && !open_q[host_release_entry_q]
                    && !(tx_release_q && (tx_release_entry_q == host_release_entry_q));
 
+  // responses
+  logic [NumEntries-1:0] release_named;
+  logic [EntryW-1:0] resp_entry;
+  logic [SizeW-1:0] resp_remaining;
+  logic resp_fill;
+  logic resp_close;
+  logic resp_applied;
+  logic resp_dropped;
+  logic resp_ignored;
+  logic resp_lost;
+  logic [LevelW-1:0] resp_level;
+
   always_comb begin
-    released = '0;
-    if (tx_release) begin
-      released[tx_release_entry_q] = 1'b1;
+    release_named = '0;
+    if (tx_release_q) begin
+      release_named[tx_release_entry_q] = 1'b1;
     end
-    if (host_release_ok) begin
-      released[host_release_entry_q] = 1'b1;
+    if (host_release_q) begin
+      release_named[host_release_entry_q] = 1'b1;
     end
   end
 
+  lpt_risk_resp #(
+      .resp_t(resp_t),
+      .rec_t (rec_t)
+  ) u_resp (
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .resp_i          (resp_i),
+      .vbus_i          (vbus_i),
+      .vsb_i           (vsb_i),
+      .open_i          (open_q & ~release_named),
+      .entry_contract_i(entry_contract_q),
+      .entry_sell_i    (entry_sell_q),
+      .entry_qty_i     (entry_qty_q),
+      .entry_counter_i (entry_counter_q),
+      .resp_rec_o      (resp_rec_o),
+      .entry_o         (resp_entry),
+      .remaining_o     (resp_remaining),
+      .fill_o          (resp_fill),
+      .close_o         (resp_close),
+      .applied_o       (resp_applied),
+      .dropped_o       (resp_dropped),
+      .ignored_o       (resp_ignored),
+      .total_valid_o   (total_valid_q),
+      .total_fill_o    (total_fill_q),
+      .total_overfill_o(total_overfill_q),
+      .total_contract_o(total_contract_q),
+      .total_sell_o    (total_sell_q),
+      .total_open_o    (total_open_q),
+      .total_size_o    (total_size_q),
+      .lost_o          (resp_lost),
+      .level_o         (resp_level)
+  );
+
   // order table
+  logic [NumEntries-1:0] alloc_mask;
+  logic [NumEntries-1:0] open_clear;
+  logic [NumEntries-1:0] in_tx_clear;
+
+  always_comb begin
+    alloc_mask  = '0;
+    open_clear  = '0;
+    in_tx_clear = '0;
+    if (pass) begin
+      alloc_mask[alloc_entry] = 1'b1;
+    end
+    if (tx_release_q) begin
+      open_clear[tx_release_entry_q]  = 1'b1;
+      in_tx_clear[tx_release_entry_q] = 1'b1;
+    end
+    if (host_release_q) begin
+      open_clear[host_release_entry_q] = 1'b1;
+    end
+    if (resp_close) begin
+      open_clear[resp_entry] = 1'b1;
+    end
+    if (sent_q) begin
+      in_tx_clear[sent_entry_q] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q <= '1;
+      open_q <= '0;
+      in_tx_q <= '0;
       entry_contract_q <= '0;
       entry_sell_q <= '0;
       entry_qty_q <= '0;
+      entry_counter_q <= '0;
       order_count_q <= '0;
     end else begin
-      free_q <= (free_q & ~((pass ? NumEntries'(1) : '0) << alloc_entry)) | released;
+      open_q  <= (open_q & ~open_clear) | alloc_mask;
+      in_tx_q <= (in_tx_q & ~in_tx_clear) | alloc_mask;
       if (pass) begin
         entry_contract_q[alloc_entry] <= contract;
         entry_sell_q[alloc_entry] <= sell;
         entry_qty_q[alloc_entry] <= req_q.qty;
+        entry_counter_q[alloc_entry] <= order_count_q;
         order_count_q <= order_count_q + 1'b1;
+      end
+      if (resp_fill) begin
+        entry_qty_q[resp_entry] <= resp_remaining;
       end
     end
   end
@@ -288,6 +379,9 @@ module lpt_risk_gate
             && (entry_sell_q[host_release_entry_q] == 1'(s))) begin
           removed += OpenW'(entry_qty_q[host_release_entry_q]);
         end
+        if (total_valid_q && (total_contract_q == ContractW'(c)) && (total_sell_q == 1'(s))) begin
+          removed += OpenW'(total_open_q);
+        end
         open_removed[c][s] = removed;
       end
     end
@@ -295,19 +389,49 @@ module lpt_risk_gate
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q <= '0;
+      open_total_q <= '0;
     end else begin
-      for (int c = 0; c < NumContracts; c++) begin
+      for (int c = 0; c < MaxContracts; c++) begin
         for (int s = 0; s < 2; s++) begin
           logic [OpenW-1:0] with_order;
           logic [OpenW-1:0] without_order;
-          with_order = open_q[c][s] + OpenW'(req_q.qty) - open_removed[c][s];
-          without_order = open_q[c][s] - open_removed[c][s];
-          if (pass && (contract == ContractW'(c)) && (sell == 1'(s))) begin
-            open_q[c][s] <= with_order;
+          with_order = open_total_q[c][s] + OpenW'(req_q.qty) - open_removed[c][s];
+          without_order = open_total_q[c][s] - open_removed[c][s];
+          if (c >= NumContracts) begin
+            open_total_q[c][s] <= '0;
+          end else if (pass && (contract == ContractW'(c)) && (sell == 1'(s))) begin
+            open_total_q[c][s] <= with_order;
           end else begin
-            open_q[c][s] <= without_order;
+            open_total_q[c][s] <= without_order;
           end
+        end
+      end
+    end
+  end
+
+  // position, a fill at the edge of a host write lands on the written value,
+  // and the slots above the build's contracts are held at zero. Both sums are
+  // formed ahead of the write select, which comes late from the register bus.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      position_q <= '0;
+    end else begin
+      for (int c = 0; c < MaxContracts; c++) begin
+        logic [PosW-1:0] delta;
+        logic [PosW-1:0] kept;
+        logic [PosW-1:0] written;
+        delta = '0;
+        if (total_fill_q && (total_contract_q == ContractW'(c))) begin
+          delta = total_sell_q ? -PosW'(total_size_q) : PosW'(total_size_q);
+        end
+        kept = position_q[c] + delta;
+        written = position_value + delta;
+        if (c >= NumContracts) begin
+          position_q[c] <= '0;
+        end else if (position_write && (position_contract == ContractW'(c))) begin
+          position_q[c] <= written;
+        end else begin
+          position_q[c] <= kept;
         end
       end
     end
@@ -333,270 +457,161 @@ module lpt_risk_gate
         refill_count_q <= refill_count_q + 1'b1;
       end
       if (tokens_write) begin
-        tokens_q <= (reg_req_i.wdata[TokenW-1:0] > depth_q) ? depth_q : reg_req_i.wdata[TokenW-1:0];
+        tokens_q <= (tokens_value > depth_q) ? depth_q : tokens_value;
       end else begin
         tokens_q <= tokens_next;
       end
     end
   end
 
-  // events in q + 2, a refusal ahead of a waiting kill event
-  logic   kill_event_q;
+  // halts
+  logic queue_full_rise_q;
+  logic [FrameIdW-1:0] lost_frame_id_q;
+  msg_kind_e lost_kind_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      session_halt_q <= 1'b0;
+      queue_full_q <= 1'b0;
+      queue_full_rise_q <= 1'b0;
+      lost_frame_id_q <= '0;
+      lost_kind_q <= KindIgnore;
+    end else begin
+      session_halt_q <= session_halt_i;
+      queue_full_q <= resp_lost || (queue_full_q && !queue_full_clear);
+      queue_full_rise_q <= resp_lost && !queue_full_q;
+      if (resp_lost && !queue_full_q) begin
+        lost_frame_id_q <= resp_i.frame_id;
+        lost_kind_q <= resp_i.kind;
+      end
+    end
+  end
+
+  // refusal events in q + 2
   event_t event_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       event_q <= '0;
-      kill_event_q <= 1'b0;
     end else begin
       event_q <= '0;
       if (refuse) begin
         event_q.valid  <= 1'b1;
         event_q.code   <= EvRiskRefuse;
         event_q.source <= 8'(EvSrcRisk);
-        event_q.data   <= {26'h0, req_q.side == SideSell, contract, failed, refuse_code};
-      end else if (kill_event_q) begin
-        event_q.valid  <= 1'b1;
-        event_q.code   <= EvKill;
-        event_q.source <= 8'(EvSrcRisk);
-      end
-      if (kill_set) begin
-        kill_event_q <= 1'b1;
-      end else if (!refuse) begin
-        kill_event_q <= 1'b0;
+        event_q.data   <= {26'h0, sell, contract, failed, refuse_code};
       end
     end
   end
 
   assign event_o = event_q;
 
-  // counters
-  logic [31:0] passed_count_q;
-  logic [31:0] refused_count_q;
-  logic [31:0] released_count_q;
-  logic [31:0] host_released_count_q;
-  logic [31:0] stray_count_q;
-  logic [17:0] last_refuse_q;
-  logic [ 5:0] count_event_q;
+  // kill in w + 2 exactly, a queue-full event behind it waits one cycle
+  logic   kill_pulse_q;
+  logic   full_event_wait_q;
+  logic   full_event;
+  event_t alert_q;
 
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_event_q <= '0;
-    end else begin
-      count_event_q <= {stray_tx, stray_host, host_release_ok, tx_release, refuse, pass};
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      passed_count_q <= '0;
-      refused_count_q <= '0;
-      released_count_q <= '0;
-      host_released_count_q <= '0;
-      stray_count_q <= '0;
-      last_refuse_q <= '0;
-    end else begin
-      passed_count_q <= passed_count_q + 32'(count_event_q[0]);
-      refused_count_q <= refused_count_q + 32'(count_event_q[1]);
-      released_count_q <= released_count_q + 32'(count_event_q[2]);
-      host_released_count_q <= host_released_count_q + 32'(count_event_q[3]);
-      stray_count_q <= stray_count_q + 32'(count_event_q[4]) + 32'(count_event_q[5]);
-      if (refuse) begin
-        last_refuse_q <= {failed, refuse_code};
-      end
-    end
-  end
-
-  // register access
-  rsp_t rsp_q;
-  logic reg_answer;
-  logic reg_write;
-  logic reg_read;
-  logic in_global;
-  logic in_contract;
-  logic [ContractW-1:0] reg_contract;
-  global_word_e global_word;
-  contract_word_e contract_word;
-  logic reg_hit;
-  logic [31:0] reg_rdata;
-  logic shadow_load;
-  logic [31:0] shadow_value;
-  logic [31:0] shadow_q;
-  logic [31:0] pos_staging_q;
-
-  assign reg_answer = reg_req_i.valid && !rsp_q.ack;
-  assign reg_write = reg_req_i.valid && rsp_q.ack && reg_req_i.write && !rsp_q.err;
-  assign reg_read = reg_answer && !reg_req_i.write;
-  assign in_global = (reg_req_i.addr[13:8] == 6'h00) && (reg_req_i.addr[7] == 1'b0);
-  assign global_word = global_word_e'(reg_req_i.addr[6:2]);
-  assign reg_contract = reg_req_i.addr[7:5];
-  assign contract_word = contract_word_e'(reg_req_i.addr[4:2]);
-  assign in_contract = (reg_req_i.addr[13:8] == 6'h01) && (32'(reg_contract) < NumContracts);
-
-  always_comb begin
-    logic signed [63:0] position_wide;
-    position_wide = 64'($signed(position_q[reg_contract]));
-    reg_hit = 1'b0;
-    reg_rdata = '0;
-    shadow_load = 1'b0;
-    shadow_value = '0;
-    if (reg_req_i.addr[1:0] != 2'b00) begin
-      reg_hit = 1'b0;
-    end else if (in_global) begin
-      reg_hit = 1'b1;
-      unique case (global_word)
-        WordControl: reg_rdata = {30'h0, halt_q, kill_q};
-        WordMaxSize: reg_rdata = max_size_q;
-        WordCollar: reg_rdata = collar_q;
-        WordInterval: reg_rdata = interval_q;
-        WordDepth: reg_rdata = 32'(depth_q);
-        WordTokens: reg_rdata = 32'(tokens_q);
-        WordFreeLo: begin
-          reg_rdata = free_q[31:0];
-          shadow_load = 1'b1;
-          shadow_value = free_q[63:32];
-        end
-        WordFreeHi, WordCountHi: reg_rdata = shadow_q;
-        WordRelease: reg_rdata = '0;
-        WordCountLo: begin
-          reg_rdata = order_count_q[31:0];
-          shadow_load = 1'b1;
-          shadow_value = 32'(order_count_q[CounterW-1:32]);
-        end
-        WordPassed: reg_rdata = passed_count_q;
-        WordRefused: reg_rdata = refused_count_q;
-        WordReleased: reg_rdata = released_count_q;
-        WordHostReleased: reg_rdata = host_released_count_q;
-        WordStray: reg_rdata = stray_count_q;
-        WordLastRefuse: reg_rdata = 32'(last_refuse_q);
-        default: reg_hit = 1'b0;
-      endcase
-    end else if (in_contract) begin
-      reg_hit = 1'b1;
-      unique case (contract_word)
-        WordLimit: reg_rdata = limit_q[reg_contract];
-        WordPosLo: begin
-          reg_rdata = position_wide[31:0];
-          shadow_load = 1'b1;
-          shadow_value = position_wide[63:32];
-        end
-        WordOpenBuyLo: begin
-          reg_rdata = open_q[reg_contract][0][31:0];
-          shadow_load = 1'b1;
-          shadow_value = 32'(open_q[reg_contract][0][OpenW-1:32]);
-        end
-        WordOpenSellLo: begin
-          reg_rdata = open_q[reg_contract][1][31:0];
-          shadow_load = 1'b1;
-          shadow_value = 32'(open_q[reg_contract][1][OpenW-1:32]);
-        end
-        WordPosHi, WordOpenBuyHi, WordOpenSellHi: reg_rdata = shadow_q;
-        default: reg_hit = 1'b0;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_q <= '0;
-      shadow_q <= '0;
-    end else begin
-      rsp_q.ack   <= reg_answer;
-      rsp_q.err   <= reg_answer && !reg_hit;
-      rsp_q.rdata <= (reg_read && reg_hit) ? reg_rdata : '0;
-      if (reg_read && reg_hit && shadow_load) begin
-        shadow_q <= shadow_value;
-      end
-    end
-  end
-
-  assign reg_rsp_o = rsp_q;
-
-  // register writes in the acknowledge cycle
-  logic global_write;
-  logic contract_write;
-
-  assign global_write = reg_write && in_global;
-  assign contract_write = reg_write && in_contract;
-  assign host_release = global_write && (global_word == WordRelease);
-  assign host_release_entry = reg_req_i.wdata[EntryW-1:0];
-  assign tokens_write = global_write && (global_word == WordTokens);
-  assign interval_write = global_write && (global_word == WordInterval);
-  assign kill_set = global_write && (global_word == WordControl) && reg_req_i.wdata[0] && !kill_q;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      kill_q <= 1'b0;
-      halt_q <= 1'b0;
-      max_size_q <= '0;
-      collar_q <= '0;
-      interval_q <= '0;
-      depth_q <= '0;
-      limit_q <= '0;
-      position_q <= '0;
-      pos_staging_q <= '0;
-    end else begin
-      if (global_write) begin
-        unique case (global_word)
-          WordControl: begin
-            kill_q <= reg_req_i.wdata[0];
-            halt_q <= reg_req_i.wdata[1];
-          end
-          WordMaxSize: max_size_q <= reg_req_i.wdata;
-          WordCollar: collar_q <= reg_req_i.wdata;
-          WordInterval: interval_q <= reg_req_i.wdata;
-          WordDepth: depth_q <= reg_req_i.wdata[TokenW-1:0];
-          default: ;
-        endcase
-      end
-      if (contract_write) begin
-        unique case (contract_word)
-          WordLimit: limit_q[reg_contract] <= reg_req_i.wdata;
-          WordPosLo: pos_staging_q <= reg_req_i.wdata;
-          WordPosHi: position_q[reg_contract] <= {reg_req_i.wdata[PosW-33:0], pos_staging_q};
-          default:   ;
-        endcase
-      end
-    end
-  end
-
-  logic kill_pulse_q;
+  assign full_event = queue_full_rise_q || full_event_wait_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       kill_pulse_q <= 1'b0;
+      full_event_wait_q <= 1'b0;
+      alert_q <= '0;
     end else begin
       kill_pulse_q <= kill_set;
+      full_event_wait_q <= full_event && kill_pulse_q;
+      alert_q <= '0;
+      if (kill_pulse_q) begin
+        alert_q.valid  <= 1'b1;
+        alert_q.code   <= EvKill;
+        alert_q.source <= 8'(EvSrcRisk);
+      end else if (full_event) begin
+        alert_q.valid  <= 1'b1;
+        alert_q.code   <= EvRespQueueFull;
+        alert_q.source <= 8'(EvSrcRisk);
+        alert_q.data   <= {37'h0, lost_kind_q, 4'h0, lost_frame_id_q};
+      end
     end
   end
 
-  assign kill_o = kill_pulse_q;
-  assign halt_o = halt_q;
+  assign alert_o = alert_q;
+  assign kill_o  = kill_pulse_q;
+  assign halt_o  = halt_any;
 
-  // order fills and responses are not built yet, and the stored entry gives
-  // the released quantity
+  // registers and counters
+  logic [NumCounts-1:0] count_events;
+
+  assign count_events = {
+    resp_ignored,
+    resp_dropped,
+    resp_applied,
+    resp_lost,
+    stray_tx,
+    stray_host,
+    host_release_ok,
+    tx_release,
+    refuse,
+    pass
+  };
+
+  lpt_risk_regs #(
+      .Cfg  (Cfg),
+      .req_t(req_t),
+      .rsp_t(rsp_t)
+  ) u_regs (
+      .clk                (clk),
+      .rst_ni             (rst_ni),
+      .reg_req_i          (reg_req_i),
+      .reg_rsp_o          (reg_rsp_o),
+      .free_i             (free),
+      .order_count_i      (order_count_q),
+      .tokens_i           (tokens_q),
+      .position_i         (position_q),
+      .open_i             (open_total_q),
+      .session_halt_i     (session_halt_q),
+      .queue_full_i       (queue_full_q),
+      .resp_level_i       (resp_level),
+      .refusal_i          ({failed, refuse_code}),
+      .refuse_i           (refuse),
+      .count_i            (count_events),
+      .kill_o             (kill_q),
+      .halt_o             (halt_q),
+      .max_size_o         (max_size_q),
+      .collar_o           (collar_q),
+      .interval_o         (interval_q),
+      .depth_o            (depth_q),
+      .limit_o            (limit_q),
+      .kill_set_o         (kill_set),
+      .tokens_write_o     (tokens_write),
+      .tokens_value_o     (tokens_value),
+      .interval_write_o   (interval_write),
+      .release_o          (host_release),
+      .release_entry_o    (host_release_entry),
+      .position_write_o   (position_write),
+      .position_contract_o(position_contract),
+      .position_value_o   (position_value),
+      .queue_full_clear_o (queue_full_clear)
+  );
+
+  // the stored entry gives the released quantity, and the transmitter's
+  // report is needed only for its entry
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{resp_i, vbus_i, vsb_i, release_i.contract, release_i.side,
-                           release_i.qty, reg_req_i.wstrb, req_q.valid};
+  assign unused_inputs = ^{release_i.contract, release_i.side, release_i.qty, req_q.valid, sent_i};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // assertions
-  a_single_ack :
-  assert property (@(posedge clk) disable iff (!rst_ni) rsp_q.ack |=> !rsp_q.ack)
-  else $error("register request acknowledged twice");
-  a_ack_with_request :
-  assert property (@(posedge clk) disable iff (!rst_ni) rsp_q.ack |-> reg_req_i.valid)
-  else $error("acknowledge without a request");
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_ni) pass |-> free_q[alloc_entry])
+  assert property (@(posedge clk) disable iff (!rst_ni) pass |-> free[alloc_entry])
   else $error("order took a busy entry");
   a_alloc_lowest :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    pass |-> ((free_q & ((NumEntries'(1) << alloc_entry) - 1'b1)) == '0))
+    pass |-> ((free & ((NumEntries'(1) << alloc_entry) - 1'b1)) == '0))
   else $error("order did not take the lowest free entry");
   a_limit_kept :
-  assert property (@(posedge clk) disable iff (!rst_ni) pass |-> excess <= 0)
+  assert property (@(posedge clk) disable iff (!rst_ni) pass |-> excess <= 0 && !overfill_here)
   else $error("order breaks the position limit");
   a_token_kept :
   assert property (@(posedge clk) disable iff (!rst_ni) pass |-> tokens_q != '0)
@@ -608,7 +623,7 @@ module lpt_risk_gate
   assert property (@(posedge clk) disable iff (!rst_ni) kill_q |-> !pass)
   else $error("order passed with the kill switch set");
   a_halt_refuses :
-  assert property (@(posedge clk) disable iff (!rst_ni) halt_q |-> !pass)
+  assert property (@(posedge clk) disable iff (!rst_ni) halt_any |-> !pass)
   else $error("order passed during a halt");
   a_room :
   assert property (@(posedge clk) disable iff (!rst_ni) pass |-> order_room_i && report_room_i)
@@ -616,8 +631,21 @@ module lpt_risk_gate
   a_kill_pulse :
   assert property (@(posedge clk) disable iff (!rst_ni) kill_o |=> !kill_o)
   else $error("kill pulse longer than a cycle");
-  a_release_not_alloc :
-  assert property (@(posedge clk) disable iff (!rst_ni) pass |-> !released[alloc_entry])
+  a_kill_event :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    kill_o |=> alert_o.valid && (alert_o.code == EvKill))
+  else $error("kill event not in the cycle after the pulse");
+  a_alloc_not_cleared :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    pass |-> !open_clear[alloc_entry] || !open_q[alloc_entry])
   else $error("entry allocated and released in one cycle");
+  a_fill_open_entry :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (resp_fill || resp_close) |-> open_q[resp_entry] && !alloc_mask[resp_entry])
+  else $error("response applied to an entry that is not open");
+  a_remaining_kept :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    resp_fill |-> resp_remaining <= entry_qty_q[resp_entry])
+  else $error("fill raised the remaining quantity");
 
 endmodule

@@ -1,11 +1,35 @@
 Event log and report stream
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``lpt_event_log`` collects event records from the units and order reports from
-the transmitter and sends them to the host on the AXI4-Stream master. Events
-wait in an event queue of ``EventDepth`` (16) entries, and reports in a report
-queue of ``ReportDepth`` (32) entries. Between records the stream takes a
-report before an event. Every record is a whole number of 64-bit beats,
+``lpt_event_log`` collects event records from the units, order reports and
+host frame reports from the transmitter, response records from the risk gate
+and segment records from the order session, and sends them to the host on the
+AXI4-Stream master. Each kind of record waits in a queue of its own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Queue
+     - Entries
+     - When full
+   * - order reports
+     - ``ReportDepth`` (32)
+     - never full in normal operation, because the risk gate keeps room
+   * - host frame reports
+     - ``HostDepth`` (8)
+     - the report is dropped and counted
+   * - response records
+     - ``RespDepth`` (32)
+     - the record is dropped and counted, the response is still applied
+   * - segment records
+     - ``SegDepth`` (16)
+     - the record is dropped and counted
+   * - events
+     - ``EventDepth`` (16)
+     - the event is dropped and counted
+
+Between records the stream takes the queues in the order of the table, order
+reports first and events last. Every record is a whole number of 64-bit beats,
 ``tkeep`` is always 8'hFF and ``tlast`` marks the last beat of a record.
 
 Ports
@@ -20,7 +44,7 @@ Ports
      - Description
    * - ``event_i[i]``
      - in
-     - ``event_t``, ``NumEventSources`` (10)
+     - ``event_t``, ``NumEventSources`` (12)
      - event of input *i*, taken when ``valid`` is set
    * - ``report_i``
      - in
@@ -30,6 +54,18 @@ Ports
      - out
      - 1
      - the report queue has at least ``ReportMargin`` (8) free entries
+   * - ``host_rpt_i``
+     - in
+     - ``host_rpt_t``
+     - host frame report, taken when ``valid`` is set
+   * - ``resp_rec_i``
+     - in
+     - ``resp_rec_t``
+     - response record, taken when ``valid`` is set
+   * - ``seg_rpt_i``
+     - in
+     - ``seg_rpt_t``
+     - session segment record, taken when ``valid`` is set
    * - ``tod_i``
      - in
      - ``tod_t``
@@ -65,6 +101,10 @@ Event inputs
      - risk gate
    * - 9
      - order transmitter
+   * - 10
+     - order session
+   * - 11
+     - risk gate alerts (kill, response queue full)
 
 Events
 ^^^^^^
@@ -93,6 +133,17 @@ passes an order only while ``report_room_o`` is high. The orders that the risk
 gate has passed and whose reports have not yet reached the queue (in the risk
 gate, the transmitter's order queue and the frame being sent) must never be
 more than ``ReportMargin``, so a report is never dropped in normal operation.
+
+Host frame reports, response records and segment records
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A host frame report, response record or segment record presented in cycle *c*
+is placed in its queue at the edge that ends cycle *c* when that queue's level
+in cycle *c* is below its depth. Otherwise it is dropped, which adds one to the
+queue's drop counter (``HOST_DROPS``, ``RESP_DROPS`` or ``SEG_DROPS``) and sets
+its overflow bit in ``IRQ_STATUS``. A dropped response record does not hold
+back the response, which the risk gate has applied already. Each input takes
+at most one record per cycle.
 
 Record formats
 ^^^^^^^^^^^^^^
@@ -220,6 +271,105 @@ Byte 0 of every record is the record type.
 
 ``order.req.valid`` is set in every report and is not carried.
 
+.. list-table:: Response record, type 0x03, 3 beats
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field of ``resp_rec_t``
+   * - 0
+     - 7:0
+     - record type 0x03
+   * - 0
+     - 10:8
+     - ``kind`` (``msg_kind_e``)
+   * - 0
+     - 15:12
+     - ``frame_id``
+   * - 0
+     - 19:16
+     - ``outcome`` (code of the risk gate section)
+   * - 0
+     - 63:32
+     - ``leaves``
+   * - 1
+     - 63:0
+     - ``order_id``
+   * - 2
+     - 31:0
+     - ``price``
+   * - 2
+     - 63:32
+     - ``size``
+
+.. list-table:: Segment record, type 0x04, 3 beats
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field of ``seg_rpt_t``
+   * - 0
+     - 7:0
+     - record type 0x04
+   * - 0
+     - 10:8
+     - ``kind`` (``seg_kind_e``)
+   * - 0
+     - 15:12
+     - ``frame_id``
+   * - 0
+     - 23:16
+     - ``flags``
+   * - 0
+     - 63:32
+     - ``stamp.ns``
+   * - 1
+     - 31:0
+     - ``seq``
+   * - 1
+     - 63:32
+     - ``ack``
+   * - 2
+     - 47:0
+     - ``stamp.sec``
+   * - 2
+     - 63:48
+     - ``length``
+
+.. list-table:: Host frame report, type 0x05, 3 beats
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field of ``host_rpt_t``
+   * - 0
+     - 7:0
+     - record type 0x05
+   * - 0
+     - 8
+     - ``patched``
+   * - 0
+     - 9
+     - ``fcs_inverted``
+   * - 0
+     - 24:16
+     - ``length``
+   * - 0
+     - 63:32
+     - ``tx_stamp.ns``
+   * - 1
+     - 31:0
+     - ``tcp_seq``
+   * - 1
+     - 63:32
+     - ``tcp_ack``
+   * - 2
+     - 47:0
+     - ``tx_stamp.sec``
+
+The ``valid`` bit of each input is set in every stored record and is not
+carried.
+
 Stream timing
 ^^^^^^^^^^^^^
 
@@ -228,15 +378,17 @@ every cycle in which ``tvalid`` is low or ``tready`` is high. A beat loaded in
 cycle *n* is on the stream from cycle *n* + 1 and stays, unchanged, until its
 handshake.
 
+The order reports, host frame reports, response records and segment records
+are kept in memories with one cycle of read latency. The head of such a queue
+is read in the first cycle in which the queue is not empty and its head is not
+yet read, and it can start from the next cycle. The head of the event queue
+needs no read.
+
 When no record is in progress in cycle *n*, ``CONTROL.stream_enable`` is set
 and the output register can load, a record starts in cycle *n* by loading its
-beat 0:
-
-- if the report queue is not empty, the oldest report starts, provided that it
-  has been read out of the queue memory. The read is made in the first cycle in
-  which the report queue is not empty and no report is read out, and the
-  report can start from the next cycle. Until then no record starts;
-- otherwise, if the event queue is not empty, the oldest event starts.
+beat 0. The queue is the first non-empty one in the order order reports, host
+frame reports, response records, segment records, events. Its oldest record
+starts if its head has been read, and otherwise no record starts in cycle *n*.
 
 The following beats of the record are loaded one per cycle in which the
 output register can load. A record leaves its queue at the edge that ends the
@@ -249,7 +401,9 @@ Interrupt
 
 ``irq_o`` in cycle *n* + 1 is the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``
 bitwise ANDed in cycle *n*. ``event_pending`` and ``report_pending`` are high
-while their queue level is not zero. The overflow bits are sticky and are
+while their queue level is not zero, and ``record_pending`` while any of the
+host frame report, response record and segment record queues is not empty.
+The overflow bits are sticky and are
 cleared by writing one. A drop in the acknowledge cycle of that write keeps
 its bit set.
 
@@ -260,7 +414,7 @@ Requests are acknowledged one cycle after ``valid`` rises (*a* = *r* + 1). A
 read returns the state of cycle *r*, and a write changes its register at the
 edge that ends cycle *a*. A write must have ``wstrb`` 4'hF. Writes to read-only
 registers and fields are acknowledged and ignored. Writing ``clear_drops``
-sets both drop counters to the number of drops of cycle *a*.
+sets every drop counter to the number of drops of cycle *a*.
 
 .. csv-table:: Event log registers (region 0xD)
    :file: ../regs/event_log.csv
@@ -270,14 +424,13 @@ Errors
 ^^^^^^
 
 A write with a ``wstrb`` other than 4'hF, and an access to an offset not in
-the table, are answered with ``err`` and change nothing. A full event queue
-drops events, and a full report queue drops reports, as given above. The drop
-counters stop at 0xFFFFFFFF.
+the table, are answered with ``err`` and change nothing. Full queues drop
+their records as given above. The drop counters stop at 0xFFFFFFFF.
 
 Reset
 ^^^^^
 
-Reset empties both queues, clears the counters, the overflow bits and
+Reset empties every queue, clears the counters, the overflow bits and
 ``IRQ_ENABLE``, and sets ``stream_enable``. ``m_axis_tvalid`` and ``irq_o`` are
 low during reset. ``report_room_o`` is low during reset and in the first cycle
 after it is released, and high from the second. Records, events and reports

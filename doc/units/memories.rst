@@ -158,6 +158,14 @@ to the grid with fewer macros. The candidates are listed below.
      - 32 x 824
      - ``fakeregfile_32x46``
      - 1 x 18
+   * - response queue
+     - 256 x 167
+     - ``fakeregfile_128x64``
+     - 2 x 3
+   * - response record queue
+     - 32 x 172
+     - ``fakeregfile_32x46``
+     - 1 x 4
 
 The reduced build (1 index, 64 constituents) keeps its weight tables and price
 rows in flip-flops, because 64 x 64 and 64 x 48 are at most 4,096 bits, and

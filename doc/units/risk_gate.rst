@@ -7,7 +7,14 @@ table and the room downstream, and passes or refuses it in fixed cycles. A
 request in cycle *q* (*t* + 25) leaves on ``order_o`` in cycle *q* + 2 (*t* +
 27) when it passes, and a refusal is reported on ``event_o`` in the same cycle
 *q* + 2. A passed order takes an entry of the 64-entry order table, which holds
-its open quantity until the transmitter or the host releases it.
+its open quantity until a response of the venue, the transmitter or the host
+closes it.
+
+Order responses from the futures decoder wait in a 256-entry response queue
+until the verdict of their frame is known. After a good verdict they are
+applied in arrival order, one per cycle: a fill moves quantity from open to
+position, and a done, cancel or reject closes the order. Every response that
+leaves the queue is reported to the event log as a response record.
 
 Ports
 ^^^^^
@@ -26,15 +33,23 @@ Ports
    * - ``resp_i``
      - in
      - ``resp_t``
-     - order response of the futures decoder, not used yet
+     - order response of the futures decoder, at most one per cycle
    * - ``vbus_i``, ``vsb_i``
      - in
      - ``vbus_t``, ``vsb_t``
-     - verdicts of port 2, not used yet
+     - verdict broadcast and scoreboard of port 2
    * - ``release_i``
      - in
      - ``release_t``
      - an order left poisoned or was purged, so its entry is released
+   * - ``sent_i``
+     - in
+     - ``rpt_t``
+     - order report of the transmitter, taken when ``order.req.valid`` is set
+   * - ``session_halt_i``
+     - in
+     - 1
+     - trading halt of the order session, a level
    * - ``order_room_i``
      - in
      - 1
@@ -47,6 +62,10 @@ Ports
      - out
      - ``order_t``
      - passed order, ``order_o.req.valid`` for one cycle
+   * - ``resp_rec_o``
+     - out
+     - ``resp_rec_t``
+     - response record, ``valid`` for one cycle
    * - ``halt_o``
      - out
      - 1
@@ -58,15 +77,15 @@ Ports
    * - ``event_o``
      - out
      - ``event_t``
-     - refusal and kill events, source 8
+     - refusal events, source 8
+   * - ``alert_o``
+     - out
+     - ``event_t``
+     - kill and response queue events, source 8, on event log input 11
    * - ``reg_req_i``, ``reg_rsp_o``
      - in, out
      - ``reg_req_t``, ``reg_rsp_t``
      - register bus, region 0xB
-
-Order fills and the response path (``resp_i``, ``vbus_i``, ``vsb_i``) are not
-built yet. Until they are, open quantity leaves only through ``release_i`` and
-the ``RELEASE`` command, and the position changes only through host writes.
 
 Checks
 ^^^^^^
@@ -86,7 +105,8 @@ is exact.
      - ``KILL`` is clear
      - *q* + 1
    * - 2
-     - ``HALT`` is clear
+     - no halt is set (``HALT``, the session halt and the queue-full halt, see
+       below)
      - *q* + 1
    * - 3
      - ``order_room_i`` is set
@@ -106,7 +126,8 @@ is exact.
      - *q*
    * - 8
      - buy: position + open buy + ``qty`` <= ``LIMIT``, sell: - position + open
-       sell + ``qty`` <= ``LIMIT``
+       sell + ``qty`` <= ``LIMIT``, and no overfill on the same contract and
+       side is applied in cycle *q* + 1
      - *q* + 1
    * - 9
      - the token bucket holds at least one token
@@ -118,6 +139,14 @@ is exact.
 The collar compares the price with the book mid (``book`` of the request) in
 half ticks, so the mid is never rounded. ``LIMIT``, position and open
 quantities are those of the request's contract.
+
+A fill or a close applied at the edge that ends cycle *q* + 1 never raises
+position plus open quantity on either side, so the check in cycle *q* + 1 is
+the worse of the two orders in which the fill and the order could be taken.
+The one exception is an overfill (a fill larger than the order's remaining
+quantity, see below), which raises the exposure of its side by the excess.
+Check 8 therefore fails for every request of the overfill's contract and side
+in the cycle in which the overfill reaches the totals.
 
 A refused request changes no state. It is reported on ``event_o`` in cycle *q*
 + 2 with ``code`` ``EvRiskRefuse``, ``source`` 8 and ``data`` as below, and
@@ -148,7 +177,8 @@ cycle *q* + 1 and ``order_id`` = {order counter, ``entry``}, where the order
 counter is a 58-bit count of earlier passed orders since reset. At the edge
 that ends cycle *q* + 1 the gate:
 
-- marks the entry busy and stores its contract, side and quantity,
+- marks the entry open and in the transmitter, and stores its contract, side,
+  quantity (as the remaining quantity) and the order counter,
 - adds ``qty`` to the open quantity of the contract and side,
 - takes one token from the bucket,
 - increments the order counter.
@@ -174,38 +204,182 @@ to ``TOKENS`` sets the tokens to min(written value, ``BUCKET_DEPTH``) in place
 of that cycle's update. After reset the bucket is empty with depth and interval
 zero, so no order passes until the host sets them.
 
-Releases
-^^^^^^^^
+Order table
+^^^^^^^^^^^
 
-``release_i`` with ``valid`` set in cycle *x* names an entry, and the release
-is applied in cycle *x* + 1. If the entry is busy in cycle *x* + 1, it is freed
-at the edge that ends cycle *x* + 1, and the quantity stored in the entry is
-taken from the open quantity of the stored contract and side. The
-``contract``, ``side`` and ``qty`` fields of ``release_i`` are not used. A
-release of a free entry changes nothing and is counted in ``STRAY_RELEASES``.
-The ``RELEASE`` command acknowledged in cycle *w* is applied in the same way in
-cycle *w* + 1. A release of the same entry from both sources in one cycle is
-applied once.
+Each of the 64 entries has two flags. *Open* means that the order's remaining
+quantity is counted in the open quantity. *In transmitter* means that the
+order has not yet left the transmitter. An entry is free when both flags are
+clear, and only a free entry is allocated. The flags are set together when an
+order passes and are cleared by these events:
 
-A released entry is free for checks in cycle *x* + 2 and later (requests of
-cycle *x* + 1 and later), and the released quantity is out of the limit check
-from the same cycle. A release and a passed order applied in the same cycle are
-both applied, and an entry allocated in a cycle cannot be released in it,
-because only busy entries are released. Because fills are not built yet, the
-host must release an entry only after its order has left the transmitter, or
-the transmitter's own release could later free a reused entry.
+.. list-table::
+   :header-rows: 1
 
-Kill switch and halt
-^^^^^^^^^^^^^^^^^^^^
+   * - Event
+     - Open
+     - In transmitter
+   * - order report on ``sent_i`` naming the entry
+     - unchanged
+     - cleared
+   * - ``release_i`` naming the entry (poisoned or purged order)
+     - cleared, remaining quantity released
+     - cleared
+   * - ``RELEASE`` command naming the entry
+     - cleared, remaining quantity released
+     - unchanged
+   * - done, cancel or reject response matching the entry
+     - cleared, remaining quantity released
+     - unchanged
 
-``KILL`` set refuses every order. A write that sets ``KILL`` while it is clear
-pulses ``kill_o`` for one cycle, in the cycle after the acknowledge cycle, so
-the transmitter purges its queued orders, which come back on ``release_i``. An
+Because an entry is not reused while its order is in the transmitter, the
+transmitter's ``release_i`` and ``sent_i`` always name the order that they
+belong to, even when the host has already released its quantity.
+
+``sent_i`` or ``release_i`` with ``valid`` set in cycle *x* is applied in cycle
+*x* + 1, and so is the ``RELEASE`` command acknowledged in cycle *x*. The
+changes take effect at the edge that ends cycle *x* + 1, where a released
+remaining quantity is taken from the open quantity of the entry's contract and
+side. A release (``release_i`` or ``RELEASE``) of an entry that is not open in
+cycle *x* + 1 releases nothing and is counted in ``STRAY_RELEASES``, and
+``release_i`` still clears the entry's in-transmitter flag. A release of the
+same entry from both sources in one cycle is applied once, as ``release_i``.
+The ``contract``, ``side`` and ``qty`` fields of ``release_i`` are not used.
+
+A freed entry is free for checks in cycle *x* + 2 and later (requests of cycle
+*x* + 1 and later), and the released quantity is out of the limit check from
+the same cycle. Every change of one cycle is applied, and an entry allocated in
+a cycle cannot be released in it, because it was free.
+
+Responses
+^^^^^^^^^
+
+A response with ``resp_i.valid`` set in cycle *c* is captured in cycle *c*. It
+is lost when the response queue holds 256 responses in cycle *c* (a response
+leaving in cycle *c* does not make room), or when it would open a 33rd frame
+group (below). Otherwise it is stored with every field of ``resp_t`` except
+``stamp``, which is not kept.
+
+Each response holds the verdict of its frame like every other holder of a
+frame ID. In cycle *c* it reads ``vsb_i`` at ``frame_id``: it is pending when
+``pending`` is set, and otherwise resolved, bad when ``bad`` is set. From cycle
+*c* on, the broadcast ``vbus_i`` of every cycle is applied while the response
+is pending. A pending response is resolved by ``done`` with ``done_id`` equal
+to its frame ID (bad when ``good`` is low), and as bad by ``start`` with
+``start_id`` equal to its frame ID, because the ID was reused. ``done`` applies
+when both name its ID in one cycle. Let *v* be the cycle in which the response
+was resolved (*c* when the scoreboard resolved it).
+
+Consecutive responses of one frame share a frame group. A response joins the
+newest group when that group still holds a response, has the same frame ID and
+has seen no ``start`` with its ID from the cycle after its first response's
+capture to cycle *c*. Otherwise it opens a new group. At most 32 groups exist
+at a time, counted in cycle *c*, so a group whose last response leaves in cycle
+*c* still counts. The group plays no other part in the outcome, because every
+response of a group has the verdict that it would have on its own.
+
+Responses leave the queue in arrival order, at most one per cycle. A response
+leaves in cycle *r* = max(*v* + 1, *r*\ :sub:`prev` + 1), where
+*r*\ :sub:`prev` is the cycle in which the previous response left. It is judged
+in cycle *u* = *r* + 2 against the order table of cycle *u*, after the
+releases applied in cycle *u* (the entry is taken as not open when a release
+of it is applied in cycle *u*). The response names entry ``order_id[5:0]``
+and order counter ``order_id[63:6]``. Its outcome is the first that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Outcome
+     - Condition
+   * - 2
+     - dropped
+     - its verdict is bad
+   * - 5
+     - not a response
+     - ``kind`` is not ``KindAccepted``, ``KindFill``, ``KindDone``,
+       ``KindCancel`` or ``KindReject``
+   * - 3
+     - unknown order
+     - the entry is not open
+   * - 4
+     - stale order
+     - the entry's stored order counter differs from ``order_id[63:6]``
+   * - 1
+     - overfill
+     - a fill with ``size`` above the entry's remaining quantity
+   * - 0
+     - applied
+     - otherwise
+
+Only outcomes 0 and 1 change state. With *m* the entry's remaining quantity in
+cycle *u* and *s* = ``size``:
+
+- accepted changes nothing,
+- a fill moves min(*s*, *m*) out of the entry's remaining quantity at the edge
+  that ends cycle *u*, and at the edge that ends cycle *u* + 1 takes min(*s*,
+  *m*) from the open quantity of the entry's contract and side and adds *s* to
+  the position for a buy, or subtracts it for a sell. The entry stays open,
+  even with nothing remaining. ``price`` and ``leaves`` are reported only,
+- done, cancel and reject clear the entry's open flag at the edge that ends
+  cycle *u* and take *m* from the open quantity of its contract and side at
+  the edge that ends cycle *u* + 1.
+
+An overfill moves the position by *s* but the open quantity by *m* only, so
+the exposure of the fill's side grows by *s* - *m* in cycle *u* + 1, which is
+the cycle in which check 8 fails for that contract and side. The position is
+kept modulo 2^48.
+
+Response records
+^^^^^^^^^^^^^^^^
+
+Every response that leaves the queue gives one record on ``resp_rec_o`` in
+cycle *u* + 1, with ``valid`` set, ``outcome`` the code above, and ``kind``,
+``frame_id``, ``order_id``, ``price``, ``size`` and ``leaves`` of the response.
+In every other cycle ``resp_rec_o.valid`` is clear. A response lost at capture
+gives no record.
+
+Response queue full
+^^^^^^^^^^^^^^^^^^^
+
+A lost fill leaves the position unknown, so the first lost response sets the
+queue-full halt (``STATUS.queue_full``) at the edge that ends its capture cycle
+*c*. Each lost response adds one to ``RESP_LOST``. When the halt rises,
+``alert_o`` carries ``EvRespQueueFull`` (``data`` bits 3:0 the lost
+response's ``frame_id``, bits 10:8 its ``kind``, other bits zero) in cycle
+*c* + 2, or in cycle *c* + 3 when a kill event takes cycle *c* + 2. The halt
+stays set until the host writes 1 to ``STATUS.queue_full``, which clears it at
+the edge that ends the acknowledge cycle unless a response is lost in that
+cycle. Responses already in the queue are applied as usual while the halt is
+set.
+
+The queue is sized for a maximum segment of minimum-length responses. A
+response template places the 8-byte client order ID after the 3-byte message
+header, so a response message has at least 11 bytes and a 1,460-byte payload
+carries at most 132 responses, which leaves 124 entries for the frames that
+arrive before that segment's verdict. Even 182 messages of 8 bytes, the most
+that such a payload could hold, would leave 74.
+
+Kill switch and halts
+^^^^^^^^^^^^^^^^^^^^^
+
+``KILL`` set refuses every order. A write that sets ``KILL`` while it is clear,
+acknowledged in cycle *w*, pulses ``kill_o`` in cycle *w* + 1, so the
+transmitter purges its queued orders, which come back on ``release_i``. An
 order on ``order_o`` in the same cycle as the ``kill_o`` pulse passed before
-the kill. The same write puts ``EvKill`` (``data`` zero) on ``event_o`` in the
-first cycle after the pulse in which no refusal is reported. ``HALT`` is a
-sticky host bit, on ``halt_o`` from the cycle after the write. Both stay until
-the host clears them.
+the kill. The same write puts ``EvKill`` (``data`` zero) on ``alert_o`` in
+cycle *w* + 2 exactly, and the event log places it in its event queue at the
+edge that ends cycle *w* + 3 unless that queue is full.
+
+A request in cycle *q* fails check 2 when any of these is set in cycle *q* + 1:
+
+- ``HALT``, a host bit set and cleared by writes to ``CONTROL``,
+- the session halt, which is ``session_halt_i`` of cycle *q*,
+- the queue-full halt.
+
+``halt_o`` in cycle *n* is the OR of the three in cycle *n*, and
+``STATUS`` shows each of them. ``KILL`` and ``HALT`` stay until the host
+clears them.
 
 Position
 ^^^^^^^^
@@ -213,7 +387,8 @@ Position
 The position of a contract is signed 48 bits and the open quantities unsigned
 40 bits. A write to ``POS_LO`` goes to a staging register. A write to
 ``POS_HI`` sets the position to {``POS_HI`` bits 15:0, staged low word} at the
-edge that ends its acknowledge cycle, so checks in later cycles use it. A read
+edge that ends its acknowledge cycle, so checks in later cycles use it. A fill
+that reaches the totals at the same edge is added to the written value. A read
 of ``POS_LO``, ``OPEN_BUY_LO``, ``OPEN_SELL_LO``, ``FREE_LO`` or
 ``ORDER_COUNT_LO`` latches the upper word, which the read of the matching
 ``_HI`` register returns. The position reads sign-extended to 64 bits.
@@ -227,6 +402,10 @@ block at or above ``NumContracts``, or to any offset not listed, answers with
 ``err``. Writes to read-only registers are acknowledged and ignored, reads of
 write-only registers return zero, and the write strobes are ignored. Counters
 are 32 bits and wrap, and each counts its events one cycle after they happen.
+Responses are counted in ``RESP_APPLIED``, ``RESP_DROPPED`` and
+``RESP_IGNORED`` (outcomes 3 to 5) at the edge that ends cycle *u* + 1, and
+lost responses in ``RESP_LOST`` at the edge that ends cycle *c* + 1.
+``RESP_LEVEL`` reads the number of responses in the queue.
 
 .. csv-table:: Risk gate registers
    :file: ../regs/risk.csv
@@ -235,8 +414,9 @@ are 32 bits and wrap, and each counts its events one cycle after they happen.
 Reset
 ^^^^^
 
-Reset clears every register to its reset value: kill and halt clear, every
-limit and size zero, the bucket empty, every order table entry free, positions,
-open quantities, the order counter and the counters zero. Requests in flight
-are dropped. With ``MAX_SIZE`` and ``LIMIT`` zero every order is refused until
-the host sets them.
+Reset clears every register to its reset value: kill and halts clear, every
+limit and size zero, the bucket empty, every order table entry free, the
+response queue empty, positions, open quantities, the order counter and the
+counters zero. Requests and responses in flight are dropped, and
+``resp_i`` is not captured while the gate is in reset. With ``MAX_SIZE`` and
+``LIMIT`` zero every order is refused until the host sets them.

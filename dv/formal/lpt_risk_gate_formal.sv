@@ -1,6 +1,8 @@
 module lpt_risk_gate_formal
   import lpt_pkg::*;
-(
+#(
+    parameter bit BoundEntries = 1'b0
+) (
     input logic       clk,
     input logic       rst_ni,
     input order_req_t order_req_i,
@@ -8,12 +10,16 @@ module lpt_risk_gate_formal
     input vbus_t      vbus_i,
     input vsb_t       vsb_i,
     input release_t   release_i,
+    input order_rpt_t sent_i,
+    input logic       session_halt_i,
     input logic       order_room_i,
     input logic       report_room_i,
     input reg_req_t   reg_req_i
 );
 
   order_t order_o;
+  resp_rec_t resp_rec_o;
+  event_t alert_o;
   logic halt_o;
   logic kill_o;
   event_t event_o;
@@ -28,12 +34,16 @@ module lpt_risk_gate_formal
       .vbus_i       (vbus_i),
       .vsb_i        (vsb_i),
       .release_i    (release_i),
+      .sent_i       (sent_i),
+      .session_halt_i(session_halt_i),
       .order_room_i (order_room_i),
       .report_room_i(report_room_i),
       .order_o      (order_o),
+      .resp_rec_o   (resp_rec_o),
       .halt_o       (halt_o),
       .kill_o       (kill_o),
       .event_o      (event_o),
+      .alert_o      (alert_o),
       .reg_req_i    (reg_req_i),
       .reg_rsp_o    (reg_rsp_o)
   );
@@ -51,9 +61,11 @@ module lpt_risk_gate_formal
       .clk          (clk),
       .rst_ni       (rst_ni),
       .release_i    (release_i),
+      .sent_i       (sent_i),
       .order_room_i (order_room_i),
       .report_room_i(report_room_i),
       .order_o      (order_o),
+      .resp_rec_o   (resp_rec_o),
       .reg_req_i    (reg_req_i),
       .reg_rsp_o    (reg_rsp_o),
       .kill_clear_o (kill_clear),
@@ -85,9 +97,13 @@ module lpt_risk_gate_formal
 
   always_comb begin
     assume (order_req_i.qty < SizeW'(1 << QtyW));
+    assume (resp_i.size < SizeW'(1 << QtyW));
   end
 
-  // register bus: a request holds until its acknowledge and drops after it
+  // register bus: a request holds until its acknowledge. The next request may
+  // follow in the cycle after it, which the unit accepts although the host
+  // interface always leaves a gap, so that the first order passes four cycles
+  // earlier in the bound
   reg_req_t request_q;
   logic acked_q;
 
@@ -105,9 +121,6 @@ module lpt_risk_gate_formal
     if (rst_ni && request_q.valid && !acked_q) begin
       assume (reg_req_i == request_q);
     end
-    if (rst_ni && acked_q) begin
-      assume (!reg_req_i.valid);
-    end
   end
 
   always_comb begin
@@ -120,6 +133,143 @@ module lpt_risk_gate_formal
       a_collar_kept : assert (!order_o.req.valid || collar_kept);
       a_limit_kept : assert (!order_o.req.valid || limit_kept);
       a_entry_free : assert (!order_o.req.valid || entry_free);
+    end
+  end
+
+  // state of the unit and of the checker, connected by the proof script after
+  // flattening, because a hierarchical name cannot cross the two reads
+  localparam int unsigned NumEntries = NumOrderEntries;
+  localparam int unsigned NumContracts = ReducedCfg.NumContracts;
+  localparam int unsigned PosW = 48;
+  localparam int unsigned OpenW = 40;
+
+  logic [MaxContracts-1:0][1:0][OpenW-1:0] unit_open_total;
+  logic [MaxContracts-1:0][PosW-1:0] unit_position;
+  logic [MaxContracts-1:0][SizeW-1:0] unit_limit;
+  logic [31:0] unit_staging;
+  logic [NumEntries-1:0] unit_open;
+  logic [NumEntries-1:0] unit_in_tx;
+  logic [NumEntries-1:0][SizeW-1:0] unit_qty;
+  logic [NumEntries-1:0][ContractW-1:0] unit_contract;
+  logic [NumEntries-1:0] unit_sell;
+  logic unit_port_release;
+  logic [EntryW-1:0] unit_port_entry;
+  logic unit_sent;
+  logic [EntryW-1:0] unit_sent_entry;
+  logic unit_host_release;
+  logic [EntryW-1:0] unit_host_entry;
+
+  logic [MaxContracts-1:0][1:0][OpenW-1:0] model_open_total;
+  logic [MaxContracts-1:0][PosW-1:0] model_position;
+  logic [MaxContracts-1:0][SizeW-1:0] model_limit;
+  logic [31:0] model_staging;
+  logic [NumEntries-1:0] model_open;
+  logic [NumEntries-1:0] model_in_tx;
+  logic [NumEntries-1:0][SizeW-1:0] model_qty;
+  logic [NumEntries-1:0][ContractW-1:0] model_contract;
+  logic [NumEntries-1:0] model_sell;
+  logic model_port_release;
+  logic [EntryW-1:0] model_port_entry;
+  logic model_sent;
+  logic [EntryW-1:0] model_sent_entry;
+  logic model_host_release;
+  logic [EntryW-1:0] model_host_entry;
+
+  // the response on its way to the totals, in the unit and from its record
+  logic unit_total_valid;
+  logic unit_total_fill;
+  logic unit_total_overfill;
+  logic [ContractW-1:0] unit_total_contract;
+  logic unit_total_sell;
+  logic [SizeW-1:0] unit_total_open;
+  logic [SizeW-1:0] unit_total_size;
+  logic model_fill;
+  logic model_close;
+  logic [SizeW-1:0] model_moved;
+  logic [SizeW-1:0] model_remaining;
+  logic [ContractW-1:0] model_total_contract;
+  logic model_total_sell;
+
+  // the unit's state equals the checker's, which makes the limit inductive
+  always_comb begin
+    if (rst_ni) begin
+      a_same_totals :
+      assert (unit_open_total == model_open_total
+              && unit_position == model_position);
+      a_same_registers :
+      assert (unit_limit == model_limit && unit_staging == model_staging);
+      a_same_flags :
+      assert (unit_open == model_open && unit_in_tx == model_in_tx);
+      a_same_pending :
+      assert (unit_port_release == model_port_release
+              && unit_port_entry == model_port_entry
+              && unit_sent == model_sent
+              && unit_sent_entry == model_sent_entry
+              && unit_host_release == model_host_release
+              && unit_host_entry == model_host_entry);
+      a_same_response :
+      assert (unit_total_valid == (model_fill || model_close) && unit_total_fill == model_fill
+              && (!unit_total_valid || (unit_total_contract == model_total_contract
+              && unit_total_sell == model_total_sell && unit_total_size == resp_rec_o.size
+              && unit_total_open == (model_fill ? model_moved : model_remaining)))
+              && unit_total_overfill == (model_fill && (resp_rec_o.size > model_remaining)));
+    end
+  end
+
+  for (genvar e = 0; e < NumEntries; e++) begin : gen_entry
+    always_comb begin
+      if (rst_ni) begin
+        a_same_entry :
+        assert (!unit_open[e] || (unit_qty[e] == model_qty[e]
+                && unit_contract[e] == model_contract[e]
+                && unit_sell[e] == model_sell[e]
+                && 32'(unit_contract[e]) < NumContracts));
+      end
+    end
+  end
+
+  // response leaving the queue. Within the bound of the limit task at most
+  // four orders pass, which take entries 0 to 3, so responses, reports and
+  // releases are held to those entries there
+  localparam int unsigned EntryLimit = 4;
+  resp_t unit_head;
+
+  always_comb begin
+    if (BoundEntries) begin
+      assume (unit_head.size < SizeW'(1 << QtyW));
+      assume (32'(unit_head.order_id[EntryW-1:0]) < EntryLimit);
+      assume (32'(release_i.entry) < EntryLimit);
+      assume (32'(sent_i.order.entry) < EntryLimit);
+      assume (!(reg_req_i.valid && reg_req_i.write && (reg_req_i.addr == 14'h020))
+              || (32'(reg_req_i.wdata[EntryW-1:0]) < EntryLimit));
+    end
+  end
+
+  // reach: an order passes after a fill reached the totals
+  logic fill_seen_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_seen_q <= 1'b0;
+    end else if (resp_rec_o.valid && (resp_rec_o.kind == KindFill)
+                 && ((resp_rec_o.outcome == RespApplied) || (resp_rec_o.outcome == RespOverfill))) begin
+      fill_seen_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      c_order_after_fill : cover (order_o.req.valid && fill_seen_q);
+    end
+  end
+
+  for (genvar c = NumContracts; c < MaxContracts; c++) begin : gen_unused_contract
+    always_comb begin
+      if (rst_ni) begin
+        a_unused_contract :
+        assert (model_limit[c] == '0 && model_open_total[c] == '0
+                && model_position[c] == '0);
+      end
     end
   end
 

@@ -6,9 +6,11 @@ module lpt_risk_gate_props
     input  logic       clk,
     input  logic       rst_ni,
     input  release_t   release_i,
+    input  order_rpt_t sent_i,
     input  logic       order_room_i,
     input  logic       report_room_i,
     input  order_t     order_o,
+    input  resp_rec_t  resp_rec_o,
     input  reg_req_t   reg_req_i,
     input  reg_rsp_t   reg_rsp_o,
     output logic       kill_clear_o,
@@ -55,6 +57,14 @@ module lpt_risk_gate_props
   logic [31:0] pos_staged_q;
   logic [MaxContracts-1:0][SizeW-1:0] limit_q;
   logic [MaxContracts-1:0][PosW-1:0] position_q;
+  logic [MaxContracts-1:0][PosW-1:0] position_written;
+
+  always_comb begin
+    position_written = position_q;
+    if (host_write && contract_block && (offset[4:0] == OffPosHi)) begin
+      position_written[write_contract] = {reg_req_i.wdata[PosW-33:0], pos_staged_q};
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -64,7 +74,6 @@ module lpt_risk_gate_props
       collar_q <= '0;
       pos_staged_q <= '0;
       limit_q <= '0;
-      position_q <= '0;
     end else if (host_write) begin
       if (offset == OffControl) begin
         kill_q <= reg_req_i.wdata[0];
@@ -82,62 +91,97 @@ module lpt_risk_gate_props
       if (contract_block && (offset[4:0] == OffPosLo)) begin
         pos_staged_q <= reg_req_i.wdata;
       end
-      if (contract_block && (offset[4:0] == OffPosHi)) begin
-        position_q[write_contract] <= {reg_req_i.wdata[PosW-33:0], pos_staged_q};
-      end
     end
   end
 
   // order table as seen at the ports
-  // an order on order_o took its entry at the edge before, so the table and
-  // open quantities of the current cycle add it on top of the registered copy
-  logic [NumEntries-1:0] busy_q;
+  // an order on order_o took its entry at the edge before, and a response
+  // record shows a change of its entry at the edge before, so the table of the
+  // current cycle adds both on top of the registered copy
+  logic [NumEntries-1:0] open_q;
+  logic [NumEntries-1:0] in_tx_q;
   logic [NumEntries-1:0][SizeW-1:0] entry_qty_q;
   logic [NumEntries-1:0][ContractW-1:0] entry_contract_q;
   logic [NumEntries-1:0] entry_sell_q;
-  logic [MaxContracts-1:0][1:0][OpenW-1:0] open_q;
+  logic [MaxContracts-1:0][1:0][OpenW-1:0] open_total_q;
 
-  logic [NumEntries-1:0] busy;
+  logic [NumEntries-1:0] open;
+  logic [NumEntries-1:0] in_tx;
   logic [NumEntries-1:0][SizeW-1:0] entry_qty;
   logic [NumEntries-1:0][ContractW-1:0] entry_contract;
   logic [NumEntries-1:0] entry_sell;
   logic [MaxContracts-1:0][1:0][OpenW-1:0] open_now;
   logic order_sell;
 
+  // the response of the record, judged in the cycle before
+  logic [EntryW-1:0] rec_entry;
+  logic rec_applied;
+  logic rec_fill;
+  logic rec_close;
+  logic [SizeW-1:0] rec_remaining;
+  logic [SizeW-1:0] rec_moved;
+  logic [SizeW-1:0] rec_excess;
+  logic [ContractW-1:0] rec_contract;
+  logic rec_sell;
+
   assign order_sell = (order_o.req.side == SideSell);
+  assign rec_entry = resp_rec_o.order_id[EntryW-1:0];
+  assign rec_applied = resp_rec_o.valid
+                    && ((resp_rec_o.outcome == RespApplied) || (resp_rec_o.outcome == RespOverfill));
+  assign rec_fill = rec_applied && (resp_rec_o.kind == KindFill);
+  assign rec_close = rec_applied && ((resp_rec_o.kind == KindDone)
+                  || (resp_rec_o.kind == KindCancel) || (resp_rec_o.kind == KindReject));
+  assign rec_remaining = entry_qty_q[rec_entry];
+  assign rec_moved = (resp_rec_o.size > rec_remaining) ? rec_remaining : resp_rec_o.size;
+  assign rec_excess = resp_rec_o.size - rec_moved;
+  assign rec_contract = entry_contract_q[rec_entry];
+  assign rec_sell = entry_sell_q[rec_entry];
 
   always_comb begin
-    busy = busy_q;
+    open = open_q;
+    in_tx = in_tx_q;
     entry_qty = entry_qty_q;
     entry_contract = entry_contract_q;
     entry_sell = entry_sell_q;
-    open_now = open_q;
+    open_now = open_total_q;
     if (order_o.req.valid) begin
-      busy[order_o.entry] = 1'b1;
+      open[order_o.entry] = 1'b1;
+      in_tx[order_o.entry] = 1'b1;
       entry_qty[order_o.entry] = order_o.req.qty;
       entry_contract[order_o.entry] = order_o.req.contract;
       entry_sell[order_o.entry] = order_sell;
       open_now[order_o.req.contract][order_sell] =
-          open_q[order_o.req.contract][order_sell] + OpenW'(order_o.req.qty);
+          open_total_q[order_o.req.contract][order_sell] + OpenW'(order_o.req.qty);
+    end
+    if (rec_fill) begin
+      entry_qty[rec_entry] = rec_remaining - rec_moved;
+    end
+    if (rec_close) begin
+      open[rec_entry] = 1'b0;
     end
   end
 
-  // releases from both sources, applied one cycle after they are named
+  // releases and order reports, applied one cycle after they are named
   logic port_release_q;
   logic [EntryW-1:0] port_entry_q;
+  logic sent_q;
+  logic [EntryW-1:0] sent_entry_q;
   logic host_release_q;
   logic [EntryW-1:0] host_entry_q;
-  logic [NumEntries-1:0] freed;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       port_release_q <= 1'b0;
       port_entry_q <= '0;
+      sent_q <= 1'b0;
+      sent_entry_q <= '0;
       host_release_q <= 1'b0;
       host_entry_q <= '0;
     end else begin
       port_release_q <= release_i.valid;
       port_entry_q <= release_i.entry;
+      sent_q <= sent_i.order.req.valid;
+      sent_entry_q <= sent_i.order.entry;
       host_release_q <= host_write && (offset == OffRelease);
       host_entry_q <= reg_req_i.wdata[EntryW-1:0];
     end
@@ -147,30 +191,25 @@ module lpt_risk_gate_props
   logic port_frees;
   logic host_frees;
 
-  assign port_frees = port_release_q && busy[port_entry_q];
-  assign host_frees = host_release_q && busy[host_entry_q] &&
+  assign port_frees = port_release_q && open[port_entry_q];
+  assign host_frees = host_release_q && open[host_entry_q] &&
       !(port_frees && (port_entry_q == host_entry_q));
-
-  always_comb begin
-    freed = '0;
-    if (port_frees) begin
-      freed[port_entry_q] = 1'b1;
-    end
-    if (host_frees) begin
-      freed[host_entry_q] = 1'b1;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q <= '0;
+      open_q <= '0;
+      in_tx_q <= '0;
       entry_qty_q <= '0;
       entry_contract_q <= '0;
       entry_sell_q <= '0;
-      open_q <= '0;
+      open_total_q <= '0;
     end else begin
       logic [MaxContracts-1:0][1:0][OpenW-1:0] open_next;
+      logic [NumEntries-1:0] open_after;
+      logic [NumEntries-1:0] in_tx_after;
       open_next = open_now;
+      open_after = open;
+      in_tx_after = in_tx;
       if (port_frees) begin
         open_next[entry_contract[port_entry_q]][entry_sell[port_entry_q]] -=
             OpenW'(entry_qty[port_entry_q]);
@@ -179,11 +218,54 @@ module lpt_risk_gate_props
         open_next[entry_contract[host_entry_q]][entry_sell[host_entry_q]] -=
             OpenW'(entry_qty[host_entry_q]);
       end
-      busy_q <= busy & ~freed;
+      if (rec_fill) begin
+        open_next[rec_contract][rec_sell] -= OpenW'(rec_moved);
+      end
+      if (rec_close) begin
+        open_next[rec_contract][rec_sell] -= OpenW'(rec_remaining);
+      end
+      if (port_release_q) begin
+        open_after[port_entry_q]  = 1'b0;
+        in_tx_after[port_entry_q] = 1'b0;
+      end
+      if (host_release_q) begin
+        open_after[host_entry_q] = 1'b0;
+      end
+      if (sent_q) begin
+        in_tx_after[sent_entry_q] = 1'b0;
+      end
+      open_q <= open_after;
+      in_tx_q <= in_tx_after;
       entry_qty_q <= entry_qty;
       entry_contract_q <= entry_contract;
       entry_sell_q <= entry_sell;
-      open_q <= open_next;
+      open_total_q <= open_next;
+    end
+  end
+
+  // a fill reaches the position at the edge that ends its record's cycle
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      position_q <= '0;
+    end else begin
+      for (int c = 0; c < MaxContracts; c++) begin
+        logic [PosW-1:0] delta;
+        delta = '0;
+        if (rec_fill && (rec_contract == ContractW'(c))) begin
+          delta = rec_sell ? -PosW'(resp_rec_o.size) : PosW'(resp_rec_o.size);
+        end
+        position_q[c] <= position_written[c] + delta;
+      end
+    end
+  end
+
+  // exposure added at the edge that ends this cycle by an overfill
+  logic [MaxContracts-1:0][1:0][SizeW-1:0] overfill_now;
+
+  always_comb begin
+    overfill_now = '0;
+    if (rec_fill) begin
+      overfill_now[rec_contract][rec_sell] = rec_excess;
     end
   end
 
@@ -192,6 +274,7 @@ module lpt_risk_gate_props
   logic halt_d1;
   logic room_d1;
   logic [NumEntries-1:0] busy_d1;
+  logic [MaxContracts-1:0][1:0][SizeW-1:0] overfill_d1;
   logic [MaxContracts-1:0][1:0][OpenW-1:0] open_d1;
   logic [MaxContracts-1:0][SizeW-1:0] limit_d1;
   logic [MaxContracts-1:0][PosW-1:0] position_d1;
@@ -206,6 +289,7 @@ module lpt_risk_gate_props
       halt_d1 <= 1'b0;
       room_d1 <= 1'b0;
       busy_d1 <= '0;
+      overfill_d1 <= '0;
       open_d1 <= '0;
       limit_d1 <= '0;
       position_d1 <= '0;
@@ -217,7 +301,8 @@ module lpt_risk_gate_props
       kill_d1 <= kill_q;
       halt_d1 <= halt_q;
       room_d1 <= order_room_i && report_room_i;
-      busy_d1 <= busy;
+      busy_d1 <= open | in_tx;
+      overfill_d1 <= overfill_now;
       open_d1 <= open_now;
       limit_d1 <= limit_q;
       position_d1 <= position_q;
@@ -240,7 +325,8 @@ module lpt_risk_gate_props
   assign position = SumW'($signed(position_d1[contract]));
   assign exposure = (order_sell ? -position : position)
                   + $signed(SumW'(open_d1[contract][order_sell]))
-                  + $signed(SumW'(order_o.req.qty));
+                  + $signed(SumW'(order_o.req.qty))
+                  + $signed(SumW'(overfill_d1[contract][order_sell]));
   assign limit = $signed(SumW'(limit_d1[contract]));
   assign distance = (CollarW'(order_o.req.price) <<< 1)
                   - (CollarW'(order_o.req.book.bid_px) + CollarW'(order_o.req.book.ask_px));

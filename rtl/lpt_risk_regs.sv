@@ -1,0 +1,337 @@
+module lpt_risk_regs
+  import lpt_pkg::*;
+#(
+    parameter cfg_t Cfg = DefaultCfg,
+    parameter type req_t = lpt_pkg::reg_req_t,
+    parameter type rsp_t = lpt_pkg::reg_rsp_t,
+    localparam int unsigned NumEntries = NumOrderEntries,
+    localparam int unsigned CounterW = OrderIdW - EntryW,
+    localparam int unsigned PosW = 48,
+    localparam int unsigned OpenW = 40,
+    localparam int unsigned TokenW = 16,
+    localparam int unsigned LevelW = 9,
+    localparam int unsigned NumCounts = 10
+) (
+    input  logic                                          clk,
+    input  logic                                          rst_ni,
+    input  req_t                                          reg_req_i,
+    output rsp_t                                          reg_rsp_o,
+    // state read by the host
+    input  logic [  NumEntries-1:0]                       free_i,
+    input  logic [    CounterW-1:0]                       order_count_i,
+    input  logic [      TokenW-1:0]                       tokens_i,
+    input  logic [MaxContracts-1:0][ PosW-1:0]            position_i,
+    input  logic [MaxContracts-1:0][      1:0][OpenW-1:0] open_i,
+    input  logic                                          session_halt_i,
+    input  logic                                          queue_full_i,
+    input  logic [      LevelW-1:0]                       resp_level_i,
+    input  logic [            17:0]                       refusal_i,
+    input  logic                                          refuse_i,
+    input  logic [   NumCounts-1:0]                       count_i,
+    // host state
+    output logic                                          kill_o,
+    output logic                                          halt_o,
+    output logic [       SizeW-1:0]                       max_size_o,
+    output logic [      PriceW-1:0]                       collar_o,
+    output logic [            31:0]                       interval_o,
+    output logic [      TokenW-1:0]                       depth_o,
+    output logic [MaxContracts-1:0][SizeW-1:0]            limit_o,
+    // commands in the acknowledge cycle
+    output logic                                          kill_set_o,
+    output logic                                          tokens_write_o,
+    output logic [      TokenW-1:0]                       tokens_value_o,
+    output logic                                          interval_write_o,
+    output logic                                          release_o,
+    output logic [      EntryW-1:0]                       release_entry_o,
+    output logic                                          position_write_o,
+    output logic [   ContractW-1:0]                       position_contract_o,
+    output logic [        PosW-1:0]                       position_value_o,
+    output logic                                          queue_full_clear_o
+);
+
+  // counter events, each counted one cycle after it happens
+  localparam int unsigned CntPassed = 0;
+  localparam int unsigned CntRefused = 1;
+  localparam int unsigned CntReleased = 2;
+  localparam int unsigned CntHostReleased = 3;
+  localparam int unsigned CntStrayHost = 4;
+  localparam int unsigned CntStrayPort = 5;
+  localparam int unsigned CntRespLost = 6;
+  localparam int unsigned CntRespApplied = 7;
+  localparam int unsigned CntRespDropped = 8;
+  localparam int unsigned CntRespIgnored = 9;
+
+  localparam int unsigned StatusQueueFull = 3;
+
+  typedef enum logic [4:0] {
+    WordControl = 5'd0,
+    WordMaxSize = 5'd1,
+    WordCollar = 5'd2,
+    WordInterval = 5'd3,
+    WordDepth = 5'd4,
+    WordTokens = 5'd5,
+    WordFreeLo = 5'd6,
+    WordFreeHi = 5'd7,
+    WordRelease = 5'd8,
+    WordCountLo = 5'd9,
+    WordCountHi = 5'd10,
+    WordPassed = 5'd12,
+    WordRefused = 5'd13,
+    WordReleased = 5'd14,
+    WordHostReleased = 5'd15,
+    WordStray = 5'd16,
+    WordLastRefuse = 5'd17,
+    WordStatus = 5'd18,
+    WordRespLevel = 5'd19,
+    WordRespLost = 5'd20,
+    WordRespApplied = 5'd21,
+    WordRespDropped = 5'd22,
+    WordRespIgnored = 5'd23
+  } global_word_e;
+
+  typedef enum logic [2:0] {
+    WordLimit = 3'd0,
+    WordPosLo = 3'd1,
+    WordPosHi = 3'd2,
+    WordOpenBuyLo = 3'd3,
+    WordOpenBuyHi = 3'd4,
+    WordOpenSellLo = 3'd5,
+    WordOpenSellHi = 3'd6
+  } contract_word_e;
+
+  logic kill_q;
+  logic halt_q;
+  logic [SizeW-1:0] max_size_q;
+  logic [PriceW-1:0] collar_q;
+  logic [31:0] interval_q;
+  logic [TokenW-1:0] depth_q;
+  logic [MaxContracts-1:0][SizeW-1:0] limit_q;
+  logic [31:0] pos_staging_q;
+
+  // counters
+  logic [NumCounts-1:0] count_q;
+  logic [31:0] passed_count_q;
+  logic [31:0] refused_count_q;
+  logic [31:0] released_count_q;
+  logic [31:0] host_released_count_q;
+  logic [31:0] stray_count_q;
+  logic [31:0] lost_count_q;
+  logic [31:0] applied_count_q;
+  logic [31:0] dropped_count_q;
+  logic [31:0] ignored_count_q;
+  logic [17:0] last_refuse_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      passed_count_q <= '0;
+      refused_count_q <= '0;
+      released_count_q <= '0;
+      host_released_count_q <= '0;
+      stray_count_q <= '0;
+      lost_count_q <= '0;
+      applied_count_q <= '0;
+      dropped_count_q <= '0;
+      ignored_count_q <= '0;
+      last_refuse_q <= '0;
+    end else begin
+      count_q <= count_i;
+      passed_count_q <= passed_count_q + 32'(count_q[CntPassed]);
+      refused_count_q <= refused_count_q + 32'(count_q[CntRefused]);
+      released_count_q <= released_count_q + 32'(count_q[CntReleased]);
+      host_released_count_q <= host_released_count_q + 32'(count_q[CntHostReleased]);
+      stray_count_q <= stray_count_q + 32'(count_q[CntStrayHost]) + 32'(count_q[CntStrayPort]);
+      lost_count_q <= lost_count_q + 32'(count_q[CntRespLost]);
+      applied_count_q <= applied_count_q + 32'(count_q[CntRespApplied]);
+      dropped_count_q <= dropped_count_q + 32'(count_q[CntRespDropped]);
+      ignored_count_q <= ignored_count_q + 32'(count_q[CntRespIgnored]);
+      if (refuse_i) begin
+        last_refuse_q <= refusal_i;
+      end
+    end
+  end
+
+  // register access
+  rsp_t rsp_q;
+  logic reg_answer;
+  logic reg_write;
+  logic reg_read;
+  logic in_global;
+  logic in_contract;
+  logic [ContractW-1:0] reg_contract;
+  global_word_e global_word;
+  contract_word_e contract_word;
+  logic reg_hit;
+  logic [31:0] reg_rdata;
+  logic shadow_load;
+  logic [31:0] shadow_value;
+  logic [31:0] shadow_q;
+
+  assign reg_answer = reg_req_i.valid && !rsp_q.ack;
+  assign reg_write = reg_req_i.valid && rsp_q.ack && reg_req_i.write && !rsp_q.err;
+  assign reg_read = reg_answer && !reg_req_i.write;
+  assign in_global = (reg_req_i.addr[13:8] == 6'h00) && (reg_req_i.addr[7] == 1'b0);
+  assign global_word = global_word_e'(reg_req_i.addr[6:2]);
+  assign reg_contract = reg_req_i.addr[7:5];
+  assign contract_word = contract_word_e'(reg_req_i.addr[4:2]);
+  assign in_contract = (reg_req_i.addr[13:8] == 6'h01) && (32'(reg_contract) < Cfg.NumContracts);
+
+  always_comb begin
+    logic signed [63:0] position_wide;
+    position_wide = 64'($signed(position_i[reg_contract]));
+    reg_hit = 1'b0;
+    reg_rdata = '0;
+    shadow_load = 1'b0;
+    shadow_value = '0;
+    if (reg_req_i.addr[1:0] != 2'b00) begin
+      reg_hit = 1'b0;
+    end else if (in_global) begin
+      reg_hit = 1'b1;
+      unique case (global_word)
+        WordControl: reg_rdata = {30'h0, halt_q, kill_q};
+        WordMaxSize: reg_rdata = max_size_q;
+        WordCollar: reg_rdata = collar_q;
+        WordInterval: reg_rdata = interval_q;
+        WordDepth: reg_rdata = 32'(depth_q);
+        WordTokens: reg_rdata = 32'(tokens_i);
+        WordFreeLo: begin
+          reg_rdata = free_i[31:0];
+          shadow_load = 1'b1;
+          shadow_value = free_i[63:32];
+        end
+        WordFreeHi, WordCountHi: reg_rdata = shadow_q;
+        WordRelease: reg_rdata = '0;
+        WordCountLo: begin
+          reg_rdata = order_count_i[31:0];
+          shadow_load = 1'b1;
+          shadow_value = 32'(order_count_i[CounterW-1:32]);
+        end
+        WordPassed: reg_rdata = passed_count_q;
+        WordRefused: reg_rdata = refused_count_q;
+        WordReleased: reg_rdata = released_count_q;
+        WordHostReleased: reg_rdata = host_released_count_q;
+        WordStray: reg_rdata = stray_count_q;
+        WordLastRefuse: reg_rdata = 32'(last_refuse_q);
+        WordStatus: reg_rdata = {28'h0, queue_full_i, session_halt_i, halt_q, kill_q};
+        WordRespLevel: reg_rdata = 32'(resp_level_i);
+        WordRespLost: reg_rdata = lost_count_q;
+        WordRespApplied: reg_rdata = applied_count_q;
+        WordRespDropped: reg_rdata = dropped_count_q;
+        WordRespIgnored: reg_rdata = ignored_count_q;
+        default: reg_hit = 1'b0;
+      endcase
+    end else if (in_contract) begin
+      reg_hit = 1'b1;
+      unique case (contract_word)
+        WordLimit: reg_rdata = limit_q[reg_contract];
+        WordPosLo: begin
+          reg_rdata = position_wide[31:0];
+          shadow_load = 1'b1;
+          shadow_value = position_wide[63:32];
+        end
+        WordOpenBuyLo: begin
+          reg_rdata = open_i[reg_contract][0][31:0];
+          shadow_load = 1'b1;
+          shadow_value = 32'(open_i[reg_contract][0][OpenW-1:32]);
+        end
+        WordOpenSellLo: begin
+          reg_rdata = open_i[reg_contract][1][31:0];
+          shadow_load = 1'b1;
+          shadow_value = 32'(open_i[reg_contract][1][OpenW-1:32]);
+        end
+        WordPosHi, WordOpenBuyHi, WordOpenSellHi: reg_rdata = shadow_q;
+        default: reg_hit = 1'b0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+      shadow_q <= '0;
+    end else begin
+      rsp_q.ack   <= reg_answer;
+      rsp_q.err   <= reg_answer && !reg_hit;
+      rsp_q.rdata <= (reg_read && reg_hit) ? reg_rdata : '0;
+      if (reg_read && reg_hit && shadow_load) begin
+        shadow_q <= shadow_value;
+      end
+    end
+  end
+
+  assign reg_rsp_o = rsp_q;
+
+  // register writes in the acknowledge cycle
+  logic global_write;
+  logic contract_write;
+
+  assign global_write = reg_write && in_global;
+  assign contract_write = reg_write && in_contract;
+  assign release_o = global_write && (global_word == WordRelease);
+  assign release_entry_o = reg_req_i.wdata[EntryW-1:0];
+  assign tokens_write_o = global_write && (global_word == WordTokens);
+  assign tokens_value_o = reg_req_i.wdata[TokenW-1:0];
+  assign interval_write_o = global_write && (global_word == WordInterval);
+  assign kill_set_o = global_write && (global_word == WordControl) && reg_req_i.wdata[0] && !kill_q;
+  assign queue_full_clear_o = global_write && (global_word == WordStatus)
+                           && reg_req_i.wdata[StatusQueueFull];
+  assign position_write_o = contract_write && (contract_word == WordPosHi);
+  assign position_contract_o = reg_contract;
+  assign position_value_o = {reg_req_i.wdata[PosW-33:0], pos_staging_q};
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_q <= 1'b0;
+      halt_q <= 1'b0;
+      max_size_q <= '0;
+      collar_q <= '0;
+      interval_q <= '0;
+      depth_q <= '0;
+      limit_q <= '0;
+      pos_staging_q <= '0;
+    end else begin
+      if (global_write) begin
+        unique case (global_word)
+          WordControl: begin
+            kill_q <= reg_req_i.wdata[0];
+            halt_q <= reg_req_i.wdata[1];
+          end
+          WordMaxSize: max_size_q <= reg_req_i.wdata;
+          WordCollar: collar_q <= reg_req_i.wdata;
+          WordInterval: interval_q <= reg_req_i.wdata;
+          WordDepth: depth_q <= reg_req_i.wdata[TokenW-1:0];
+          default: ;
+        endcase
+      end
+      if (contract_write) begin
+        unique case (contract_word)
+          WordLimit: limit_q[reg_contract] <= reg_req_i.wdata;
+          WordPosLo: pos_staging_q <= reg_req_i.wdata;
+          default:   ;
+        endcase
+      end
+    end
+  end
+
+  assign kill_o = kill_q;
+  assign halt_o = halt_q;
+  assign max_size_o = max_size_q;
+  assign collar_o = collar_q;
+  assign interval_o = interval_q;
+  assign depth_o = depth_q;
+  assign limit_o = limit_q;
+
+  // the write strobes are ignored
+  // verilator lint_off UNUSEDSIGNAL
+  logic [3:0] unused_wstrb;
+  assign unused_wstrb = reg_req_i.wstrb;
+  // verilator lint_on UNUSEDSIGNAL
+
+  a_single_ack :
+  assert property (@(posedge clk) disable iff (!rst_ni) rsp_q.ack |=> !rsp_q.ack)
+  else $error("register request acknowledged twice");
+  a_ack_with_request :
+  assert property (@(posedge clk) disable iff (!rst_ni) rsp_q.ack |-> reg_req_i.valid)
+  else $error("acknowledge without a request");
+
+endmodule
