@@ -74,8 +74,10 @@ so there is no reset of one domain alone.
 
 After reset the engine clears every memory that holds prices, weights or valid
 bits. The longest clearing is the index estimator's, max(4,096,
-``NumIndices`` x ``NumConstituents``) cycles, and the ``ready`` bit of the
-global status register rises when the last unit has finished.
+``NumIndices`` x ``NumConstituents``) cycles counted from the first cycle out
+of reset, and the ``ready`` bit of the global status register rises in the
+cycle after the last unit has finished, which is that first cycle plus the
+longest clearing.
 Until then:
 
 - no AXI4-Lite transfer is accepted while ``rst_ni`` or its synchronized copy is
@@ -83,8 +85,10 @@ Until then:
 - during the clearing, accesses to the global region are served and accesses
   to every other region are held until ``ready``;
 - received blocks are ignored, so no frame is accepted on any port;
-- ``tx_block_o`` carries idle blocks on port 2 and idle or remote fault on
-  ports 0 and 1;
+- ``tx_block_o`` of every port carries an unscrambled idle block (sync header
+  2'b01, payload 0x0000_0000_0000_001E) while the logic is in reset and in its
+  first cycle after reset, so the link partners keep block lock, and then
+  scrambled idle blocks on port 2 and idle or remote fault on ports 0 and 1;
 - ``m_axis_tvalid`` and ``irq_o`` are low.
 
 Reset in the middle of traffic discards every frame, record, order and report
@@ -110,8 +114,11 @@ completing that field is on ``rx_block_i``. The order's start block is on
      - at most 32 cycles, and the same for every trigger
 
 L holds for every port, message alignment and load while port 2 is idle. A
-trigger that meets a frame already being sent on port 2 waits for the rest of
-that frame and the inter-packet gap. A bubble between the price block and the
+trigger whose order request leaves the decision unit (cycle *t* + 25) while a
+frame is being sent on port 2 waits for the rest of that frame and the
+inter-packet gap. A host frame never starts while an order request is in the
+risk gate, but it can start between *t* and *t* + 25, as the order transmitter
+section gives. A bubble between the price block and the
 next block delays the trigger by the length of the bubble.
 
 Ordering rule
@@ -210,8 +217,12 @@ do write-only and command fields.
      - 0xD0000
      - 1
      - event log
+   * - 0xE
+     - 0xE0000
+     - 1
+     - order session
 
-An access to region 0xE or 0xF, or to an instance that does not exist,
+An access to region 0xF, or to an instance that does not exist,
 answers DECERR. An access to an unmapped offset within a region, or a
 misaligned address, answers SLVERR. The software header ``sw/lpt_regs.h`` is
 generated from the register tables below by ``sw/gen_regs.py``.
@@ -244,6 +255,18 @@ Errors
      - the frame is dropped before its payload and counted
    * - lookup miss
      - the message is dropped and counted
+   * - bad TCP checksum on an order session segment
+     - the frame's verdict is bad, so nothing of the segment is applied
+   * - reset, FIN or sequence gap on the order session
+     - trading is halted until the host clears it
+   * - malformed order response stream
+     - the segment's verdict is bad and trading is halted at it until the
+       host clears it, because the venue sends the same bytes again
+   * - order response naming a free entry or an older use of an entry
+     - reported in a response record and otherwise ignored
+   * - response queue full
+     - the response is lost and counted, and trading halts until the host
+       clears the queue-full halt
    * - event queue full
      - the event is dropped and counted
 
@@ -268,6 +291,7 @@ The sections below give each unit's behaviour at its ports and its registers.
 .. include:: units/fut_book.rst
 .. include:: units/kalman.rst
 .. include:: units/decision.rst
+.. include:: units/session.rst
 .. include:: units/risk_gate.rst
 .. include:: units/order_tx.rst
 .. include:: units/event_log.rst

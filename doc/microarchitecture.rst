@@ -120,9 +120,12 @@ Verdicts
 
 Each port broadcasts a ``vbus_t`` every cycle. ``start`` marks the cycle of a
 frame's first beat at the MAC output with its frame ID. ``done`` carries the
-frame ID and ``good`` of a verdict. A verdict leaves two cycles after the
-Terminate block reaches the MAC input, and in the cycle after the MAC sees loss
-of lock or a frame passing the maximum frame length.
+frame ID and ``good`` of a verdict. The MAC forms its own verdict two cycles
+after the Terminate block reaches its input, and in the cycle after it sees
+loss of lock or a frame passing the maximum frame length. The broadcast follows
+four cycles later (``VerdictDelay``), so that a bad TCP checksum from the
+parser or a malformed payload from the decoder, flagged within three cycles of
+the frame's last parser beat, makes the broadcast verdict bad as well.
 
 The scoreboard ``vsb_t`` of the port holds ``pending`` and ``bad`` for each of
 the 16 frame IDs. It changes in the cycle after a broadcast. A holder that
@@ -130,6 +133,64 @@ captures a frame ID in cycle *c* reads the scoreboard in cycle *c* and also
 applies the broadcast of cycle *c*. While pending, a holder is resolved by a
 ``done`` with its ID, or as bad by a ``start`` with its ID, which means that
 the ID has been reused.
+
+Basis filter
+------------
+
+``lpt_kalman`` keeps the state of every contract in flip-flops. The state
+array holds 352 bits per contract (2,816 bits for 8 contracts), and the last
+stamps (648 bits) and noise parameters (768 bits) are arrays of their own, so
+each stays below the 4,096 bits at which an array moves behind the RAM
+wrapper. The update engine and the host read them through plain
+multiplexers. The round-robin pick, the take from the ready slot and the
+latching of the observation happen in the start cycle. ``lpt_kalman_engine``
+then loads the state, forms the interval in two cycles (second and nanosecond
+differences, then a table of whole seconds and the clamp) and runs 16 steps of
+9 cycles each.
+
+.. list-table:: Cycles of one step
+   :header-rows: 1
+
+   * - Phase
+     - Work
+   * - 0 to 3
+     - the four limb passes of the product enter the multiplier
+   * - 4 to 6
+     - the passes drain
+   * - 7
+     - the product is shifted and limited to a term
+   * - 8
+     - the term is added to its state value and written back
+
+``lpt_kalman_mul`` is the only multiplier. It multiplies two 33-bit signed
+limbs, split into four partial products of at most 17 x 17 bits in its first
+stage, adds them in the second and accumulates the pass at weight 0, 2^32 or
+2^64 in a 128-bit accumulator in the third. The rounding constant of the
+step's shift is loaded into the accumulator with the first pass, so the
+rounding costs no extra add. A 64 x 64 product is exact after four passes.
+
+Work without a product runs in the idle phases of a step that follows its
+inputs. The innovation is formed in the write phase of step 3, and the
+variance, its leading-one position, the mantissa and the seed take phases 0
+to 3 of step 5. Each step reads only values written by an earlier step's phase
+8, so no step needs a bypass. The 16-step sequence is fixed, so the update is
+4 + 16 x 9 + 1 = 149 cycles long whatever the values, and a zero innovation
+variance only masks the write-back of steps 12 to 16.
+
+The engine rounds its working level to Q48.16 every cycle, one cycle behind
+it, but ``lpt_kalman`` copies that rounding to ``basis_o`` only together with
+the state, at the edge that ends cycle *u*. The level has been final since
+step 12 by then. Decisions of cycle *u* and earlier use the previous snapshot
+and decisions of cycle *u* + 1 and later the new one, so no value from inside
+an update is ever published. An initialization acknowledged in cycle *w*
+publishes in the same way, with *u* = *w*.
+
+An observation is a holder whose frames are fixed before its capture. The
+decision unit copies the ``pending`` masks of all three scoreboards in the
+decision cycle *d*, when it reads the index term and the book, and carries
+them with the observation for six cycles. At capture in *d* + 6 the filter
+compares them with the scoreboards of that cycle, then follows the broadcasts
+as every other holder does.
 
 Register bus
 ------------

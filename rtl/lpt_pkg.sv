@@ -235,6 +235,30 @@ package lpt_pkg;
     logic [15:0] length;
   } seg_rpt_t;
 
+  // order session settings and speculative pointer, as the port 2 parser sees them
+  typedef struct packed {
+    logic enable;
+    logic halted;
+    logic [31:0] expected;
+    logic [31:0] local_ip;
+    logic [31:0] remote_ip;
+    logic [15:0] local_port;
+    logic [15:0] remote_port;
+  } sess_cfg_t;
+
+  // header of a session segment from the port 2 parser
+  typedef struct packed {
+    logic valid;
+    logic in_order;
+    logic halted;
+    logic [FrameIdW-1:0] frame_id;
+    tod_t stamp;
+    logic [31:0] seq;
+    logic [31:0] ack;
+    logic [7:0] flags;
+    logic [15:0] length;
+  } seg_hdr_t;
+
   // host frame report from the transmitter
   typedef struct packed {
     logic valid;
@@ -277,6 +301,9 @@ package lpt_pkg;
     logic [SizeW-1:0] ask_sz;
   } book_t;
 
+  // one flag per frame ID of each port
+  typedef logic [NumPorts-1:0][NumFrameIds-1:0] frame_set_t;
+
   // filter observation at a futures book update
   typedef struct packed {
     logic valid;
@@ -284,7 +311,27 @@ package lpt_pkg;
     logic signed [FixW-1:0] value;
     tod_t stamp;
     logic [FrameIdW-1:0] frame_id;
+    frame_set_t wait_set;
   } obs_t;
+
+  // basis filter state and noise parameters of one contract
+  localparam int unsigned KalLevelW = 96;
+  localparam int unsigned KalValueW = 64;
+  localparam int unsigned KalParamW = 32;
+
+  typedef struct packed {
+    logic signed [KalLevelW-1:0] level;
+    logic signed [KalValueW-1:0] drift;
+    logic signed [KalValueW-1:0] p00;
+    logic signed [KalValueW-1:0] p01;
+    logic signed [KalValueW-1:0] p11;
+  } kal_state_t;
+
+  typedef struct packed {
+    logic [KalParamW-1:0] q_level;
+    logic [KalParamW-1:0] q_drift;
+    logic [KalParamW-1:0] r_obs;
+  } kal_param_t;
 
   typedef enum logic {
     SideBuy = 1'b0,
@@ -332,6 +379,28 @@ package lpt_pkg;
     logic fcs_inverted;
   } order_rpt_t;
 
+  // outcome of a response judged by the risk gate
+  typedef enum logic [3:0] {
+    RespApplied = 4'd0,
+    RespOverfill = 4'd1,
+    RespDropped = 4'd2,
+    RespUnknown = 4'd3,
+    RespStale = 4'd4,
+    RespNotResponse = 4'd5
+  } resp_outcome_e;
+
+  // response record for the event log
+  typedef struct packed {
+    logic valid;
+    resp_outcome_e outcome;
+    msg_kind_e kind;
+    logic [FrameIdW-1:0] frame_id;
+    logic [OrderIdW-1:0] order_id;
+    logic signed [PriceW-1:0] price;
+    logic [SizeW-1:0] size;
+    logic [SizeW-1:0] leaves;
+  } resp_rec_t;
+
   // event record before the log stamps it
   typedef struct packed {
     logic valid;
@@ -352,7 +421,10 @@ package lpt_pkg;
   localparam logic [7:0] EvTableError = 8'h21;
   localparam logic [7:0] EvRiskRefuse = 8'h30;
   localparam logic [7:0] EvKill = 8'h31;
+  localparam logic [7:0] EvRespQueueFull = 8'h32;
   localparam logic [7:0] EvOrderPoisoned = 8'h40;
+  localparam logic [7:0] EvSegment = 8'h50;
+  localparam logic [7:0] EvSessionHalt = 8'h51;
 
   // event sources
   localparam int unsigned EvSrcPcs = 0;
@@ -361,7 +433,8 @@ package lpt_pkg;
   localparam int unsigned EvSrcRisk = 8;
   localparam int unsigned EvSrcOrderTx = 9;
   localparam int unsigned EvSrcSession = 10;
-  localparam int unsigned NumEventSources = 11;
+  localparam int unsigned EvSrcRiskAlert = 11;
+  localparam int unsigned NumEventSources = 12;
 
   // internal register bus, one request outstanding per target
   typedef struct packed {

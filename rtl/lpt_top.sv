@@ -58,9 +58,17 @@ module lpt_top
   beat_t [NumPorts-1:0] mac_beat;
   vbus_t [NumPorts-1:0] vbus;
   vsb_t [NumPorts-1:0] vsb;
+  vflag_t [NumPorts-1:0] parser_bad;
+  vflag_t [NumPorts-1:0] decoder_bad;
+  seg_hdr_t [NumPorts-1:0] segment;
+  sess_cfg_t session_cfg;
+  logic session_halt;
+  seg_rpt_t seg_rpt;
   pbeat_t [NumPorts-1:0] pbeat;
   trig_t [NumPorts-1:0] trig;
   resp_t [NumPorts-1:0] resp;
+  vflag_t [NumPorts-1:0] resp_lost;
+  logic [NumPorts-1:0][3:0] resp_lost_cause;
   logic [NumPorts-1:0][7:0] inhibit;
   logic [NumPorts-1:0][7:0] fault_pulse;
 
@@ -79,6 +87,9 @@ module lpt_top
   order_t order;
   release_t order_release;
   order_rpt_t order_rpt;
+  resp_rec_t resp_rec;
+  host_rpt_t host_rpt;
+  logic [31:0] rcv_ptr;
   logic halt;
   logic kill;
   logic order_room;
@@ -170,6 +181,8 @@ module lpt_top
       .xgmii_i  (xgmii[port]),
       .status_i (pcs_status[port]),
       .stamp_i  (rx_stamp),
+      .parser_flag_i (parser_bad[port]),
+      .decoder_flag_i(decoder_bad[port]),
       .beat_o   (mac_beat[port]),
       .vbus_o   (vbus[port]),
       .vsb_o    (vsb[port]),
@@ -188,6 +201,9 @@ module lpt_top
       .rst_ni   (rst_n),
       .beat_i   (mac_beat[port]),
       .pbeat_o  (pbeat[port]),
+      .flag_o   (parser_bad[port]),
+      .session_i(port == FutPort ? session_cfg : '0),
+      .segment_o(segment[port]),
       .reg_req_i(reg_req[TgtParser+port]),
       .reg_rsp_o(reg_rsp[TgtParser+port])
     );
@@ -208,9 +224,12 @@ module lpt_top
       .link_up_i    (pcs_status[port].block_lock && !pcs_status[port].hi_ber),
       .trig_o       (trig[port]),
       .resp_o       (resp[port]),
+      .bad_o        (decoder_bad[port]),
       .inhibit_o    (inhibit[port]),
       .fault_pulse_o(fault_pulse[port]),
       .event_o      (events[EvSrcDecoder+port]),
+      .lost_o       (resp_lost[port]),
+      .lost_cause_o (resp_lost_cause[port]),
       .reg_req_i    (reg_req[TgtDecoder+port]),
       .reg_rsp_o    (reg_rsp[TgtDecoder+port])
     );
@@ -317,6 +336,7 @@ module lpt_top
     .index_block_i (inhibit[0] | inhibit[1]),
     .fut_block_i   (inhibit[FutPort]),
     .halt_i        (halt),
+    .vsb_i         (vsb),
     .obs_o         (obs),
     .order_req_o   (order_req),
     .reg_req_i     (reg_req[TgtDecision]),
@@ -328,6 +348,8 @@ module lpt_top
     .order_req_t(order_req_t),
     .order_t    (order_t),
     .resp_t     (resp_t),
+    .rpt_t      (order_rpt_t),
+    .rec_t      (resp_rec_t),
     .req_t      (reg_req_t),
     .rsp_t      (reg_rsp_t)
   ) u_risk_gate (
@@ -338,12 +360,16 @@ module lpt_top
     .vbus_i       (vbus[FutPort]),
     .vsb_i        (vsb[FutPort]),
     .release_i    (order_release),
+    .sent_i       (order_rpt),
+    .session_halt_i(session_halt),
     .order_room_i (order_room),
     .report_room_i(report_room),
     .order_o      (order),
+    .resp_rec_o   (resp_rec),
     .halt_o       (halt),
     .kill_o       (kill),
     .event_o      (events[EvSrcRisk]),
+    .alert_o      (events[EvSrcRiskAlert]),
     .reg_req_i    (reg_req[TgtRisk]),
     .reg_rsp_o    (reg_rsp[TgtRisk])
   );
@@ -353,32 +379,58 @@ module lpt_top
     .Cfg    (Cfg),
     .order_t(order_t),
     .rpt_t  (order_rpt_t),
+    .host_t (host_rpt_t),
     .req_t  (reg_req_t),
     .rsp_t  (reg_rsp_t)
   ) u_order_tx (
-    .clk         (clk),
-    .rst_ni      (rst_n),
-    .order_i     (order),
-    .kill_i      (kill),
-    .vbus_i      (vbus),
-    .vsb_i       (vsb),
-    .tod_i       (tod),
-    .tx_block_o  (tx_block_o[FutPort]),
-    .order_room_o(order_room),
-    .release_o   (order_release),
-    .report_o    (order_rpt),
-    .event_o     (events[EvSrcOrderTx]),
-    .reg_req_i   (reg_req[TgtOrderTx]),
-    .reg_rsp_o   (reg_rsp[TgtOrderTx])
+    .clk              (clk),
+    .rst_ni           (rst_n),
+    .order_i          (order),
+    .order_req_valid_i(order_req.valid),
+    .kill_i           (kill),
+    .vbus_i           (vbus),
+    .vsb_i            (vsb),
+    .tod_i            (tod),
+    .rcv_ptr_i        (rcv_ptr),
+    .tx_block_o       (tx_block_o[FutPort]),
+    .order_room_o     (order_room),
+    .release_o        (order_release),
+    .report_o         (order_rpt),
+    .event_o          (events[EvSrcOrderTx]),
+    .host_rpt_o       (host_rpt),
+    .reg_req_i        (reg_req[TgtOrderTx]),
+    .reg_rsp_o        (reg_rsp[TgtOrderTx])
   );
 
-  // order session receive state, not built yet
-  assign events[EvSrcSession] = '0;
-  assign reg_rsp[TgtSession] = '0;
+  // order session receive state
+  lpt_tcp_session #(
+    .sess_cfg_t(sess_cfg_t),
+    .seg_hdr_t (seg_hdr_t),
+    .seg_rpt_t (seg_rpt_t),
+    .req_t     (reg_req_t),
+    .rsp_t     (reg_rsp_t)
+  ) u_tcp_session (
+    .clk         (clk),
+    .rst_ni      (rst_n),
+    .segment_i   (segment[FutPort]),
+    .vbus_i      (vbus[FutPort]),
+    .lost_i      (resp_lost[FutPort]),
+    .lost_cause_i(resp_lost_cause[FutPort]),
+    .session_o   (session_cfg),
+    .rcv_ptr_o   (rcv_ptr),
+    .halt_o      (session_halt),
+    .seg_rpt_o   (seg_rpt),
+    .event_o     (events[EvSrcSession]),
+    .reg_req_i   (reg_req[TgtSession]),
+    .reg_rsp_o   (reg_rsp[TgtSession])
+  );
 
   // reports and events
   lpt_event_log #(
     .rpt_t(order_rpt_t),
+    .host_t(host_rpt_t),
+    .rec_t(resp_rec_t),
+    .seg_t(seg_rpt_t),
     .req_t(reg_req_t),
     .rsp_t(reg_rsp_t)
   ) u_event_log (
@@ -387,6 +439,9 @@ module lpt_top
     .event_i      (events),
     .report_i     (order_rpt),
     .report_room_o(report_room),
+    .host_rpt_i   (host_rpt),
+    .resp_rec_i   (resp_rec),
+    .seg_rpt_i    (seg_rpt),
     .tod_i        (tod),
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),

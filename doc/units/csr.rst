@@ -89,8 +89,11 @@ offset (bits 13:0). The offset goes to the target unchanged in
    * - 0xD
      - 0
      - ``TgtEventLog``
+   * - 0xE
+     - 0
+     - ``TgtSession``
 
-Regions 0xE and 0xF, and instances not listed, are unused.
+Region 0xF, and instances not listed, are unused.
 
 Accepting an access
 ^^^^^^^^^^^^^^^^^^^
