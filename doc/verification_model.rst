@@ -35,10 +35,17 @@ classifies each frame as the header parser does and decodes the packet as the
 feed decoder does: the sequence cases, skipped messages, malformed findings
 with their cycles, template extraction, and the record cycle of every cash and
 futures message, including the delay of a bubble after the price block. The
-verdict of each frame is kept with its broadcast cycle, and every holder (a
-decoder capture, an order entry) asks for the verdict as seen from its capture
-cycle, which gives the same answer as the scoreboard and the broadcast
-together, including the bad verdict of a reused frame ID.
+verdict of each frame is kept with its broadcast cycle, ``VerdictDelay``
+cycles after the MAC's own verdict, and a decoder flag (a malformed packet,
+raised in the cycle after the finding) makes it bad when it falls in the flag
+window of the receive MAC section. Every holder (a decoder capture, an order
+entry) asks for the verdict as seen from its capture cycle, which gives the
+same answer as the scoreboard and the broadcast together, including the bad
+verdict of a reused frame ID. A frame takes the ID counter at its Start and
+advances it with the word that takes its length past 40 bytes, so the frame
+that reuses an ID is found by its ID among the held frames and can follow an
+unclaimed frame at once. Other flags are given through
+``front_verdict_flag``, before the frame's own verdict is processed.
 
 The back end is an event queue ordered by cycle. Each state change is placed in
 the first cycle in which it is visible, which is the cycle after the edge that
@@ -77,6 +84,41 @@ without a looked-up record, an estimator operation in the first cycle without
 a feed update of its lane (and, for a weight write, with the write buffer
 drained), and a swap after the earlier host operations have left stage 6.
 
+Order session and responses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The front end of port 2 classifies TCP frames as the header parser does and
+hands each session segment to the session model (``dv/model/model_session.c``)
+in its decision cycle *d*, the cycle before the decision beat leaves the
+parser. The session model keeps the speculative and committed pointers, the
+halt and the followed segment. A segment's verdict is the frame verdict that a
+holder capturing in cycle *d* + 1 learns. The segment record of the
+classification is placed at *d* + 2 and the record and halt event of the
+verdict at *v* + 1 as soon as the verdict is known, while the pointer and
+halt changes are applied in cycle order together with the session's register
+writes. A halt clear and a halt set at one edge leave the halt set. The
+committed pointer and the halt are kept as a history by cycle, because the
+front end runs a few cycles ahead of the back end, which reads the pointer in
+the transmitter's cycle *d* and the halt in the risk check. The TCP checksum is
+summed when the beat with the last segment byte arrives, and a failure joins
+the verdict through the flag of cycle *c* + 3.
+
+The response stream of an admitted segment is decoded when its ending beat
+arrives, byte by byte, as one stream of messages across segments. Each
+response goes to the queue in cycle *n* + 3 of the beat with its last byte. The
+stream state is committed or restored by the segment's verdict before the next
+segment's first byte, which the session's one-segment rule allows. The queue
+model counts the responses still held in each capture cycle (a response
+leaving in that cycle still counts), the frame groups, the losses, the
+queue-full halt and its alert, and gives each response its cycles *v*, *r* and
+*u*. The back end's state at event cycle *x* is what a check of cycle *x* sees,
+so a judgment of cycle *u* is run at *u* + 1 ahead of that cycle's releases,
+and the totals change at *u* + 2. The order table keeps the open and
+in-transmitter flags of each entry, with its remaining quantity and order
+counter, and the transmitter's report clears the in-transmitter flag one
+cycle after it is on the report input. The open quantity check of the model
+counts the quantity whose totals change at the next edge.
+
 Arithmetic
 ~~~~~~~~~~
 
@@ -96,10 +138,63 @@ passes, the open quantity of its contract must equal the sum of its busy order
 table entries and stay within the limit, and no order may leave with a good
 FCS unless every trigger frame's verdict is known and good.
 
-The basis filter update is not yet part of the specification, so the model has
-no fixed-point or double-precision filter. The basis of each contract is the
-snapshot of its last host initialization, rounded as the basis filter section
-gives.
+Basis filter
+~~~~~~~~~~~~
+
+The decision of cycle *d* hands each observation to the filter with its
+capture cycle *d* + 6, value, stamp and frame. The filter is stepped one edge
+at a time while an observation waits or an update runs, and skips idle
+stretches. At each edge it takes the observations of that cycle and builds
+the wait set of each from the frames that the scoreboard held pending in the
+decision cycle, each ID taken as the scoreboard of the capture cycle shows
+it. An ID resolved bad by then discards the observation, one resolved good is
+dropped from the set, and one still pending is waited for, which is the
+frame that took the ID over when an unclaimed frame handed it on. The filter
+then applies the verdict and start broadcasts up to that cycle, and moves
+observations between the pending and ready slots as the basis filter section
+gives. The update engine then starts in round-robin order, host writes of the
+edge are applied (freeze, noise parameters, initialization with its
+cancellation, capture), the update that ends at the edge writes the state, the
+interval, the innovation and the snapshot, and the observations that became
+ready are written to their slots last, so an engine start of the same cycle
+does not take them. A decision of cycle *d* brings the filter to the start of
+cycle *d* first, so it sees exactly the snapshots written at edges before *d*.
+
+Each update runs twice on the same observation and interval: once in the
+specification's fixed point, step by step with its rounding and saturation,
+and once in double precision with the reference equations. An initialization
+sets the double state to the nearest doubles of the initialized fixed-point
+state. The model keeps the largest difference between the published snapshot
+and the double filter's level rounded to Q48.16, and, at every evaluated
+contract of every decision, between the fair value and the same index term
+plus the double filter's published basis. Both are in Q48.16 LSB.
+
+Host frames
+~~~~~~~~~~~
+
+Host frames are modelled in ``dv/model/model_host.c``, beside the order
+transmitter of the back end. A write to a host frame register is judged in its
+request cycle. While a host frame is pending or being sent it changes nothing,
+as the ``err`` answer does. A send makes the frame pending from the cycle after
+its acknowledge, and the frame starts in the first cycle *d* in which the port
+is free, no order is queued or being purged, none is on ``order_i``, and no
+order request of the decision unit, passed or refused, was at the risk gate's
+input in *d* - 1 or *d*. The
+model then builds the frame from the buffer with the patched fields and the
+checksums of cycle *d*, places it among the order frames in start order, so
+the testbench compares it as it compares an order, and moves the port's free
+cycle to *e* + *g*. An order that arrives later starts from that cycle, which
+gives the exact wait of an order behind a host frame. The host frame report of
+cycle *e* goes to its own queue of the stream, which the model keeps with the
+response and segment record queues at their depths, with the one-cycle read
+latency and the order between queues of the event log section.
+
+The review findings that change the engine's timing are followed as the unit
+sections give them: a link outage is one fault event, a fault clear
+acknowledged while the link is down changes nothing, a deferred decoder
+command is acknowledged in its request cycle and refused while another one
+waits, and the kill event is on the risk gate's alert input in cycle *w* + 2
+whatever the refusals of that cycle.
 
 DPI-C interface
 ~~~~~~~~~~~~~~~
@@ -115,15 +210,16 @@ The SystemVerilog import of each function uses the types below. ``frame`` and
      - Use
    * - ``lpt_model_reset_at``
      - ``longint cycle``, ``int`` indices, constituents, contracts
-     - once per reset, with the first cycle in which the internal reset is
-       released (``tod_o`` is zero in that cycle)
+     - once per reset, with the first cycle *r* in which the internal reset
+       is released (``tod_o`` is zero in that cycle)
    * - ``lpt_model_reset``
      - ``int`` indices, constituents, contracts
      - the same with cycle 0
    * - ``lpt_model_ready``
      - ``longint cycle``
-     - the cycle in which the engine became ready, blocks before it are
-       ignored
+     - a cycle in which ``STATUS.ready`` was seen high. A cycle before the
+       end of the clearing is an error, except *r* itself, which skips the
+       clearing for the self-test
    * - ``lpt_model_rx_block``
      - ``longint cycle``, ``int port``, ``int sync_header``, ``longint
        payload``
@@ -174,6 +270,38 @@ The SystemVerilog import of each function uses the types below. ``frame`` and
    * - ``lpt_model_index_value``
      - ``int index``, ``int bank``, ``int word``
      - accumulator bits 63:0 (``word`` 0) or 79:64 (``word`` 1)
+   * - ``lpt_model_kalman_basis``
+     - ``longint now``, ``int contract``
+     - snapshot of a contract as decisions of cycle ``now`` use it
+   * - ``lpt_model_kalman_state``
+     - ``longint now``, ``int contract``, ``int value``, ``int word``
+     - word 0 to 2 of the level, drift, P00, P01 or P11 (``value`` 0 to 4),
+       or of the capture words (``value`` 5 to 9)
+   * - ``lpt_model_kalman_counter``
+     - ``longint now``, ``int id``
+     - ``TAKEN``, ``DISCARDED``, ``REPLACED``, ``READY``, ``FROZEN_DROPS``,
+       ``UPDATES`` or ``CANCELLED`` (``id`` 0 to 6)
+   * - ``lpt_model_kalman_obs_status``
+     - ``longint now``, ``int contract``
+     - ``OBS_STATUS`` of a contract
+   * - ``lpt_model_kalman_value``
+     - ``longint now``, ``int contract``, ``int which``
+     - cycle of the last snapshot write (0), ``INTERVAL`` (1), ``INNOVATION``
+       (2), start cycle of the update running on the contract or -1 (3), and
+       the cycle in which the last applied observation became ready (4)
+   * - ``lpt_model_kalman_accuracy``
+     - ``int which``
+     - largest basis (0) and fair value (1) difference to the double filter in
+       LSB, updates (2) and decisions (3) measured, as ``real``
+   * - ``lpt_model_next_record``
+     - ``longint now``, ``int`` type, ``output longint beats[16]``, ``output
+       int count``, ``output longint cycle``
+     - returns 1 and the next host frame report (type 0x05), response record
+       (0x03) or segment record (0x04) placed in its queue, in queue order
+   * - ``lpt_model_host_status``
+     - ``longint now``
+     - ``HOST_STATUS`` (``pending`` in bit 0, ``busy`` in bit 1) as a read
+       with its request in cycle ``now`` returns it
 
 ``frame`` holds the whole frame from the destination address through the FCS,
 ``length`` bytes. ``tx_cycle`` is the cycle in which the start block is on
@@ -186,6 +314,29 @@ imports from more than one thread. Setting the environment variable
 events. Setting ``LPT_MODEL_RECORD`` to a file name writes every call of a run
 to that file, and ``test_model replay FILE`` plays it back outside the
 simulator, where a debugger or a sanitizer can follow the model.
+
+Reset
+~~~~~
+
+``lpt_model_reset_at`` discards the whole model and starts a new one at cycle
+*r*, the first cycle out of reset. The time of day is zero in *r*. The engine
+is taken as ready from cycle *r* + max(4,096, ``NumIndices`` x
+``NumConstituents``), when the index estimator has cleared its last row, and
+the receive PCS ignores every block before that cycle. The model therefore
+knows the ready cycle before the blocks of that cycle arrive, and a link that
+stays up across the reset locks again once 64 blocks accepted from the ready
+cycle on have been tested. The interface section gives the length of the
+clearing but not the cycle in which ``ready`` rises, so this cycle is the
+model's reading. The test ``reset_model_compare`` checks it on the design
+through a read that is held until ready.
+
+Predictions that the testbench has not taken when ``lpt_model_reset_at`` is
+called are dropped. A test that resets in traffic therefore takes the records
+that ended before the reset first, while the old model still answers.
+``reset_model_compare`` also checks that no order predicted to end before the
+reset is left over. The model does not hold the report stream until ready,
+so a record placed during the clearing would be predicted to leave early.
+Only its contents are compared, so this does not show in a test.
 
 Calling rules
 ~~~~~~~~~~~~~
@@ -201,17 +352,28 @@ which follows from a timing that the specification leaves to the host.
   or the predicted drops and refusals for report room will be wrong.
 - Template, field and checksum base registers of the order transmitter are
   not written while an order is queued or being sent.
-- A channel fault is cleared with the count read from the engine. The link-down
-  faults before the first block lock count once per cycle from reset, so the
-  count depends on the exact reset cycle given to ``lpt_model_reset_at``.
+- A channel fault is cleared with the count read from the engine. A link that
+  is down from reset counts one fault, because the link is taken as up
+  during reset.
+- A basis filter query answers for cycle ``now`` or for the cycle before the
+  last one whose inputs the model has, whichever is earlier, and is not
+  written to the record file. The testbench asks for two cycles back, so that every write
+  acknowledged before has reached the model.
 
 Not modelled
 ~~~~~~~~~~~~
 
-The model predicts no register read other than the fault state and the
-transmitter queue count, no counter, no filter observation and no interrupt.
-It does not model the order-response path, the host frames and the TCP
-session of port 2, which are later features. It takes whole-word writes only,
+The model predicts no register read other than the fault state, the
+transmitter queue count and the basis filter's snapshots, state, interval,
+innovation, observation status and counters, and no interrupt. The double
+filter does not saturate its innovation, so it departs from the fixed-point
+filter when an observation lies more than 2^31 ticks from the level.
+Of the order session it does not model the counters of the session, the
+parser, the decoder and the response queue, ``RESP_STATE``, the guard that
+stops the response stream when a verdict is missing, and a host
+``RCV_PTR`` write that lands while a segment's verdict is known to the model
+but not yet applied. The response stream takes the templates as they stand
+when a segment ends, not when each type byte arrives. It takes whole-word writes only,
 so a write with partial byte strobes changes nothing in the model. Two cases
 that the specification shows cannot arise in normal traffic are simplified: a
 holder that captures a frame ID after the ID has been reused takes a bad
@@ -256,7 +418,7 @@ model against hand-worked cases before it is trusted.
        cycles, a frame cut by a Start word, a gap event cycle
    * - link
      - loss of lock after 16 invalid headers, slips, relock after 64 valid
-       headers, one fault event per cycle while the link is down
+       headers, one fault event for the whole outage
    * - time
      - set time at *a* + 2 with the carry into seconds, a negative offset
        against an independent computation
@@ -268,6 +430,26 @@ model against hand-worked cases before it is trusted.
    * - kill
      - a kill with three orders queued behind a frame on the wire: one order
        sent, the others purged with their quantity released
+   * - host frames
+     - a 256-byte unpatched frame at *h* + 5 on an idle port with its bytes,
+       FCS and report, a length write refused while busy, an order requested
+       one cycle after a host frame's start that waits 32 cycles, and a
+       request in the cycle the host frame would start, which holds it until
+       the order's frame and gap are over
    * - random decode
      - 300 frames with random VLAN tags, IPv4 options, messages and bubbles,
        every record's fields and cycle against an independent computation
+   * - order session
+     - TCP segments of port 2 through the whole front end: an in-order
+       segment across the wrap of the pointer with its classification record
+       at *d* + 2 worked from the block cycles, a duplicate and a segment
+       2^31 ahead (read as behind) with their events, a bad TCP checksum
+       admitted and then dropped by its verdict, a FIN that takes one
+       sequence number and halts, a segment dropped while halted, and an
+       out-of-order segment that halts with the pointer kept
+   * - filter
+     - the reciprocal after two iterations within 2^-31.9 of 2^64 / *x* at
+       200,001 mantissas, ties of the snapshot rounding, a gain of one half,
+       an update with zero covariance that moves the level by the drift alone,
+       and the DR-7 case (gain near 1/32, observation 15 LSB above the level)
+       converging with the double filter

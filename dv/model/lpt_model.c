@@ -67,7 +67,8 @@ static void locked_lpt_model_reset_at(long long cycle, int num_indices, int num_
   M->num_constituents = num_constituents;
   M->num_contracts = num_contracts;
   M->reset_cycle = cycle;
-  M->ready_cycle = cycle;
+  /* ready follows the estimator clearing, which starts in the first cycle out of reset */
+  M->ready_cycle = cycle + (num_indices * num_constituents > 4096 ? num_indices * num_constituents : 4096);
   M->input_cycle = cycle;
   M->processed = cycle - 1;
   M->stepped = cycle - 1;
@@ -82,11 +83,19 @@ static void locked_lpt_model_reset_at(long long cycle, int num_indices, int num_
   back_reset();
 }
 
+/* ready seen by `cycle` at the latest. The reset cycle itself skips the clearing, as the self-test does,
+   and any other cycle before the end of the clearing is a design fault. */
 static void locked_lpt_model_ready(long long cycle)
 {
   record("Y %lld\n", cycle);
-  if (M)
-    M->ready_cycle = cycle;
+  if (!M || cycle >= M->ready_cycle)
+    return;
+  if (cycle != M->reset_cycle) {
+    model_error("engine ready by cycle %lld, but the clearing after the reset of cycle %lld ends in cycle %lld",
+                cycle, (long long)M->reset_cycle, (long long)M->ready_cycle);
+    return;
+  }
+  M->ready_cycle = cycle;
 }
 
 /* every input of cycles below `cycle` has been given */
@@ -167,6 +176,8 @@ static void locked_lpt_model_host_write(long long cycle, int address, int data)
   if (region == REGION(PCS) || region == REGION(MAC) || region == REGION(PARSER) ||
       region == REGION(DECODER))
     front_host_write(cycle, region, instance, offset, (uint32_t)data);
+  else if (region == REGION(SESSION) && instance == 0)
+    session_host_write(cycle, offset, (uint32_t)data);
   else if (region != REGION(GLOBAL) && region <= REGION(EVENT_LOG))
     back_host_write(cycle, region, instance, offset, (uint32_t)data);
 }

@@ -41,6 +41,18 @@ int lpt_model_fault_count(long long now, int port, int channel);
 int lpt_model_fault(long long now, int port, int channel);
 int lpt_model_tx_queue_count(long long now);
 
+/* host frame reports (type 0x05), response records (0x03) and segment records (0x04) */
+int lpt_model_next_record(long long now, int type, long long *beats, int *count, long long *cycle);
+int lpt_model_host_status(long long now);
+
+/* basis filter */
+long long lpt_model_kalman_basis(long long now, int contract);
+int lpt_model_kalman_state(long long now, int contract, int value, int word);
+long long lpt_model_kalman_counter(long long now, int id);
+int lpt_model_kalman_obs_status(long long now, int contract);
+long long lpt_model_kalman_value(long long now, int contract, int which);
+double lpt_model_kalman_accuracy(int which);
+
 #ifdef __cplusplus
 }
 #endif

@@ -45,6 +45,11 @@ typedef unsigned __int128 u128;
 #define FRAME_RING 256
 #define HIBER_LIMIT 97
 
+/* verdict broadcast after the mac's own verdict, and the flags that join it */
+#define VERDICT_DELAY 4
+#define FLAG_WINDOW 3
+#define DECODER_FLAG_DELAY 1
+
 /* event codes */
 #define EV_LINK_DOWN 0x01
 #define EV_LINK_UP 0x02
@@ -62,11 +67,16 @@ typedef unsigned __int128 u128;
 #define EV_SRC_LOOKUP 6
 #define EV_SRC_RISK 8
 #define EV_SRC_ORDER_TX 9
+#define EV_SRC_SESSION 10
+#define EV_SRC_RISK_ALERT 11
+
+#define EV_SEGMENT 0x50
+#define EV_SESSION_HALT 0x51
 
 enum msg_kind { KIND_IGNORE = 0, KIND_CASH = 1, KIND_FUTURES = 2, KIND_ACCEPTED = 3,
-                KIND_FILL = 4, KIND_DONE = 5 };
+                KIND_FILL = 4, KIND_DONE = 5, KIND_CANCEL = 6, KIND_REJECT = 7 };
 
-enum field_id { FLD_ID = 0, FLD_PRICE, FLD_SIZE, FLD_SIDE, FLD_ORDER_ID, NUM_FIELDS };
+enum field_id { FLD_ID = 0, FLD_PRICE, FLD_SIZE, FLD_SIDE, FLD_ORDER_ID, FLD_LEAVES, NUM_FIELDS };
 
 /* time of day */
 typedef struct {
@@ -89,6 +99,8 @@ typedef struct {
   int64_t verdict_cycle;
   int good;
   int closed;
+  int64_t own_verdict_cycle;
+  int64_t flag_cycle;
 } frame_rec_t;
 
 typedef struct {
@@ -249,6 +261,7 @@ typedef struct {
   int64_t ready_cycle;
   tod_t tx_stamp;
   uint32_t tcp_seq;
+  int host;
 } order_out_t;
 
 typedef struct {
@@ -304,7 +317,12 @@ enum ev_type {
   EVT_BUCKET_WAIT,
   EVT_FUT_MATCH,
   EVT_KILL_LOG,
-  EVT_PURGE_LEAVE
+  EVT_PURGE_LEAVE,
+  EVT_HOST_TRY,
+  EVT_HOST_END,
+  EVT_SENT,
+  EVT_RESP_JUDGE,
+  EVT_RESP_TOTALS
 };
 
 /* host operation of an estimator lane */
@@ -378,7 +396,6 @@ typedef struct {
   /* decision */
   contract_cfg_t ct[MAX_CONTRACTS];
   int64_t basis[MAX_CONTRACTS];
-  int kal_freeze;
 
   /* per decision cycle inputs */
 
@@ -393,7 +410,11 @@ typedef struct {
   uint32_t tokens;
   int64_t bucket_cycle;
   uint32_t bucket_counter;
-  uint64_t entry_busy;
+  uint64_t entry_open;
+  uint64_t entry_intx;
+  int64_t entry_visible[NUM_ENTRIES];
+  uint64_t entry_counter[NUM_ENTRIES];
+  int queue_full;
   int entry_contract[NUM_ENTRIES];
   int entry_side[NUM_ENTRIES];
   uint64_t entry_qty[NUM_ENTRIES];
@@ -468,6 +489,8 @@ void front_advance(int64_t cycle);
 void front_block(int64_t cycle, int port, int sync_header, uint64_t payload);
 void front_block_line(int64_t cycle, int port, int sync_header, uint64_t payload);
 int front_holder_verdict(int port, int64_t frame, int64_t capture, int64_t *cycle, int *good);
+void front_verdict_flag(int port, int64_t frame, int64_t cycle);
+int front_link_up(int port, int64_t cycle);
 void front_host_write(int64_t h, int region, int instance, int offset, uint32_t data);
 void front_fault_apply(int port, int channel_mask, int64_t cycle);
 
@@ -479,7 +502,38 @@ void back_cash_record(const record_t *rec);
 void back_fut_record(const record_t *rec);
 int back_index_blocked(int index);
 int back_contract_blocked(int contract);
+
+/* transmitter port shared by orders and host frames */
+int tx_port_free_for_host(int64_t x);
+void tx_port_claim(int64_t free_from);
+order_out_t *tx_out_slot(void);
+void tx_session_take(uint32_t *ident, uint32_t *seq, uint32_t *ack);
+void tx_session_advance(int64_t e, uint32_t amount);
+
+/* host frames */
+#define HOST_REPORT_TYPE 0x05
+#define HOST_REPORT_BEATS 3
+void host_reset(void);
+int host_reg_write(int offset, uint32_t data, int64_t a);
+void host_event(event_t *ev);
+void host_note_request(int64_t q);
+int host_busy(int64_t x);
+int host_pending(int64_t x);
+int64_t host_sent(void);
 void log_event(int64_t cycle, int code, int source, uint64_t data);
+
+/* basis filter */
+void kal_reset(void);
+void kal_capture(int64_t x, int contract, int64_t value, tod_t stamp, int fid);
+void kal_host_write(int64_t a, int offset, uint32_t data);
+void kal_to(int64_t y);
+void kal_decision(int contract, i128 term, int64_t fair);
+int64_t kal_counter(int id);
+int kal_obs_status(int contract);
+int kal_selftest(void);
+int64_t front_frame_owner(int port, int id, int64_t x);
+const frame_rec_t *front_frame(int port, int64_t number);
+const frame_rec_t *front_frame_reuse(int port, int64_t number);
 
 /* event log queues and stream */
 void stream_reset(int64_t cycle);
@@ -488,6 +542,28 @@ void stream_tready(int64_t cycle, int tready);
 void stream_to(int64_t x);
 int stream_report_room(int64_t n);
 int stream_next_event(int64_t now);
+#define NUM_SIDE_QUEUES 3
+void stream_side_record(int kind, int64_t cycle, const uint64_t *beats, int count);
+const uint64_t *stream_next_side(int64_t now, int kind, int *count, int64_t *cycle);
 int64_t stream_now(void);
+
+/* order session, response stream and response queue */
+void session_reset(void);
+void session_host_write(int64_t h, int offset, uint32_t data);
+int session_match(uint32_t src_ip, uint32_t dst_ip, int src_port, int dst_port, int64_t d);
+int session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_t *tcp, int length);
+void session_payload_open(int64_t frame, int pay_start, int last_pay, int64_t first_cycle);
+void session_payload_end(int64_t frame, int last_byte, int ending_beat);
+void resp_progress(void);
+void session_tcp_checked(int64_t frame, int64_t c, int good);
+uint32_t session_recv_ptr(int64_t x);
+int session_halted(int64_t x);
+void resp_reset(void);
+void resp_host_write(int64_t a, int offset, uint32_t data);
+void resp_event(event_t *ev);
+int resp_queue_full(int64_t x);
+int resp_overfill(int contract, int side, int64_t x);
+uint64_t resp_pending(int contract, int side);
+void risk_entry_release(int entry, int from_tx, int64_t x);
 
 #endif

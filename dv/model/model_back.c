@@ -57,16 +57,12 @@ static int max_frame_len = 0x5EE;
 static uint32_t tcp_payload_len;
 static uint32_t ip_id;
 static uint32_t send_ptr;
-static uint32_t recv_ptr;
 static uint32_t ip_csum_base;
 static uint32_t tcp_csum_base;
 static int field_offset[10];
 static int field_enable[10];
 static uint32_t instrument[MAX_CONTRACTS];
 static int64_t send_ptr_write_cycle = -1;
-
-/* kalman staging */
-static uint32_t kalman_stage[15];
 
 /* constituent slots per lane for the full recomputation */
 static int constituent_list[NUM_CASH][NUM_SLOTS];
@@ -93,12 +89,15 @@ void back_reset(void)
   memset(template_bytes, 0, sizeof template_bytes);
   template_len = 60;
   max_frame_len = 0x5EE;
-  tcp_payload_len = ip_id = send_ptr = recv_ptr = ip_csum_base = tcp_csum_base = 0;
+  tcp_payload_len = ip_id = send_ptr = ip_csum_base = tcp_csum_base = 0;
   memset(field_offset, 0, sizeof field_offset);
   memset(field_enable, 0, sizeof field_enable);
   memset(instrument, 0, sizeof instrument);
   send_ptr_write_cycle = -1;
-  memset(kalman_stage, 0, sizeof kalman_stage);
+  host_reset();
+  kal_reset();
+  session_reset();
+  resp_reset();
   memset(constituent_len, 0, sizeof constituent_len);
   constituent_dirty[0] = constituent_dirty[1] = 1;
   for (int c = 0; c < MAX_CONTRACTS; c++) {
@@ -129,8 +128,9 @@ void log_event(int64_t cycle, int code, int source, uint64_t data)
   memset(r, 0, sizeof *r);
   r->cycle = cycle;
   r->count = 3;
+  /* the risk gate's alerts come in on their own input with the gate's source */
   r->beats[0] = 0x01 | (uint64_t)(source & 0xF) << 8 | (uint64_t)(code & 0xFF) << 16 |
-                (uint64_t)(source & 0xFF) << 24 | (uint64_t)ts.ns << 32;
+                (uint64_t)((source == EV_SRC_RISK_ALERT ? EV_SRC_RISK : source) & 0xFF) << 24 | (uint64_t)ts.ns << 32;
   r->beats[1] = ts.sec & 0xFFFFFFFFFFFFull;
   r->beats[2] = data & 0xFFFFFFFFFFFFull;
   model_note("event %02x source %d cycle %lld data %llx", code, source, (long long)cycle,
@@ -423,11 +423,12 @@ static void decide(int64_t d)
   int any_lane = decision_lane_trig[0].valid || decision_lane_trig[1].valid;
   if (decision_cycle != d)
     return;
+  kal_to(d);
   for (int c = 0; c < M->num_contracts; c++) {
     contract_cfg_t *ct = &M->ct[c];
     int k = ct->index;
     int evaluated, blocked;
-    i128 idx = 0;
+    i128 idx = 0, term = 0;
     i128 eb, es;
     book_t *bk = &M->book[c];
     evaluated = ((decision_index_upd >> k & 1) && any_lane) || ((decision_book_upd >> c & 1) && decision_fut_trig.valid);
@@ -435,10 +436,16 @@ static void decide(int64_t d)
       continue;
     if (k < M->num_indices)
       idx = M->acc[k][M->active[k]];
-    fair[c] = fair_value(idx, ct->shift, ct->ratio, M->basis[c], &term48[c], NULL);
+    fair[c] = fair_value(idx, ct->shift, ct->ratio, M->basis[c], &term48[c], &term);
+    kal_decision(c, term, fair[c]);
     blocked = !ct->enable || k >= M->num_indices ||
               (k < M->num_indices && back_index_blocked(k)) || back_contract_blocked(c) ||
-              M->halt || bk->bid_sz == 0 || bk->ask_sz == 0 || bk->bid_px >= bk->ask_px;
+              M->halt || session_halted(d) || resp_queue_full(d) || bk->bid_sz == 0 || bk->ask_sz == 0 || bk->bid_px >= bk->ask_px;
+    /* filter observation: mid minus index term, on obs_i six cycles later */
+    if ((decision_book_upd >> c & 1) && decision_fut_trig.valid && bk->bid_sz && bk->ask_sz &&
+        bk->bid_px < bk->ask_px && k < M->num_indices && !back_index_blocked(k) && !back_contract_blocked(c))
+      kal_capture(d + 6, c, (int64_t)(((i128)bk->bid_px + bk->ask_px) * 32768 - term), decision_fut_trig.stamp,
+                  decision_fut_trig.fid);
     eb = (i128)fair[c] - (i128)bk->ask_px * 65536;
     es = (i128)bk->bid_px * 65536 - (i128)fair[c];
     if (ct->armed_buy && eb >= ct->buy_thr && !blocked && d > ct->hold_until)
@@ -482,6 +489,7 @@ static void decide(int64_t d)
     req->book = *bk;
     req->decision_cycle = d;
     ct->hold_until = d + (int64_t)ct->cooldown;
+    host_note_request(d + LAT_DECISION);
     ev_push(d + LAT_DECISION + 1, PRIO_RISK, EVT_RISK, 0, 0, d + LAT_DECISION, 0, req);
   }
   /* re-arm after the fire, so a fired side with a negative hysteresis ends clear */
@@ -549,7 +557,7 @@ static void risk_request(order_req_t *req, int64_t q)
     }                                   \
   } while (0)
   CHECK(1, !M->kill);
-  CHECK(2, !M->halt);
+  CHECK(2, !M->halt && !session_halted(q) && !resp_queue_full(x));
   CHECK(3, room);
   CHECK(4, stream_report_room(x));
   CHECK(5, req->qty > 0);
@@ -561,11 +569,11 @@ static void risk_request(order_req_t *req, int64_t q)
     CHECK(7, dist <= 2 * (i128)M->collar);
   }
   if (req->side == 0)
-    CHECK(8, (i128)M->position[c] + M->open_buy[c] + req->qty <= (i128)M->limit[c]);
+    CHECK(8, (i128)M->position[c] + M->open_buy[c] + req->qty <= (i128)M->limit[c] && !resp_overfill(c, 0, x));
   else
-    CHECK(8, -(i128)M->position[c] + M->open_sell[c] + req->qty <= (i128)M->limit[c]);
+    CHECK(8, -(i128)M->position[c] + M->open_sell[c] + req->qty <= (i128)M->limit[c] && !resp_overfill(c, 1, x));
   CHECK(9, M->tokens >= 1);
-  CHECK(10, ~M->entry_busy != 0);
+  CHECK(10, ~(M->entry_open | M->entry_intx) != 0);
 #undef CHECK
   if (fail) {
     M->refused++;
@@ -577,9 +585,12 @@ static void risk_request(order_req_t *req, int64_t q)
   {
     int entry = 0;
     order_t *o;
-    while (M->entry_busy >> entry & 1)
+    while ((M->entry_open | M->entry_intx) >> entry & 1)
       entry++;
-    M->entry_busy |= 1ull << entry;
+    M->entry_open |= 1ull << entry;
+    M->entry_intx |= 1ull << entry;
+    M->entry_visible[entry] = x + 1;
+    M->entry_counter[entry] = M->order_counter;
     M->entry_contract[entry] = c;
     M->entry_side[entry] = req->side;
     M->entry_qty[entry] = req->qty;
@@ -599,14 +610,14 @@ static void risk_request(order_req_t *req, int64_t q)
     {
       uint64_t buy = 0, sell = 0;
       for (int i = 0; i < NUM_ENTRIES; i++) {
-        if (!(M->entry_busy >> i & 1) || M->entry_contract[i] != c)
+        if (!(M->entry_open >> i & 1) || M->entry_contract[i] != c)
           continue;
         if (M->entry_side[i] == 0)
           buy += M->entry_qty[i];
         else
           sell += M->entry_qty[i];
       }
-      if (buy != M->open_buy[c] || sell != M->open_sell[c])
+      if (buy + resp_pending(c, 0) != M->open_buy[c] || sell + resp_pending(c, 1) != M->open_sell[c])
         model_error("contract %d open quantity differs from its order table entries", c);
       if ((i128)M->position[c] + M->open_buy[c] > (i128)M->limit[c] ||
           -(i128)M->position[c] + M->open_sell[c] > (i128)M->limit[c])
@@ -635,16 +646,20 @@ static void risk_request(order_req_t *req, int64_t q)
   }
 }
 
-/* release of an order table entry, effective for checks from cycle x + 1 */
-static void release_entry(int entry)
+/* release of an order table entry, effective for checks from cycle x + 1; release_i also ends
+   the order's time in the transmitter */
+static void release_entry(int entry, int from_tx)
 {
-  if (!(M->entry_busy >> entry & 1))
+  if (from_tx)
+    M->entry_intx &= ~(1ull << entry);
+  if (!(M->entry_open >> entry & 1))
     return;
-  M->entry_busy &= ~(1ull << entry);
+  M->entry_open &= ~(1ull << entry);
   if (M->entry_side[entry] == 0)
     M->open_buy[M->entry_contract[entry]] -= M->entry_qty[entry];
   else
     M->open_sell[M->entry_contract[entry]] -= M->entry_qty[entry];
+  M->entry_qty[entry] = 0;
 }
 
 /* order frame */
@@ -738,7 +753,7 @@ static void build_frame(order_out_t *out)
   value[4] = req->qty;
   value[5] = ip_id;
   value[6] = send_ptr;
-  value[7] = recv_ptr;
+  value[7] = session_recv_ptr(M->processed + 1);
   out->tcp_seq = send_ptr;
   /* checksums from the base and every byte of each enabled field */
   for (int i = 0; i < 8; i++) {
@@ -944,13 +959,52 @@ static void tx_end(int64_t index, int missing, int64_t e)
               (uint64_t)(out->order.entry & 0x3F) | (uint64_t)(out->order.req.contract & 7) << 8 |
                   (uint64_t)(missing & 1) << 16 | (uint64_t)(out->pad_beats & 0xFF) << 24);
     /* release on release_o in e, entry free for checks from e + 1 */
-    ev_push(e + 1, PRIO_HOST, EVT_RELEASE, out->order.entry, 0, 0, 0, NULL);
+    ev_push(e + 1, PRIO_HOST, EVT_RELEASE, out->order.entry, 1, 0, 0, NULL);
   }
+  /* the report on sent_i ends the order's time in the transmitter */
+  ev_push(e + 1, PRIO_HOST, EVT_SENT, out->order.entry, 0, 0, 0, NULL);
   order_report(out, e);
   tx_busy = 0;
   tx_current = NULL;
   if (tx_queue_len)
     tx_try_start();
+}
+
+/* the port as a host frame sees it in cycle x: free, no order queued or on order_i */
+int tx_port_free_for_host(int64_t x)
+{
+  if (tx_current || x < port_free || purge_len)
+    return 0;
+  for (int i = 0; i < tx_queue_len; i++)
+    if (tx_queue[i].o <= x)
+      return 0;
+  return 1;
+}
+
+void tx_port_claim(int64_t free_from)
+{
+  if (port_free < free_from)
+    port_free = free_from;
+}
+
+order_out_t *tx_out_slot(void)
+{
+  return order_slot();
+}
+
+/* session values of a patched host frame in its cycle d */
+void tx_session_take(uint32_t *ident, uint32_t *seq, uint32_t *ack)
+{
+  *ident = ip_id;
+  *seq = send_ptr;
+  *ack = session_recv_ptr(M->processed + 1);
+  ip_id = (ip_id + 1) & 0xFFFF;
+}
+
+void tx_session_advance(int64_t e, uint32_t amount)
+{
+  if (send_ptr_write_cycle != e - 1)
+    send_ptr = send_ptr + amount;
 }
 
 /* register writes of the back-end units, h the handshake cycle */
@@ -1032,6 +1086,10 @@ void back_host_write(int64_t h, int region, int instance, int offset, uint32_t d
             data, NULL);
     return;
   }
+
+  /* the decoder acknowledges in the cycle its request is first presented */
+  if (region == REGION(DECODER))
+    a = q;
 
   /* the fault clear is judged after the fault events of the cycle after its acknowledge */
   if (region == REGION(DECODER) && offset == REG(DECODER_FAULT_CLEAR)) {
@@ -1154,7 +1212,7 @@ static void reg_risk(int off, uint32_t d, int64_t x)
     if (kill && !M->kill) {
       M->kill_pulse_cycle = x;
       ev_push(x, PRIO_TX, EVT_KILL, 0, 0, x, 0, NULL);
-      ev_push(x, PRIO_TX, EVT_KILL_LOG, 0, 0, x, 0, NULL);
+      ev_push(x + 1, PRIO_TX, EVT_KILL_LOG, 0, 0, x + 1, 0, NULL);
     }
     M->kill = kill;
     M->halt = (int)FIELD(RISK_CONTROL, HALT, d);
@@ -1172,8 +1230,10 @@ static void reg_risk(int off, uint32_t d, int64_t x)
   } else if (off == REG(RISK_TOKENS)) {
     uint32_t v = FIELD(RISK_TOKENS, TOKENS, d);
     M->tokens = v < M->bucket_depth ? v : M->bucket_depth;
+  } else if (off == REG(RISK_STATUS)) {
+    resp_host_write(x - 1, off, d);
   } else if (off == REG(RISK_RELEASE)) {
-    release_entry((int)FIELD(RISK_RELEASE, ENTRY, d));
+    release_entry((int)FIELD(RISK_RELEASE, ENTRY, d), 0);
   }
 }
 
@@ -1186,6 +1246,8 @@ static void reg_order_tx(int off, uint32_t d, int64_t a)
       REG(ORDER_TX_FIELD_PRICE),    REG(ORDER_TX_FIELD_QTY),        REG(ORDER_TX_FIELD_IP_ID),
       REG(ORDER_TX_FIELD_TCP_SEQ),  REG(ORDER_TX_FIELD_TCP_ACK),    REG(ORDER_TX_FIELD_IP_CSUM),
       REG(ORDER_TX_FIELD_TCP_CSUM)};
+  if (host_reg_write(off, d, a))
+    return;
   if (off >= REG(ORDER_TX_TEMPLATE_0) && off < REG(ORDER_TX_TEMPLATE_0) + tmpl_stride * 32) {
     int i = (off - REG(ORDER_TX_TEMPLATE_0)) / tmpl_stride * 4;
     for (int b = 0; b < 4; b++)
@@ -1217,8 +1279,6 @@ static void reg_order_tx(int off, uint32_t d, int64_t a)
   } else if (off == REG(ORDER_TX_SEND_PTR)) {
     send_ptr = d;
     send_ptr_write_cycle = a;
-  } else if (off == REG(ORDER_TX_RECV_PTR)) {
-    recv_ptr = d;
   } else if (off == REG(ORDER_TX_IP_CSUM_BASE)) {
     ip_csum_base = FIELD(ORDER_TX_IP_CSUM_BASE, SUM, d);
   } else if (off == REG(ORDER_TX_TCP_CSUM_BASE)) {
@@ -1285,19 +1345,7 @@ static void reg_apply(reg_write_t *w, int64_t x)
       decision_cleared |= 1 << c;
     }
   } else if (r == REGION(KALMAN)) {
-    if (off >= REG(KALMAN_STAGE_LEVEL_W0) && off <= REG(KALMAN_STAGE_P11_W2)) {
-      kalman_stage[(off - REG(KALMAN_STAGE_LEVEL_W0)) / 4] = d;
-    } else if (off == REG(KALMAN_CMD)) {
-      int k = (int)FIELD(KALMAN_CMD, CONTRACT, d), op = (int)FIELD(KALMAN_CMD, OP, d);
-      if (op == 1 && k < M->num_contracts) {
-        /* the snapshot is the level rounded once to Q48.16, ties toward plus infinity */
-        i128 level = (i128)(((u128)kalman_stage[2] << 64) | ((u128)kalman_stage[1] << 32) | kalman_stage[0]);
-        level = (i128)((u128)level << 32) >> 32;
-        M->basis[k] = (int64_t)sat_bits(asr(level + ((i128)1 << 31), 32), 64);
-      }
-    } else if (off == REG(KALMAN_FREEZE)) {
-      M->kal_freeze = (int)FIELD(KALMAN_FREEZE, FREEZE, d);
-    }
+    kal_host_write(a, off, d);
   } else if (r == REGION(DECISION)) {
     reg_decision(off, d);
   } else if (r == REGION(RISK)) {
@@ -1430,8 +1478,8 @@ void back_event(event_t *ev)
   case EVT_FAULT_CLEAR: {
     int c = (int)(ev->d & 0xF), count = (int)(ev->d >> 8 & 0xFF);
     fault_t *f = &faults[ev->a][c];
-    /* a fault event in the acknowledge cycle keeps the fault */
-    if (f->last_event == x || f->count != count)
+    /* a fault event in the acknowledge cycle keeps the fault, and no clear acts while the link is down */
+    if (f->last_event == x || f->count != count || !front_link_up(ev->a, ev->c))
       model_note("fault clear of port %d channel %d refused (count %d, written %d)", ev->a, c,
                  f->count, count);
     else
@@ -1486,20 +1534,19 @@ void back_event(event_t *ev)
     free(ev->ptr);
     break;
   case EVT_RELEASE:
-    release_entry(ev->a);
+    release_entry(ev->a, ev->b);
     break;
-  case EVT_KILL_LOG: {
-    /* the kill event takes the first cycle without a refusal, refusals of x + 1 are known now */
-    int refused = 0;
-    for (int i = M->events_head; i < M->events_len; i++)
-      if (M->events[i].cycle == x && ((M->events[i].beats[0] >> 16) & 0xFF) == EV_RISK_REFUSE)
-        refused = 1;
-    if (refused)
-      ev_push(x + 1, PRIO_TX, EVT_KILL_LOG, 0, 0, 0, 0, NULL);
-    else
-      log_event(x, EV_KILL, EV_SRC_RISK, 0);
+  case EVT_SENT:
+    M->entry_intx &= ~(1ull << ev->a);
     break;
-  }
+  case EVT_RESP_JUDGE:
+  case EVT_RESP_TOTALS:
+    resp_event(ev);
+    break;
+  case EVT_KILL_LOG:
+    /* the kill alert is on its own input in w + 2, whatever the refusals of that cycle */
+    log_event(x, EV_KILL, EV_SRC_RISK_ALERT, 0);
+    break;
   case EVT_TX_START:
     tx_start(x);
     break;
@@ -1530,13 +1577,17 @@ void back_event(event_t *ev)
       tx_try_start();
     break;
   }
+  case EVT_HOST_TRY:
+  case EVT_HOST_END:
+    host_event(ev);
+    break;
   case EVT_PURGE_LEAVE:
     /* one marked order leaves per cycle, but not into the release cycle of a poisoned frame */
     if (tx_current && tx_current->ready_cycle == x + 1 && tx_current->fcs_inverted) {
       ev_push(x + 1, PRIO_TX + 1, EVT_PURGE_LEAVE, 0, 0, 0, 0, NULL);
       break;
     }
-    ev_push(x + 2, PRIO_HOST, EVT_RELEASE, purge[0], 0, 0, 0, NULL);
+    ev_push(x + 2, PRIO_HOST, EVT_RELEASE, purge[0], 1, 0, 0, NULL);
     memmove(&purge[0], &purge[1], sizeof(int) * (size_t)(--purge_len));
     if (port_free < x + 1)
       port_free = x + 1;

@@ -16,6 +16,8 @@ typedef struct {
 } front_change_t;
 
 #define MAX_FCHANGES 4096
+/* frame length in bytes at or below which a frame has not claimed its id */
+#define CLAIM_LENGTH 40
 static front_change_t front_changes[MAX_FCHANGES];
 static int front_change_len;
 
@@ -35,6 +37,7 @@ typedef struct {
 #define MAX_DWAIT 256
 static decoder_wait_t decoder_wait[MAX_DWAIT];
 static int decoder_wait_len;
+static int64_t decoder_applied[NUM_PORTS];
 
 /* record waiting for its cycle to be final */
 typedef struct {
@@ -125,6 +128,18 @@ typedef struct {
   int event_count;
 
   int64_t frames_started;
+  int claimed;
+
+  /* session segment of port 2 waiting for its tcp checksum */
+  int tcp_check;
+  int tcp_last;
+  int tcp_start;
+  int tcp_length;
+  int64_t tcp_decision;
+  uint32_t tcp_pseudo;
+  int link_was_up;
+  int64_t link_cycle[16];
+  int link_state[16];
 } fport_t;
 
 static fport_t front[NUM_PORTS];
@@ -147,6 +162,8 @@ void front_reset(void)
   memset(front, 0, sizeof front);
   front_change_len = 0;
   decoder_wait_len = 0;
+  for (int p = 0; p < NUM_PORTS; p++)
+    decoder_applied[p] = -1;
   for (int p = 0; p < NUM_PORTS; p++) {
     port_t *pt = &M->port[p];
     memset(pt, 0, sizeof *pt);
@@ -159,6 +176,9 @@ void front_reset(void)
     front[p].open_until = -1;
     front[p].no_test_until = -1;
     front[p].descrambler = (1ull << 58) - 1;
+    front[p].link_was_up = 1;
+    for (int i = 0; i < 16; i++)
+      front[p].link_cycle[i] = -1;
   }
 }
 
@@ -169,14 +189,43 @@ static frame_rec_t *frame_rec(int p, int64_t number)
   return r->number == number ? r : NULL;
 }
 
+const frame_rec_t *front_frame(int p, int64_t number)
+{
+  return number >= 0 ? frame_rec(p, number) : NULL;
+}
+
+/* the frame whose start broadcast last named id before cycle x, or -1 */
+int64_t front_frame_owner(int p, int id, int64_t x)
+{
+  for (int64_t n = M->port[p].frame_number; n >= 0 && n > M->port[p].frame_number - 48; n--) {
+    const frame_rec_t *r = frame_rec(p, n);
+    if (r && r->id == id && r->start_cycle >= 0 && r->start_cycle < x)
+      return n;
+  }
+  return -1;
+}
+
+/* the next frame with the id of frame `number` once its start is known, or NULL. Unclaimed frames hand their id
+   on, so the next one need not be 16 frames later. */
+const frame_rec_t *front_frame_reuse(int p, int64_t number)
+{
+  const frame_rec_t *r = frame_rec(p, number);
+  if (!r)
+    return NULL;
+  for (int64_t n = number + 1; n <= M->port[p].frame_number; n++) {
+    const frame_rec_t *next = frame_rec(p, n);
+    if (next && next->id == r->id)
+      return next->start_cycle >= 0 ? next : NULL;
+  }
+  return NULL;
+}
+
 /* the verdict a holder of frame `frame` captured in cycle `capture` learns, and when */
 int front_holder_verdict(int p, int64_t frame, int64_t capture, int64_t *cycle, int *good)
 {
   frame_rec_t *r = frame_rec(p, frame);
-  frame_rec_t *reuse = frame_rec(p, frame + NUM_FRAME_IDS);
   /* a reusing frame counts from its start broadcast, which its first beat gives */
-  if (reuse && reuse->start_cycle < 0)
-    reuse = NULL;
+  const frame_rec_t *reuse = front_frame_reuse(p, frame);
   if (!r) {
     model_error("port %d frame %lld no longer held", p, (long long)frame);
     *cycle = capture;
@@ -305,6 +354,7 @@ static void finding(int p, int64_t cycle, int m, int cause)
   f->packet_mal_cycle = cycle;
   f->packet_mal_m = m;
   f->packet_mal_cause = cause;
+  front_verdict_flag(p, f->packet_frame, cycle + DECODER_FLAG_DELAY);
 }
 
 static int64_t byte_cycle(int p, int payload_byte)
@@ -350,7 +400,7 @@ static void price_trigger(int p, int bi, int64_t cycle)
 /* decoder: consume the payload bytes available so far */
 static void decode_progress(int p)
 {
-  static const int width[NUM_FIELDS] = {4, 4, 4, 1, 8};
+  static const int width[NUM_FIELDS] = {4, 4, 4, 1, 8, 4};
   fport_t *f = &front[p];
   port_t *pt = &M->port[p];
   int avail = f->packet_paylen;
@@ -548,6 +598,81 @@ static void capture_resolve(int p)
   }
 }
 
+/* tcp on port 2: the session segment checks, admission and the checksum that waits for the last byte */
+static void parse_tcp(int p, int e, int ihl, int tl)
+{
+  fport_t *f = &front[p];
+  port_t *pt = &M->port[p];
+  const uint8_t *b = pt->buf;
+  int u = e + 4 * ihl;
+  int have = f->keep_zero_eof ? (f->nbeats - 1) * 8 : f->nbeats * 8;
+  int offset, q, admitted;
+  int64_t decision;
+
+  if (have < u + 13) {
+    if (f->eof_beat >= 0)
+      f->parse_state = 3;
+    return;
+  }
+  offset = b[u + 12] >> 4;
+  q = (u + 4 * (offset > 5 ? offset : 5)) / 8;
+  if (f->nbeats <= q || (f->keep_zero_eof && f->nbeats - 1 == q)) {
+    if (f->eof_beat >= 0)
+      f->parse_state = 3;
+    return;
+  }
+  decision = pt->beat_cycle[q] - 1;
+  if (csum_fold(csum_add(0, b + e, (size_t)(4 * ihl))) != 0xFFFF || offset < 5 || 4 * ihl + 4 * offset > tl ||
+      !session_match(rd_be16(b + e + 12) << 16 | rd_be16(b + e + 14), rd_be16(b + e + 16) << 16 | rd_be16(b + e + 18),
+                     rd_be16(b + u), rd_be16(b + u + 2), decision)) {
+    f->parse_state = 2;
+    pt->count_hdr_drops++;
+    return;
+  }
+  f->parse_state = 1;
+  admitted = session_segment(pt->frame_number, pt->ring[pt->frame_number % FRAME_RING].id, pt->stamp, decision, b + u,
+                             tl - 4 * ihl - 4 * offset);
+
+  /* pseudo header: addresses, protocol and tcp length */
+  f->tcp_check = 1;
+  f->tcp_start = u;
+  f->tcp_last = e + tl - 1;
+  f->tcp_length = tl - 4 * ihl;
+  f->tcp_decision = decision;
+  f->tcp_pseudo = csum_add(0, b + e + 12, 8) + 6 + (uint32_t)(tl - 4 * ihl);
+  if (admitted && tl > 4 * ihl + 4 * offset) {
+    f->pay_start = u + 4 * offset;
+    f->last_pay = e + tl - 1;
+    session_payload_open(pt->frame_number, f->pay_start, f->last_pay, pt->beat_cycle[f->pay_start / 8]);
+  }
+}
+
+/* the tcp checksum once the beat with the last segment byte, or an earlier eof, is in */
+static void tcp_check_progress(int p, int bi, int eof)
+{
+  fport_t *f = &front[p];
+  port_t *pt = &M->port[p];
+  int64_t c;
+  int good;
+  if (!f->tcp_check || (bi < f->tcp_last / 8 && !eof))
+    return;
+  f->tcp_check = 0;
+
+  /* a frame cut short ends its payload with the last byte of its last beat */
+  session_payload_end(pt->frame_number, bi < f->tcp_last / 8 ? bi * 8 + (f->keep_zero_eof ? -1 : 7) : f->tcp_last, bi);
+  if (bi < f->tcp_last / 8) {
+    c = pt->beat_cycle[bi] - 1;
+    good = 0;
+  } else {
+    int64_t last = pt->beat_cycle[f->tcp_last / 8] - 1;
+    c = last > f->tcp_decision ? last : f->tcp_decision;
+    good = csum_fold(csum_add(f->tcp_pseudo, pt->buf + f->tcp_start, (size_t)f->tcp_length)) == 0xFFFF;
+  }
+  session_tcp_checked(pt->frame_number, c, good);
+  if (!good)
+    front_verdict_flag(p, pt->frame_number, c + 3);
+}
+
 /* parser classification, run as beats arrive */
 static void parse_progress(int p)
 {
@@ -606,6 +731,10 @@ static void parse_progress(int p)
   }
   if (have < e + 10)
     goto short_check;
+  if (p == FUT_PORT && b[e + 9] == 6) {
+    parse_tcp(p, e, ihl, tl);
+    return;
+  }
   if (b[e + 9] != 17) {
     f->parse_state = 2;
     pt->count_hdr_drops++;
@@ -744,6 +873,7 @@ static void mac_beat(int p, int64_t cycle, const uint8_t *data, int keep_bytes, 
     price_trigger(p, bi, cycle);
 
   parse_progress(p);
+  tcp_check_progress(p, bi, eof);
   if (f->parse_state == 1 && f->packet_active) {
     int bytes_end = bi * 8 + 7;
     if (bytes_end >= f->pay_start)
@@ -768,11 +898,13 @@ static void frame_open(int p, int64_t m, int preamble_bad)
   r = &pt->ring[pt->frame_number % FRAME_RING];
   r->number = pt->frame_number;
   r->id = pt->next_id;
+  f->claimed = 0;
   r->start_cycle = -1;
   r->closed = 0;
   r->good = 0;
   r->verdict_cycle = -1;
-  pt->next_id = (pt->next_id + 1) & 0xF;
+  r->own_verdict_cycle = -1;
+  r->flag_cycle = -1;
   pt->in_frame = 1;
   pt->drop_rest = 0;
   pt->len = 0;
@@ -786,15 +918,39 @@ static void frame_open(int p, int64_t m, int preamble_bad)
   f->parse_state = 0;
   f->packet_active = 0;
   f->pending_count = 0;
+  f->tcp_check = 0;
 }
 
-static void frame_close(int p, int64_t verdict_cycle, int good)
+/* a flag joins the verdict when start < c <= own verdict + FLAG_WINDOW */
+static int flag_joins(const frame_rec_t *r, int64_t c)
+{
+  return c >= 0 && r->start_cycle >= 0 && c > r->start_cycle &&
+         (r->own_verdict_cycle < 0 || c <= r->own_verdict_cycle + FLAG_WINDOW);
+}
+
+void front_verdict_flag(int p, int64_t frame, int64_t cycle)
+{
+  frame_rec_t *r = frame_rec(p, frame);
+  if (!r || !flag_joins(r, cycle))
+    return;
+  if (r->flag_cycle < 0 || cycle < r->flag_cycle)
+    r->flag_cycle = cycle;
+  if (r->closed && r->good) {
+    model_error("port %d flag in cycle %lld given after its frame was closed", p, (long long)cycle);
+    r->good = 0;
+  }
+}
+
+static void frame_close(int p, int64_t own_verdict, int good)
 {
   port_t *pt = &M->port[p];
   frame_rec_t *r = &pt->ring[pt->frame_number % FRAME_RING];
+  if (flag_joins(r, r->flag_cycle) && r->flag_cycle <= own_verdict + FLAG_WINDOW)
+    good = 0;
   r->closed = 1;
   r->good = good;
-  r->verdict_cycle = verdict_cycle;
+  r->own_verdict_cycle = own_verdict;
+  r->verdict_cycle = own_verdict + VERDICT_DELAY;
   if (good)
     pt->count_frames_good++;
   else
@@ -965,6 +1121,11 @@ static void mac_word(int p, int64_t m, int sh, uint64_t payload)
     }
     if (f->nbeats == 0)
       r->start_cycle = m + 1;
+    /* the frame claims its id with the word that takes it past the shortest header */
+    if (!f->claimed && pt->len + nbytes > CLAIM_LENGTH) {
+      f->claimed = 1;
+      pt->next_id = (pt->next_id + 1) & 0xF;
+    }
     if (term < 0 && ctrl)
       pt->bad_code = 1;
     pt->crc = crc32_update(pt->crc, lane, (size_t)nbytes);
@@ -1003,9 +1164,15 @@ static void decoder_wait_try(int p, int64_t c)
     decoder_wait_t *w = &decoder_wait[i];
     if (w->port != p || c < w->q + 1)
       continue;
-    if (!decoder_idle(p, c))
-      return;
-    front_dwait_apply(p, w);
+    /* one command waits at a time, one acknowledged in its request cycle q while another waits is refused */
+    if (decoder_applied[p] >= w->q) {
+      model_note("port %d decoder command of cycle %lld refused behind a waiting one", p, (long long)w->q);
+    } else {
+      if (!decoder_idle(p, c))
+        return;
+      front_dwait_apply(p, w);
+      decoder_applied[p] = c;
+    }
     memmove(&decoder_wait[i], &decoder_wait[i + 1], sizeof(decoder_wait_t) * (size_t)(decoder_wait_len - i - 1));
     decoder_wait_len--;
     return;
@@ -1056,9 +1223,12 @@ static void step_port(int p, int64_t n, int valid, int sh, uint64_t payload)
   int link_up = pt->status_lock && !pt->status_hiber;
   int accepted = valid && n >= M->ready_cycle;
 
-  /* link down faults every channel one cycle later */
-  if (!link_up)
+  /* the first cycle of an outage faults every channel one cycle later, reset counting as up */
+  if (!link_up && f->link_was_up)
     fault(p, 0xFFFF, n + 1);
+  f->link_was_up = link_up;
+  f->link_cycle[n & 15] = n;
+  f->link_state[n & 15] = link_up;
 
   /* mac cycle n sees the word of the block presented in n - 2 */
   apply_fchanges(p, n);
@@ -1144,6 +1314,8 @@ static void step_port(int p, int64_t n, int valid, int sh, uint64_t payload)
   /* records, captures, events and decoder waits settle */
   flush_records(p, n + 3, 0);
   capture_resolve(p);
+  if (p == FUT_PORT)
+    resp_progress();
   dec_event_flush(p, n + 2);
   decoder_wait_try(p, n + 2);
   pt->known = n;
@@ -1186,6 +1358,17 @@ void front_block(int64_t cycle, int port, int sync_header, uint64_t payload)
   step_port(port, cycle, 1, sync_header & 3, payload);
 }
 
+/* link_up_i of cycle c, once the front end has stepped it */
+int front_link_up(int p, int64_t c)
+{
+  fport_t *f = &front[p];
+  if (f->link_cycle[c & 15] != c) {
+    model_error("port %d link state of cycle %lld asked out of range", p, (long long)c);
+    return 1;
+  }
+  return f->link_state[c & 15];
+}
+
 /* decoder register writes that wait */
 void front_dwait_apply(int p, decoder_wait_t *w)
 {
@@ -1204,11 +1387,9 @@ void front_dwait_apply(int p, decoder_wait_t *w)
     template_t *t = &pt->tmpl[w->index];
     if (op == 0) {
       template_t s = w->staging;
-      static const int width[NUM_FIELDS] = {4, 4, 4, 1, 8};
+      static const int width[NUM_FIELDS] = {4, 4, 4, 1, 8, 4};
       int code = 0;
       int req[NUM_FIELDS] = {0}, allow[NUM_FIELDS] = {0};
-      if (s.kind == 6 || s.kind == 7)
-        code = 1;
       if (!code) {
         switch (s.kind) {
         case KIND_CASH:
@@ -1219,9 +1400,9 @@ void front_dwait_apply(int p, decoder_wait_t *w)
           req[FLD_ID] = req[FLD_PRICE] = req[FLD_SIZE] = req[FLD_SIDE] = 1;
           allow[FLD_ID] = allow[FLD_PRICE] = allow[FLD_SIZE] = allow[FLD_SIDE] = 1;
           break;
-        case KIND_ACCEPTED: case KIND_FILL: case KIND_DONE:
+        case KIND_ACCEPTED: case KIND_FILL: case KIND_DONE: case KIND_CANCEL: case KIND_REJECT:
           req[FLD_ORDER_ID] = 1;
-          allow[FLD_ORDER_ID] = allow[FLD_PRICE] = allow[FLD_SIZE] = 1;
+          allow[FLD_ORDER_ID] = allow[FLD_PRICE] = allow[FLD_SIZE] = allow[FLD_LEAVES] = 1;
           break;
         default:
           break;
@@ -1316,7 +1497,8 @@ void front_host_write(int64_t h, int region, int instance, int offset, uint32_t 
     }
     {
       static const int reg[NUM_FIELDS] = {REG(DECODER_TMPL_ID), REG(DECODER_TMPL_PRICE), REG(DECODER_TMPL_SIZE),
-                                          REG(DECODER_TMPL_SIDE), REG(DECODER_TMPL_ORDER_ID)};
+                                          REG(DECODER_TMPL_SIDE), REG(DECODER_TMPL_ORDER_ID),
+                                          REG(DECODER_TMPL_LEAVES)};
       for (int k = 0; k < NUM_FIELDS; k++) {
         if (offset == reg[k]) {
           pt->staging.offset[k] = (int)FIELD(DECODER_TMPL_ID, OFFSET, data);
@@ -1324,6 +1506,10 @@ void front_host_write(int64_t h, int region, int instance, int offset, uint32_t 
           return;
         }
       }
+    }
+    if (offset == REG(DECODER_RESP_RESET)) {
+      resp_host_write(h + CSR_REQ, offset, data);
+      return;
     }
     if (offset == REG(DECODER_TMPL_CMD)) {
       int op = (int)FIELD(DECODER_TMPL_CMD, OP, data);

@@ -8,6 +8,24 @@
 #define REPORT_MARGIN 8
 #define REPORT_BEATS 14
 #define EVENT_BEATS 3
+#define SIDE_DEPTH_MAX 32
+
+/* host frame reports, response records and segment records, each in a queue of its own */
+static const int side_depth[NUM_SIDE_QUEUES] = {8, 32, 16};
+
+typedef struct {
+  int64_t cycle;
+  int kind;
+  int count;
+  int status;
+  uint64_t beats[16];
+} side_rec_t;
+
+static side_rec_t *side;
+static int side_len;
+static int side_cap;
+static int side_scan;
+static int side_taken[NUM_SIDE_QUEUES];
 
 /* event and report queues and the stream output register, one cycle at a time */
 typedef struct {
@@ -34,6 +52,9 @@ typedef struct {
   int placed_cap;
   int placed_head;
   int scan_from;
+  int side_queue[NUM_SIDE_QUEUES][SIDE_DEPTH_MAX];
+  int side_level[NUM_SIDE_QUEUES];
+  int side_readout[NUM_SIDE_QUEUES];
 } stream_t;
 
 static stream_t S;
@@ -46,7 +67,56 @@ void stream_reset(int64_t cycle)
   S.cycle = cycle;
   S.enable = 1;
   S.readout = -1;
+  free(side);
+  side = NULL;
+  side_len = side_cap = side_scan = 0;
+  for (int k = 0; k < NUM_SIDE_QUEUES; k++) {
+    S.side_readout[k] = -1;
+    side_taken[k] = 0;
+  }
 }
+
+/* a record presented in cycle `cycle` to queue `kind` (0 host frame, 1 response, 2 segment) */
+void stream_side_record(int kind, int64_t cycle, const uint64_t *beats, int count)
+{
+  side_rec_t *r;
+  if (cycle < S.cycle)
+    model_error("record of queue %d in cycle %lld given after the stream passed cycle %lld", kind,
+                (long long)cycle, (long long)S.cycle);
+  if (side_len == side_cap) {
+    side_cap = side_cap ? 2 * side_cap : 64;
+    side = (side_rec_t *)realloc(side, sizeof(side_rec_t) * (size_t)side_cap);
+  }
+  r = &side[side_len++];
+  memset(r, 0, sizeof *r);
+  r->cycle = cycle;
+  r->kind = kind;
+  r->count = count;
+  for (int i = 0; i < count && i < 16; i++)
+    r->beats[i] = beats[i];
+}
+
+/* next record of queue `kind` that was placed, in placement order, or NULL */
+const uint64_t *stream_next_side(int64_t now, int kind, int *count, int64_t *cycle)
+{
+  stream_to(now);
+  for (int i = side_taken[kind]; i < side_len; i++) {
+    side_rec_t *r = &side[i];
+    if (r->kind != kind)
+      continue;
+    if (r->status == 0)
+      return NULL;
+    side_taken[kind] = i + 1;
+    if (r->status == 2)
+      continue;
+    *count = r->count;
+    *cycle = r->cycle;
+    return r->beats;
+  }
+  side_taken[kind] = side_len;
+  return NULL;
+}
+
 
 /* the host clears or sets stream_enable from cycle x */
 void stream_enable_write(int64_t x, int enable)
@@ -122,6 +192,7 @@ static void stream_step(int64_t n)
   int tready = tready_at(n);
   int can_load = !S.tvalid || tready;
   int leave_event = 0, leave_report = 0, read = 0, level_before;
+  int leave_side = -1, read_side[NUM_SIDE_QUEUES];
   int enable = S.enable;
 
   while (S.enable_len && n >= S.enable_cycle[0]) {
@@ -135,18 +206,37 @@ static void stream_step(int64_t n)
   /* the oldest report is read out of the queue memory before it can start */
   if (S.readout < 0 && S.report_level > 0 && !(S.record == 2))
     read = 1;
+  for (int k = 0; k < NUM_SIDE_QUEUES; k++)
+    read_side[k] = S.side_readout[k] < 0 && S.side_level[k] > 0 && S.record != 3 + k;
 
   if (can_load) {
+    int first_side = -1;
+    for (int k = NUM_SIDE_QUEUES - 1; k >= 0; k--)
+      if (S.side_level[k] > 0)
+        first_side = k;
     if (S.record) {
-      int beats = S.record == 2 ? REPORT_BEATS : EVENT_BEATS;
+      int beats = S.record == 2 ? REPORT_BEATS
+                  : S.record >= 3 ? side[S.record_index].count
+                                  : EVENT_BEATS;
       S.beat++;
       if (S.beat == beats - 1) {
         if (S.record == 2)
           leave_report = 1;
+        else if (S.record >= 3)
+          leave_side = S.record - 3;
         else
           leave_event = 1;
       }
       S.tvalid = 1;
+    } else if (enable && S.report_level == 0 && first_side >= 0) {
+      if (S.side_readout[first_side] >= 0) {
+        S.record = 3 + first_side;
+        S.record_index = S.side_readout[first_side];
+        S.beat = 0;
+        S.tvalid = 1;
+      } else {
+        S.tvalid = 0;
+      }
     } else if (enable && S.report_level > 0) {
       if (S.readout >= 0) {
         S.record = 2;
@@ -178,6 +268,29 @@ static void stream_step(int64_t n)
   if (leave_event) {
     memmove(&S.event_queue[0], &S.event_queue[1], sizeof(int) * (size_t)(--S.event_level));
     S.record = 0;
+  }
+  for (int k = 0; k < NUM_SIDE_QUEUES; k++) {
+    int leaving = leave_side == k;
+    if (read_side[k])
+      S.side_readout[k] = S.side_queue[k][0];
+    if (leaving) {
+      memmove(&S.side_queue[k][0], &S.side_queue[k][1], sizeof(int) * (size_t)(--S.side_level[k]));
+      S.side_readout[k] = -1;
+      S.record = 0;
+    }
+    while (side_scan < side_len && side[side_scan].status)
+      side_scan++;
+    for (int i = side_scan; i < side_len; i++) {
+      side_rec_t *r = &side[i];
+      if (r->status || r->kind != k || r->cycle != n)
+        continue;
+      if (S.side_level[k] + leaving < side_depth[k]) {
+        r->status = 1;
+        S.side_queue[k][S.side_level[k]++] = i;
+      } else {
+        r->status = 2;
+      }
+    }
   }
   place_events(n - 1, level_before);
   for (int i = 0; i < M->reports_len; i++) {

@@ -271,6 +271,7 @@ static void setup_engine(void)
   presented0 = 0;
   cash_seq = 2;
   lpt_model_reset_at(now, 4, 512, 8);
+  lpt_model_ready(now);
   for (int p = 0; p < NUM_PORTS; p++)
     scrambler[p] = 0x2AAAAAAAAAAAAAAull + (uint64_t)p;
   run(100);
@@ -554,7 +555,7 @@ static void test_scenarios(void)
   run(200);
   EXPECT(take_order(&tx, &pad, &inverted, order, &length), "order from a bad frame");
   {
-    int64_t v = term + 4, s = t + LAT_TOTAL;
+    int64_t v = term + 4 + VERDICT_DELAY, s = t + LAT_TOTAL;
     int k = 74 / 8;
     int64_t want = v + 2 - s - k;
     if (want < 0)
@@ -907,7 +908,8 @@ static void test_decoder_cases(void)
     EXPECT(cyc == pay_block(s, byte1) + 6, "cause 1 fault cycle (got %lld, want %lld)", cyc,
            (long long)(pay_block(s, byte1) + 6));
     EXPECT(((beats[2] >> 8) & 0xFFFF) == 2 && ((beats[2] >> 24) & 0xF) == 1, "m 2, cause 1");
-    EXPECT(M->port[0].chan[0].speculative == 7, "speculative takes S + m");
+    EXPECT(M->port[0].chan[0].speculative == 5 && M->port[0].chan[0].committed == 5,
+           "the malformed frame's bad verdict restores the committed sequence");
     clear_faults(0);
     run(10);
   }
@@ -916,7 +918,7 @@ static void test_decoder_cases(void)
   {
     msg_t m[3] = {{12, 0x10, 31}, {12, 0x10, 32}, {12, 0x10, 33}};
     base = M->rec_log_len;
-    s = send_pkt(7, 2, m, 3, 0);
+    s = send_pkt(5, 2, m, 3, 0);
     run(80);
     EXPECT(M->rec_log_len == base + 2, "extra message gives no record");
     EXPECT(find_event(EV_MALFORMED, beats, &cyc) && cyc == pay_block(s, 10 + 24) + 6 &&
@@ -930,13 +932,13 @@ static void test_decoder_cases(void)
   {
     msg_t m[3] = {{12, 0x10, 41}, {12, 0x10, 42}, {12, 0x10, 43}};
     base = M->rec_log_len;
-    s = send_pkt(9, 4, m, 3, 0);
+    s = send_pkt(5, 4, m, 3, 0);
     run(80);
     EXPECT(M->rec_log_len == base + 3, "short count keeps every record");
     EXPECT(find_event(EV_MALFORMED, beats, &cyc) && cyc == pay_block(s, 10 + 36 - 1) + 6 &&
                ((beats[2] >> 8) & 0xFFFF) == 3,
            "cause 4 at the payload end, m 3");
-    EXPECT(M->port[0].chan[0].speculative == 12, "speculative after a short count");
+    EXPECT(M->port[0].chan[0].speculative == 5, "sequence restored after a short count");
     clear_faults(0);
     run(10);
   }
@@ -945,7 +947,7 @@ static void test_decoder_cases(void)
   {
     msg_t m[2] = {{12, 0x10, 51}, {30, 0x10, 52}};
     base = M->rec_log_len;
-    s = send_pkt(12, 2, m, 2, 10);
+    s = send_pkt(5, 2, m, 2, 10);
     run(80);
     EXPECT(M->rec_log_len == base + 1, "a cut message whose record is due after the finding is dropped");
     EXPECT(find_event(EV_MALFORMED, beats, &cyc) && ((beats[2] >> 24) & 0xF) == 3 &&
@@ -959,7 +961,7 @@ static void test_decoder_cases(void)
   {
     msg_t m[2] = {{12, 0x10, 61}, {40, 0x10, 62}};
     base = M->rec_log_len;
-    s = send_pkt(13, 2, m, 2, 10);
+    s = send_pkt(5, 2, m, 2, 10);
     run(80);
     EXPECT(M->rec_log_len == base + 2 && M->rec_log[base + 1].price == 62,
            "a cut message whose record left before the finding keeps it");
@@ -976,9 +978,9 @@ static void test_decoder_cases(void)
     base = M->rec_log_len;
     while (find_event(EV_MALFORMED, beats, &cyc))
       ;
-    s = send_pkt(14, 4, m, 4, 0);
+    s = send_pkt(5, 4, m, 4, 0);
     stream_len[0] = (int)(s - now) + keep;
-    s2 = send_pkt(14, 1, m4, 1, 0);
+    s2 = send_pkt(5, 1, m4, 1, 0);
     EXPECT(s2 == s + keep, "cut frame layout");
     run(80);
     EXPECT(find_event(EV_MALFORMED, beats, &cyc) && ((beats[2] >> 24) & 0xF) == 3 &&
@@ -1044,8 +1046,7 @@ static void test_link(void)
            (long long)(y + 4 + 63 + 2));
   }
   count1 = lpt_model_fault_count(now, 0, 0);
-  EXPECT(((count1 - count0) & 0xFF) == (int)((up - down) & 0xFF),
-         "one fault event per cycle while the link is down (%d)", (count1 - count0) & 0xFF);
+  EXPECT(((count1 - count0) & 0xFF) == 1, "one fault event per outage (%d)", (count1 - count0) & 0xFF);
   EXPECT(lpt_model_fault(now, 2, 0) == 0 && lpt_model_fault(now, 0, 0) == 1, "only the port's channels");
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
@@ -1058,6 +1059,7 @@ static void test_time(void)
   tod_t v;
   now = 50;
   lpt_model_reset_at(now, 1, 32, 1);
+  lpt_model_ready(now);
   run(10);
   host(A(TIME, 0, SET_NS), 999999999u);
   host(A(TIME, 0, SET_SEC_LO), 7);
@@ -1232,7 +1234,7 @@ static void test_random_engine(void)
       fut_seq = M->port[2].chan[0].committed;
       /* every order has left, so the host frees the table */
       for (int e = 0; e < NUM_ENTRIES; e++)
-        if (M->entry_busy >> e & 1)
+        if ((M->entry_open | M->entry_intx) >> e & 1)
           host(A(RISK, 0, RELEASE), (uint32_t)e);
     }
     while (take_order(&tx, &pad, &inverted, order, &length)) {
@@ -1315,7 +1317,74 @@ static void test_kill_purge(void)
   EXPECT(sent == 1, "only the order on the wire is sent (%d)", sent);
   EXPECT(M->open_buy[0] == 5, "purged orders give their quantity back (open %llu)",
          (unsigned long long)M->open_buy[0]);
-  EXPECT(__builtin_popcountll(M->entry_busy) == 1, "one entry stays busy");
+  EXPECT(__builtin_popcountll((M->entry_open | M->entry_intx)) == 1, "one entry stays busy");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* host frame on an idle port, an order requested in the cycle after a host frame's start, and one requested
+   in the cycle the host frame would start */
+static void test_host_frames(void)
+{
+  unsigned char frame[LPT_MODEL_FRAME_MAX];
+  uint8_t buffer[256];
+  int length, pad, inverted;
+  int64_t tx, h, t;
+  long long beats[16], cyc;
+  int count;
+
+  setup_engine();
+  for (int i = 0; i < 256; i++)
+    buffer[i] = (uint8_t)(7 * i + 1);
+  for (int i = 0; i < 64; i++)
+    host(A(ORDER_TX, 0, HOST_BUF_0) + 4 * i,
+         (uint32_t)buffer[4 * i] | (uint32_t)buffer[4 * i + 1] << 8 | (uint32_t)buffer[4 * i + 2] << 16 |
+             (uint32_t)buffer[4 * i + 3] << 24);
+  host(A(ORDER_TX, 0, HOST_LEN), 300);
+  h = now;
+  host(A(ORDER_TX, 0, HOST_SEND), 1);
+  host(A(ORDER_TX, 0, HOST_LEN), 60);
+  run(80);
+  EXPECT(take_order(&tx, &pad, &inverted, frame, &length), "host frame sent");
+  EXPECT(tx == h + 5, "host frame start block in h + 5 on an idle port (got %lld, h %lld)", (long long)tx,
+         (long long)h);
+  EXPECT(length == 260 && !memcmp(frame, buffer, 256) && !inverted, "unpatched 256-byte frame as written");
+  EXPECT(crc32_update(0xFFFFFFFFu, frame, (size_t)length) == 0xDEBB20E3u, "host frame fcs");
+  EXPECT(lpt_model_next_record(now, 0x05, beats, &count, &cyc) && count == 3 &&
+             ((beats[0] >> 16) & 0x1FF) == 256 && !((beats[0] >> 8) & 3) && cyc == tx + 1 + 260 / 8,
+         "host frame report in e with its length");
+  EXPECT(host_sent() == 1, "a write while busy is refused and the length stays 256");
+
+  /* a request in d + 1, so o = d + 3, waits for the 32 data blocks, the terminate and a gap of 2 */
+  cash_seq = 1;
+  t = send_cash(120, 0, 0, 0, NULL);
+  cash_seq++;
+  run((int)(t + LAT_TOTAL - 2 - 3 - 4 - now));
+  h = now;
+  lpt_model_host_write(now, A(ORDER_TX, 0, HOST_SEND), 1);
+  run(120);
+  EXPECT(take_order(&tx, &pad, &inverted, frame, &length) && length == 260 && tx == h + 5, "host frame first");
+  EXPECT(take_order(&tx, &pad, &inverted, frame, &length) && length != 260, "order behind it");
+  EXPECT(tx == t + LAT_TOTAL + 32, "order waits the rest of the host frame and its gap (got %lld, want %lld)",
+         (long long)tx, (long long)(t + LAT_TOTAL + 32));
+
+  /* a request in the host frame's own cycle d holds it back until the order's frame and gap are over */
+  t = send_cash(100, 0, 0, 0, NULL);
+  cash_seq++;
+  run(80);
+  t = send_cash(120, 0, 0, 0, NULL);
+  cash_seq++;
+  run((int)(t + LAT_TOTAL - 4 - 4 - now));
+  h = now;
+  lpt_model_host_write(now, A(ORDER_TX, 0, HOST_SEND), 1);
+  run(120);
+  EXPECT(take_order(&tx, &pad, &inverted, frame, &length) && length != 260 && tx == t + LAT_TOTAL,
+         "order at t + 29 ahead of the held host frame (got %lld, want %lld)", (long long)tx,
+         (long long)(t + LAT_TOTAL));
+  {
+    int64_t free_from = tx + 1 + length / 8 + ((length % 8) <= 3 ? 1 : 2);
+    EXPECT(take_order(&tx, &pad, &inverted, frame, &length) && length == 260 && tx == free_from + 1,
+           "host frame after the order and its gap (got %lld, want %lld)", (long long)tx, (long long)(free_from + 1));
+  }
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
@@ -1326,6 +1395,7 @@ static void test_stream(void)
   int count, n = 0, last_input = -1, ordered = 1;
   now = 10;
   lpt_model_reset_at(now, 1, 32, 1);
+  lpt_model_ready(now);
   for (int64_t c = now; c < now + 40; c++)
     lpt_model_axis_tready(c, 0);
   for (int i = 9; i >= 0; i--)
@@ -1375,6 +1445,7 @@ static void test_random_decode(void)
   int frames = 300;
   now = 5000;
   lpt_model_reset_at(now, 2, 64, 2);
+  lpt_model_ready(now);
   M->rec_log_on = 1;
   for (int p = 0; p < NUM_PORTS; p++)
     scrambler[p] = 0x155555555555555ull ^ (uint64_t)p;
@@ -1601,6 +1672,110 @@ static int replay(const char *path)
   return lpt_model_errors() != 0;
 }
 
+/* a venue segment to the engine, 10.1.0.3:8080 to 10.1.0.2:50000 */
+static void tcp_frame(frame_t *f, uint32_t seq, int flags, const uint8_t *pay, int len, int bad_sum)
+{
+  int e = 14, u = 34, tl = 40 + len;
+  uint32_t sum, fcs;
+  memset(f, 0, sizeof *f);
+  f->b[0] = 0x02;
+  f->b[3] = 0xAA;
+  f->b[5] = 0x02;
+  put16(f->b + 12, 0x0800);
+  f->b[e] = 0x45;
+  put16(f->b + e + 2, tl);
+  f->b[e + 8] = 64;
+  f->b[e + 9] = 6;
+  le(f->b + e + 12, 0x0300010Au, 4);
+  le(f->b + e + 16, 0x0200010Au, 4);
+  put16(f->b + e + 10, (uint16_t)~csum_fold(csum_add(0, f->b + e, 20)));
+  put16(f->b + u, 8080);
+  put16(f->b + u + 2, 50000);
+  for (int i = 0; i < 4; i++)
+    f->b[u + 4 + i] = (uint8_t)(seq >> (24 - 8 * i));
+  f->b[u + 12] = 0x50;
+  f->b[u + 13] = (uint8_t)flags;
+  put16(f->b + u + 14, 0xFFFF);
+  if (len)
+    memcpy(f->b + u + 20, pay, (size_t)len);
+  sum = csum_add(0, f->b + e + 12, 8) + 6 + (uint32_t)(tl - 20);
+  sum = csum_add(sum, f->b + u, (size_t)(tl - 20));
+  put16(f->b + u + 16, (uint16_t)(~csum_fold(sum) ^ (bad_sum ? 1 : 0)));
+  f->n = e + tl;
+  while (f->n < 60)
+    f->b[f->n++] = 0;
+  fcs = crc32_frame(f->b, (size_t)f->n);
+  for (int i = 0; i < 4; i++)
+    f->b[f->n++] = (uint8_t)(fcs >> (8 * i));
+}
+
+/* one segment through port 2; its segment records and the pointer after its verdict */
+static int session_step(uint32_t seq, int flags, int len, int bad_sum, int *kinds, int64_t *first_cycle)
+{
+  static const uint8_t msg[8] = {8, 0, 0x7B, 0, 0, 0, 0, 0};
+  frame_t f;
+  long long beats[16], cyc;
+  int count, n = 0;
+  tcp_frame(&f, seq, flags, msg, len, bad_sum);
+  /* decision beat 6 is at the parser input three cycles after its block is on the pins */
+  *first_cycle = byte_block_cycle(2, 48) + 3 + 2;
+  queue_frame(2, &f);
+  run(80);
+  while (n < 2 && lpt_model_next_record(now, 0x04, beats, &count, &cyc)) {
+    if (n == 0 && cyc != *first_cycle)
+      *first_cycle = -cyc;
+    EXPECT((uint32_t)beats[1] == seq, "segment record sequence %x", seq);
+    kinds[n++] = (int)(beats[0] >> 8 & 7);
+  }
+  return n;
+}
+
+static void test_session(void)
+{
+  int kinds[2];
+  int64_t at;
+  long long beats[16], cyc;
+  setup_engine();
+  host(A(SESSION, 0, LOCAL_IP), 0x0A010002u);
+  host(A(SESSION, 0, REMOTE_IP), 0x0A010003u);
+  host(A(SESSION, 0, PORTS), 50000u | 8080u << 16);
+  host(A(SESSION, 0, RCV_PTR), 0xFFFFFFF8u);
+  host(A(SESSION, 0, CONTROL), 1u);
+  run(20);
+
+  /* in order across the wrap, classified at d + 2 and committed */
+  EXPECT(session_step(0xFFFFFFF8u, 0x18, 8, 0, kinds, &at) == 2 && kinds[0] == 0 && kinds[1] == 7,
+         "in-order segment then committed");
+  EXPECT(at > 0, "classification record at d + 2 (got %lld)", (long long)-at);
+  EXPECT(session_recv_ptr(now) == 0, "pointer wraps to 0");
+
+  /* a resent segment and one 2^31 ahead are duplicates, with an event each */
+  EXPECT(session_step(0xFFFFFFF8u, 0x18, 8, 0, kinds, &at) == 1 && kinds[0] == 2, "duplicate");
+  EXPECT(find_event(EV_SEGMENT, beats, &cyc) && ((beats[2] >> 40) & 7) == 2, "duplicate event");
+  EXPECT(session_step(0x80000000u, 0x18, 8, 0, kinds, &at) == 1 && kinds[0] == 2, "2^31 ahead reads as behind");
+  EXPECT(session_recv_ptr(now) == 0 && !session_halted(now), "pointer kept, no halt");
+
+  /* a bad tcp checksum is admitted, then dropped by its verdict */
+  EXPECT(session_step(0, 0x18, 8, 1, kinds, &at) == 2 && kinds[0] == 0 && kinds[1] == 6,
+         "bad checksum admitted then dropped");
+  EXPECT(session_recv_ptr(now) == 0 && M->port[2].count_frames_bad == 1, "bad checksum keeps the pointer");
+  EXPECT(session_step(0, 0x18, 8, 0, kinds, &at) == 2 && kinds[1] == 7 && session_recv_ptr(now) == 8,
+         "good copy advances by 8");
+
+  /* a fin takes one number and halts, and a segment while halted is dropped */
+  EXPECT(session_step(8, 0x11, 0, 0, kinds, &at) == 2 && kinds[0] == 5 && kinds[1] == 7, "fin");
+  EXPECT(session_recv_ptr(now) == 9 && session_halted(now), "fin takes one number and halts");
+  EXPECT(find_event(EV_SESSION_HALT, beats, &cyc) && ((beats[2] >> 40) & 7) == 5, "halt event of the fin");
+  EXPECT(session_step(9, 0x18, 8, 0, kinds, &at) == 1 && kinds[0] == 6, "dropped while halted");
+  host(A(SESSION, 0, CONTROL), 3u);
+  run(10);
+  EXPECT(!session_halted(now), "halt cleared");
+
+  /* out of order halts at its good verdict */
+  EXPECT(session_step(20, 0x18, 8, 0, kinds, &at) == 1 && kinds[0] == 1, "out of order");
+  EXPECT(session_halted(now) && session_recv_ptr(now) == 9, "gap halts with the pointer kept");
+}
+
 int main(int argc, char **argv)
 {
   if (argc == 3 && !strcmp(argv[1], "replay"))
@@ -1620,7 +1795,10 @@ int main(int argc, char **argv)
   test_time();
   test_random_engine();
   test_kill_purge();
+  test_host_frames();
   test_random_decode();
+  test_session();
+  failures += kal_selftest();
   if (failures) {
     printf("%d checks failed\n", failures);
     return 1;

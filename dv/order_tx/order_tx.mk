@@ -44,6 +44,7 @@ test-order-tx-verilator:
 	  -o tb_order_tx $(ORDER_TX_COVERAGE) --MAKEFLAGS OPT_FAST=-O0 -f $(ORDER_TX_FILES) > $(ORDER_TX_BUILD)/verilator/build.log 2>&1 \
 	  || { tail -n 40 $(ORDER_TX_BUILD)/verilator/build.log; exit 1; }
 	$(ORDER_TX_BUILD)/verilator/tb_order_tx +seed=1 +frames=$(ORDER_TX_BUILD)/verilator/seed1.txt $(ORDER_TX_ARGS) \
+	  +verilator+coverage+file+$(ORDER_TX_BUILD)/verilator/coverage.dat \
 	  > $(ORDER_TX_BUILD)/verilator/seed1.log 2>&1 && status=0 || status=$$?
 	grep -q '^order_tx: [0-9]* passed, 0 failed$$' $(ORDER_TX_BUILD)/verilator/seed1.log && [ $$status -eq 0 ] \
 	  || { tail -n 40 $(ORDER_TX_BUILD)/verilator/seed1.log; exit 1; }

@@ -189,7 +189,7 @@ task automatic setup_trading(input int book_bid, input int book_ask);
   reg_write("order_tx", "TCP_PAYLOAD_LEN", TcpPayloadLength);
   reg_write("order_tx", "IP_ID", ip_id);
   reg_write("order_tx", "SEND_PTR", send_ptr);
-  reg_write("order_tx", "RECV_PTR", recv_ptr);
+  reg_write("session", "RCV_PTR", recv_ptr);
   template_bases(ip_base, tcp_base);
   reg_write("order_tx", "IP_CSUM_BASE", ip_base);
   reg_write("order_tx", "TCP_CSUM_BASE", tcp_base);
@@ -443,7 +443,7 @@ function automatic void predict_orders(input int bid_px, input int bid_sz, input
         s = t + LatTotal;
         if (s < last_end + last_gap + 1) s = last_end + last_gap + 1;
         o.start_cycle = s;
-        // verdict of each trigger frame four cycles after its terminate block
+        // verdict of each trigger frame four cycles after its terminate block, and the flag window
         o.poisoned = 0;
         begin
           longint v = -1;
@@ -452,7 +452,7 @@ function automatic void predict_orders(input int bid_px, input int bid_sz, input
           for (int p = 0; p < 3; p++)
             if (valid[p]) begin
               if (frames[p].tag == "bad") o.poisoned = 1;
-              if (frames[p].end_cycle() + 4 > v) v = frames[p].end_cycle() + 4;
+              if (frames[p].end_cycle() + 4 + longint'(VerdictDelay) > v) v = frames[p].end_cycle() + 4 + longint'(VerdictDelay);
             end
           o.pad = int'(v + 2 - s - k_beat);
           if (o.pad < 0) o.pad = 0;

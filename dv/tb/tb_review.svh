@@ -160,16 +160,18 @@ function automatic logic [63:0] observation_value(input int bid, input int ask, 
   return 64'(longint'(bid + ask) * 32768 - longint'(index_ticks) * 65536);
 endfunction
 
+// the update engine takes a ready observation at once, so the slot is empty again and the READY_ registers
+// keep its value, and the update it gave must match the model's
 task automatic expect_ready_value(input logic [63:0] expected, input string what);
   logic [31:0] low;
   logic [31:0] high;
-  logic [31:0] status;
   reg_read("kalman", "C0_READY_VALUE_LO", low);
   reg_read("kalman", "C0_READY_VALUE_HI", high);
-  reg_read("kalman", "C0_OBS_STATUS", status);
-  if (status[1] !== 1'b1) fail($sformatf("%s: ready slot empty", what));
   if ({high, low} !== expected)
     fail($sformatf("%s: ready observation %0d, expected %0d", what, $signed({high, low}), $signed(expected)));
+  kal_wait_idle();
+  kal_expect_last(0, what);
+  kal_expect_counters(what);
 endtask
 
 // SR-1: no observation while the index or futures channel is faulted, and every open frame is waited for
@@ -658,7 +660,7 @@ task automatic test_review_dr2_other_frame();
     expect_one_order(base, 0, 1011, what);
     if (orders_seen() == base + 1) begin
       order = last_order();
-      if (round == 0 && !(other.end_cycle() >= order.start_cycle && other.end_cycle() + 4 < order.end_cycle))
+      if (round == 0 && !(other.end_cycle() >= order.start_cycle && other.end_cycle() + 4 + longint'(VerdictDelay) < order.end_cycle))
         fail($sformatf("%s: port 1 frame ended in cycle %0d, outside the order (%0d to %0d)", what,
                        other.end_cycle(), order.start_cycle, order.end_cycle));
       if (round == 1 && other.end_cycle() <= order.end_cycle)

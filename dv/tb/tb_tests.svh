@@ -130,6 +130,7 @@ function automatic logic [31:0] pattern_for(input reg_entry_t r, input int k);
   if (r.unit == "time" && (r.name == "SET_NS" || r.name == "INCR_NS")) return (k == 0) ? 32'd123_456_789 : 32'd987_654_321;
   if (r.unit == "time" && r.name == "OFFSET_NS") return (k == 0) ? -32'sd999_999_999 : 32'd999_999_999;
   if (r.unit == "order_tx" && r.name == "TEMPLATE_LEN") return (k == 0) ? 32'd100 : 32'd67;
+  if (r.unit == "order_tx" && r.name == "HOST_LEN") return (k == 0) ? 32'd200 : 32'd75;
   return base;
 endfunction
 
@@ -212,7 +213,7 @@ endtask
 task automatic test_bad_address();
   start_engine();
   for (int w = 0; w < 2; w++) begin
-    expect_access(20'hE0000, 2'b11, w);
+    expect_access(20'hE4000, 2'b11, w);
     expect_access(20'hF0010, 2'b11, w);
     expect_access(20'h04000, 2'b11, w);
     expect_access(20'h14000, 2'b11, w);
@@ -772,6 +773,7 @@ task automatic test_reset_mid_traffic();
   int ids[$];
   logic [31:0] data;
   logic [1:0] resp;
+  model_compare = 1;
   start_engine();
   for (int p = 0; p < NumPorts; p++) serdes_start(p);
   for (int p = 0; p < NumPorts; p++) wait_lock(p);
@@ -782,6 +784,7 @@ task automatic test_reset_mid_traffic();
   for (int i = 0; i < 8; i++) ids.push_back(u_axil.post_write(20'h00014, 32'h100 + i));
   repeat (3) @(posedge clk);
   assert_reset(3);
+  collect_records();
   u_axis.flush();
   record_cursor = 0;
   events_seen.delete();
@@ -802,11 +805,19 @@ task automatic test_reset_mid_traffic();
   for (int p = 0; p < NumPorts; p++) reg_expect("mac", "GOOD_FRAMES", 1, p);
   u_axil.read(20'h00000, data, resp);
   if (data !== 32'h4C54_3254) fail("id read after reset in traffic");
+  collect_records();
 endtask
 
 `include "tb_orders.svh"
 `include "tb_review.svh"
 `include "tb_trading.svh"
+`include "tb_session.svh"
+`include "tb_host.svh"
+`include "tb_findings.svh"
+`include "tb_kalman.svh"
+`include "tb_review2.svh"
+`include "tb_review3.svh"
+`include "tb_reset.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -842,6 +853,55 @@ task automatic run_test(input string name);
     "review_dr5_one_sided": test_review_dr5_one_sided();
     "review_dr11_allocation": test_review_dr11_allocation();
     "review_dr2_other_frame": test_review_dr2_other_frame();
+    "session_fill_limit": test_session_fill_limit();
+    "session_partial_fills": test_session_partial_fills();
+    "session_done_cancel_reject": test_session_done_cancel_reject();
+    "session_unknown_stale": test_session_unknown_stale();
+    "session_segments": test_session_segments();
+    "session_rst_fin": test_session_rst_fin();
+    "session_bad_frames": test_session_bad_frames();
+    "session_full_queue": test_session_full_queue();
+    "session_split": test_session_split();
+    "session_same_cycle": test_session_same_cycle();
+    "orders_session_ack": test_orders_session_ack();
+    "review_dr6_response_queue": test_review_dr6_response_queue();
+    "session_open": test_session_open();
+    "session_malformed": test_session_malformed();
+    "review_rr5_malformed_loop": test_review_rr5_malformed_loop();
+    "session_split_bad": test_session_split_bad();
+    "session_reset_mid": test_session_reset_mid();
+    "session_random": test_session_random();
+    "session_release_race": test_session_release_race();
+    "orders_host_sweep": test_orders_host_sweep();
+    "orders_host_random": test_orders_host_random();
+    "orders_host_cases": test_orders_host_cases();
+    "orders_host_kill": test_orders_host_kill();
+    "orders_host_reset": test_orders_host_reset();
+    "review_cr1_link_loss_count": test_review_cr1_link_loss_count();
+    "review_cr2_kill_bound": test_review_cr2_kill_bound();
+    "review_cr3_cut_message": test_review_cr3_cut_message();
+    "review_cr4_write_bound": test_review_cr4_write_bound();
+    "kalman_cold_start": test_kalman_cold_start();
+    "kalman_step": test_kalman_step();
+    "kalman_quiet_interval": test_kalman_quiet_interval();
+    "kalman_same_stamp": test_kalman_same_stamp();
+    "kalman_max_innovation": test_kalman_max_innovation();
+    "kalman_bad_verdict": test_kalman_bad_verdict();
+    "kalman_coalesce": test_kalman_coalesce();
+    "kalman_all_contracts": test_kalman_all_contracts();
+    "kalman_freeze_init": test_kalman_freeze_init();
+    "kalman_reset_mid_update": test_kalman_reset_mid_update();
+    "kalman_snapshot_order": test_kalman_snapshot_order();
+    "kalman_random": test_kalman_random();
+    "kalman_dense": test_kalman_dense();
+    "kalman_host_timing": test_kalman_host_timing();
+    "review_dr7_guard_bits": test_review_dr7_guard_bits();
+    "review_rr1_observation_window": test_review_rr1_observation_window();
+    "review_rr2_id_reuse": test_review_rr2_id_reuse();
+    "review_rr3_snapshot_cycle": test_review_rr3_snapshot_cycle();
+    "review_rr4_host_start": test_review_rr4_host_start();
+    "review_rr6_reset_idle": test_review_rr6_reset_idle();
+    "reset_model_compare": test_reset_model_compare();
     default: begin
       bit known;
       run_trading_test(name, known);

@@ -216,8 +216,9 @@ module tb;
       if (irq !== 1'b0) fail($sformatf("irq_o %b before ready at cycle %0d", irq, cycle));
     end
     if (!rst_ni) begin
-      for (int p = 0; p < NumCashPorts; p++)
-        if (tx_block[p] !== '0) fail($sformatf("tx_block_o[%0d] not zero in reset at cycle %0d", p, cycle));
+      for (int p = 0; p < NumPorts; p++)
+        if (tx_block[p] !== {56'h0, BtIdle, ShCtrl})
+          fail($sformatf("tx_block_o[%0d] is %h in reset, not the unscrambled idle block", p, tx_block[p]));
     end
     if (rst_ni && edges_since_reset > 2) begin
       if ($isunknown({awready, wready, arready, bvalid, rvalid, tvalid, irq, rx_slip}))
@@ -249,6 +250,8 @@ module tb;
                                                     output longint at_cycle);
   import "DPI-C" function int lpt_model_next_event(input longint now, output longint beats[16], output int count,
                                                    output longint at_cycle);
+  import "DPI-C" function int lpt_model_next_record(input longint now, input int record_type, output longint beats[16],
+                                                    output int count, output longint at_cycle);
   import "DPI-C" function int lpt_model_errors();
   import "DPI-C" function string lpt_model_last_error();
   bit model_on = 1;
@@ -338,6 +341,8 @@ module tb;
     int found;
     if (!model_on || !model_compare) return;
     if (r.beats[0][7:0] == 8'h02) found = lpt_model_next_report(cycle, beats, count, at_cycle);
+    else if (r.beats[0][7:0] inside {8'h03, 8'h04, 8'h05})
+      found = lpt_model_next_record(cycle, int'(r.beats[0][7:0]), beats, count, at_cycle);
     else found = lpt_model_next_event(cycle, beats, count, at_cycle);
     if (found == 0) begin
       fail($sformatf("model: record of type %h at cycle %0d not predicted", r.beats[0][7:0], r.first_cycle));
@@ -366,6 +371,7 @@ module tb;
     while (lpt_model_next_order(cycle + 1000000, frame, length, tx_cycle, pad, inverted) != 0)
       fail($sformatf("model: predicted order at cycle %0d never sent", tx_cycle));
     note($sformatf("model: %0d orders and %0d records compared", model_orders_compared, model_reports_compared));
+    kalman_accuracy_note();
 `endif
   endfunction
 
@@ -637,6 +643,7 @@ module tb;
   } event_rec_t;
 
   event_rec_t events_seen[$];
+  lpt_tb_axis_record side_records_seen[$];
   int reports_seen;
   int record_cursor;
 
@@ -660,6 +667,10 @@ module tb;
         8'h02: begin
           if (r.beats.size() != 14) fail($sformatf("order report of %0d beats", r.beats.size()));
           reports_seen++;
+        end
+        8'h03, 8'h04, 8'h05: begin
+          if (r.beats.size() != 3) fail($sformatf("record of type %h with %0d beats", r.beats[0][7:0], r.beats.size()));
+          side_records_seen.push_back(r);
         end
         default: fail($sformatf("record of type %h", r.beats[0][7:0]));
       endcase

@@ -1,0 +1,741 @@
+#include <stdlib.h>
+#include <string.h>
+
+#include "model.h"
+
+#define HISTORY 4096
+#define MAX_SWRITES 256
+#define MAX_LOST 64
+#define EVENT_RING 64
+
+/* segment kinds */
+enum { SEG_IN_ORDER, SEG_OUT_OF_ORDER, SEG_DUPLICATE, SEG_OVERLAP, SEG_RESET, SEG_FIN, SEG_DROPPED, SEG_COMMITTED };
+
+#define TCP_FIN 0x01
+#define TCP_SYN 0x02
+#define TCP_RST 0x04
+
+/* a host write of the session region, effective from cycle a + 1 */
+typedef struct {
+  int64_t a;
+  int offset;
+  uint32_t data;
+} swrite_t;
+
+/* value of a register from a cycle on */
+typedef struct {
+  int64_t from[HISTORY];
+  uint32_t value[HISTORY];
+  int len;
+  int head;
+} history_t;
+
+typedef struct {
+  int active;
+  int64_t frame;
+  int fid;
+  tod_t stamp;
+  int64_t d;
+  int kind;
+  uint32_t seq;
+  uint32_t ack;
+  int flags;
+  int length;
+  int64_t v;
+  int good;
+  int lost;
+  int lost_cause;
+} segment_t;
+
+static struct {
+  int enable;
+  uint32_t local_ip;
+  uint32_t remote_ip;
+  int local_port;
+  int remote_port;
+  uint32_t committed;
+  uint32_t speculative;
+  int halted;
+  swrite_t writes[MAX_SWRITES];
+  int writes_len;
+  segment_t seg;
+  history_t ptr_history;
+  history_t halt_history;
+  int64_t lost_halts[MAX_LOST];
+  int lost_len;
+  int64_t event_cycles[EVENT_RING];
+  int lost_event_cycles[EVENT_RING];
+  int events_len;
+} S;
+
+static void history_set(history_t *h, int64_t from, uint32_t value)
+{
+  if (h->len && h->value[(h->head + h->len - 1) % HISTORY] == value)
+    return;
+  if (h->len == HISTORY) {
+    h->head = (h->head + 1) % HISTORY;
+    h->len--;
+  }
+  h->from[(h->head + h->len) % HISTORY] = from;
+  h->value[(h->head + h->len) % HISTORY] = value;
+  h->len++;
+}
+
+static uint32_t history_at(const history_t *h, int64_t x)
+{
+  uint32_t value = 0;
+  for (int i = 0; i < h->len; i++) {
+    int k = (h->head + i) % HISTORY;
+    if (h->from[k] > x)
+      break;
+    value = h->value[k];
+  }
+  return value;
+}
+
+static void session_record(int64_t cycle, const segment_t *s, int kind);
+
+static uint64_t event_data(int kind, int cause, int fid, uint32_t seq)
+{
+  return (uint64_t)seq | (uint64_t)(fid & 0xF) << 32 | (uint64_t)(cause & 0xF) << 36 | (uint64_t)(kind & 7) << 40;
+}
+
+/* a halt of an unmarked lost response gives way to any other session event of its cycle */
+static void session_log(int64_t cycle, int code, uint64_t data, int unmarked)
+{
+  int n = S.events_len < EVENT_RING ? S.events_len : EVENT_RING;
+  int k;
+  for (int i = 0; i < n; i++) {
+    if (S.event_cycles[i] != cycle)
+      continue;
+    if (unmarked)
+      return;
+    if (S.lost_event_cycles[i])
+      model_error("session event of cycle %lld meets a lost-response halt event placed before it", (long long)cycle);
+  }
+  k = S.events_len % EVENT_RING;
+  S.event_cycles[k] = cycle;
+  S.lost_event_cycles[k] = unmarked;
+  S.events_len++;
+  log_event(cycle, code, EV_SRC_SESSION, data);
+}
+
+void session_reset(void)
+{
+  memset(&S, 0, sizeof S);
+  history_set(&S.ptr_history, M->reset_cycle, 0);
+  history_set(&S.halt_history, M->reset_cycle, 0);
+}
+
+/* the verdict of the followed segment, taken at the edge that ends v */
+static void verdict_edge(int64_t v)
+{
+  segment_t *s = &S.seg;
+  int admitted = s->kind == SEG_IN_ORDER || s->kind == SEG_FIN;
+  if (admitted) {
+    if (s->good) {
+      S.committed = S.speculative;
+      history_set(&S.ptr_history, v + 1, S.committed);
+    } else {
+      S.speculative = S.committed;
+    }
+  }
+  if (s->lost || (s->good && (s->kind == SEG_FIN || s->kind == SEG_RESET || s->kind == SEG_OUT_OF_ORDER))) {
+    S.halted = 1;
+    history_set(&S.halt_history, v + 1, 1);
+  }
+  s->active = 0;
+}
+
+/* a write at the edge that ends a */
+static void write_edge(const swrite_t *w)
+{
+  uint32_t d = w->data;
+  if (w->offset == REG(SESSION_CONTROL)) {
+    S.enable = (int)FIELD(SESSION_CONTROL, ENABLE, d);
+    if (FIELD(SESSION_CONTROL, HALT_CLEAR, d)) {
+      S.halted = 0;
+      history_set(&S.halt_history, w->a + 1, 0);
+    }
+  } else if (w->offset == REG(SESSION_LOCAL_IP)) {
+    S.local_ip = d;
+  } else if (w->offset == REG(SESSION_REMOTE_IP)) {
+    S.remote_ip = d;
+  } else if (w->offset == REG(SESSION_PORTS)) {
+    S.local_port = (int)FIELD(SESSION_PORTS, LOCAL, d);
+    S.remote_port = (int)FIELD(SESSION_PORTS, REMOTE, d);
+  } else if (w->offset == REG(SESSION_RCV_PTR)) {
+    /* taken only while halted or disabled in the ack cycle, and the followed segment is forgotten */
+    if (S.halted || !S.enable) {
+      S.committed = S.speculative = d;
+      history_set(&S.ptr_history, w->a + 1, d);
+      S.seg.active = 0;
+    }
+  }
+}
+
+static int verdict_known(int64_t *v)
+{
+  segment_t *s = &S.seg;
+  int64_t at;
+  int good;
+  if (!s->active)
+    return 0;
+  if (s->v < 0) {
+    if (!front_holder_verdict(FUT_PORT, s->frame, s->d + 1, &at, &good))
+      return 0;
+    s->v = at;
+    s->good = good;
+
+    /* the verdict's record and halt event are placed as soon as the verdict is known */
+    if (s->kind == SEG_IN_ORDER || s->kind == SEG_FIN)
+      session_record(at + 1, s, good ? SEG_COMMITTED : SEG_DROPPED);
+    if (s->lost)
+      session_log(at + 1, EV_SESSION_HALT, event_data(s->kind, s->lost_cause, s->fid, s->seq), 0);
+    else if (good && (s->kind == SEG_FIN || s->kind == SEG_RESET || s->kind == SEG_OUT_OF_ORDER))
+      session_log(at + 1, EV_SESSION_HALT, event_data(s->kind, 0, s->fid, s->seq), 0);
+  }
+  *v = s->v;
+  return 1;
+}
+
+/* every change effective in cycle x or earlier */
+static void session_to(int64_t x)
+{
+  for (;;) {
+    int64_t v = -1;
+    int have_verdict = verdict_known(&v) && v + 1 <= x;
+    int64_t a = S.writes_len ? S.writes[0].a : -1;
+    int have_write = S.writes_len && a + 1 <= x;
+    int64_t p = S.lost_len ? S.lost_halts[0] : -1;
+    int have_lost = S.lost_len && p + 1 <= x;
+    if (!have_verdict && !have_write && !have_lost)
+      break;
+    /* a halt set and a halt clear at one edge leave it set, so the write goes first */
+    if (have_write && (!have_lost || a <= p) && (!have_verdict || a <= v)) {
+      swrite_t w = S.writes[0];
+      memmove(S.writes, S.writes + 1, sizeof(swrite_t) * (size_t)(S.writes_len - 1));
+      S.writes_len--;
+      write_edge(&w);
+    } else if (have_lost && (!have_verdict || p <= v)) {
+      memmove(S.lost_halts, S.lost_halts + 1, sizeof(int64_t) * (size_t)(S.lost_len - 1));
+      S.lost_len--;
+      S.halted = 1;
+      history_set(&S.halt_history, p + 1, 1);
+    } else {
+      verdict_edge(v);
+    }
+  }
+}
+
+void session_host_write(int64_t h, int offset, uint32_t data)
+{
+  int64_t a = h + CSR_REQ + 1;
+  if (S.writes_len == MAX_SWRITES) {
+    model_error("too many session writes ahead of the session");
+    return;
+  }
+  if (offset == REG(SESSION_COUNTER_CLEAR))
+    return;
+  S.writes[S.writes_len].a = a;
+  S.writes[S.writes_len].offset = offset;
+  S.writes[S.writes_len].data = data;
+  S.writes_len++;
+}
+
+int session_match(uint32_t src_ip, uint32_t dst_ip, int src_port, int dst_port, int64_t d)
+{
+  session_to(d);
+  return S.enable && src_ip == S.remote_ip && dst_ip == S.local_ip && src_port == S.remote_port &&
+         dst_port == S.local_port;
+}
+
+static int32_t seq_diff(uint32_t x, uint32_t y)
+{
+  return (int32_t)(x - y);
+}
+
+/* the header of a session segment decided in cycle d; returns 1 when it is admitted */
+int session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_t *tcp, int length)
+{
+  segment_t *s = &S.seg;
+  uint32_t seq = (uint32_t)tcp[4] << 24 | (uint32_t)tcp[5] << 16 | (uint32_t)tcp[6] << 8 | tcp[7];
+  uint32_t ack = (uint32_t)tcp[8] << 24 | (uint32_t)tcp[9] << 16 | (uint32_t)tcp[10] << 8 | tcp[11];
+  int flags = tcp[13];
+  int kind;
+
+  session_to(d);
+  if (s->active) {
+    model_error("session segment of cycle %lld decided while the previous one awaits its verdict", (long long)d);
+    s->active = 0;
+  }
+  if (S.halted)
+    kind = SEG_DROPPED;
+  else if (flags & (TCP_RST | TCP_SYN))
+    kind = SEG_RESET;
+  else if (seq == S.speculative && (flags & TCP_FIN))
+    kind = SEG_FIN;
+  else if (seq == S.speculative)
+    kind = SEG_IN_ORDER;
+  else if (seq_diff(seq, S.speculative) > 0)
+    kind = SEG_OUT_OF_ORDER;
+  else if (seq_diff(seq + (uint32_t)length, S.speculative) <= 0)
+    kind = SEG_DUPLICATE;
+  else
+    kind = SEG_OVERLAP;
+
+  memset(s, 0, sizeof *s);
+  s->active = 1;
+  s->frame = frame;
+  s->fid = fid;
+  s->stamp = stamp;
+  s->d = d;
+  s->kind = kind;
+  s->seq = seq;
+  s->ack = ack;
+  s->flags = flags;
+  s->length = length;
+  s->v = -1;
+  session_record(d + 2, s, kind);
+  if (kind == SEG_OUT_OF_ORDER || kind == SEG_DUPLICATE || kind == SEG_OVERLAP)
+    session_log(d + 2, EV_SEGMENT, event_data(kind, 0, fid, seq), 0);
+  if (kind == SEG_DROPPED) {
+    /* nothing follows a dropped segment's verdict */
+    s->active = 0;
+  }
+  if (kind == SEG_IN_ORDER || kind == SEG_FIN) {
+    S.speculative += (uint32_t)length + ((flags & TCP_FIN) ? 1u : 0u);
+    return 1;
+  }
+  return 0;
+}
+
+/* lost_i of cycle p from the port 2 decoder. The followed segment of that frame ID is marked and halts at its
+   verdict, unless a pointer write taken in p drops it, and any other pulse halts at the edge that ends p. */
+static void session_lost(int64_t p, int fid, int cause)
+{
+  segment_t *s = &S.seg;
+  int taken = 0;
+  session_to(p);
+  for (int i = 0; i < S.writes_len; i++)
+    if (S.writes[i].a == p && S.writes[i].offset == REG(SESSION_RCV_PTR) && (S.halted || !S.enable))
+      taken = 1;
+  model_note("responses of frame id %d lost in cycle %lld, cause %d", fid, (long long)p, cause);
+  if (s->active && s->fid == fid && (s->kind == SEG_IN_ORDER || s->kind == SEG_FIN) && !taken) {
+    if (s->v >= 0)
+      model_error("lost response of cycle %lld reported after its segment's verdict was placed", (long long)p);
+    s->lost = 1;
+    s->lost_cause = cause;
+    return;
+  }
+  if ((S.halt_history.len && S.halt_history.from[(S.halt_history.head + S.halt_history.len - 1) % HISTORY] > p + 1) ||
+      S.lost_len == MAX_LOST) {
+    model_error("lost response of cycle %lld placed after the session passed that cycle", (long long)p);
+    return;
+  }
+  S.lost_halts[S.lost_len++] = p;
+  session_log(p + 1, EV_SESSION_HALT, event_data(SEG_DROPPED, cause, fid, history_at(&S.ptr_history, p)), 1);
+}
+
+/* tcp checksum of a segment, for the trace only: a failure reaches the session through the verdict */
+void session_tcp_checked(int64_t frame, int64_t c, int good)
+{
+  if (!good)
+    model_note("session frame %lld failed its tcp checksum in cycle %lld", (long long)frame, (long long)c);
+}
+
+uint32_t session_recv_ptr(int64_t x)
+{
+  session_to(x);
+  return history_at(&S.ptr_history, x);
+}
+
+int session_halted(int64_t x)
+{
+  session_to(x);
+  return (int)history_at(&S.halt_history, x);
+}
+
+/* segment record on seg_rpt_o */
+static void session_record(int64_t cycle, const segment_t *s, int kind)
+{
+  uint64_t beats[3];
+  beats[0] = 0x04 | (uint64_t)(kind & 7) << 8 | (uint64_t)(s->fid & 0xF) << 12 | (uint64_t)(s->flags & 0xFF) << 16 |
+             (uint64_t)s->stamp.ns << 32;
+  beats[1] = (uint64_t)s->seq | (uint64_t)s->ack << 32;
+  beats[2] = (s->stamp.sec & 0xFFFFFFFFFFFFull) | (uint64_t)(s->length & 0xFFFF) << 48;
+  stream_side_record(2, cycle, beats, 3);
+}
+
+/* response stream of the futures decoder: position in the current message and its bytes so far */
+typedef struct {
+  int have;
+  int need;
+  int stopped;
+  uint8_t bytes[65536];
+} rstream_t;
+
+#define MAX_RESP 4096
+#define RESP_DEPTH 256
+#define RESP_GROUPS 32
+
+typedef struct {
+  int64_t c;
+  int64_t frame;
+  int fid;
+  int kind;
+  uint64_t order_id;
+  int32_t price;
+  uint32_t size;
+  uint32_t leaves;
+  int64_t v;
+  int good;
+  int64_t r;
+} resp_t;
+
+static struct {
+  rstream_t live;
+  rstream_t committed;
+  int64_t reset_at;
+  int capture;
+  int64_t capture_frame;
+  int64_t capture_cycle;
+  int64_t open_frame;
+  int open_start;
+  int open_last;
+
+  resp_t q[MAX_RESP];
+  int head;
+  int len;
+  int64_t last_r;
+  int64_t full_history_from[256];
+  int full_history_value[256];
+  int full_len;
+  int64_t full_clear_a;
+  int64_t lost_cycle;
+  int overfill_contract[MAX_RESP];
+  int overfill_side[MAX_RESP];
+  int64_t overfill_cycle[MAX_RESP];
+  int overfill_len;
+  uint64_t pending[MAX_CONTRACTS][2];
+} R;
+
+void resp_reset(void)
+{
+  memset(&R, 0, sizeof R);
+  R.reset_at = -1;
+  R.open_frame = -1;
+  R.last_r = M->reset_cycle;
+  R.full_clear_a = -1;
+  R.lost_cycle = -1;
+}
+
+/* RESP_RESET acknowledged in cycle a: the next tcp payload byte starts a message */
+void resp_host_write(int64_t a, int offset, uint32_t data)
+{
+  (void)data;
+  if (offset == REG(DECODER_RESP_RESET))
+    R.reset_at = a;
+  else if (offset == REG(RISK_STATUS) && FIELD(RISK_STATUS, QUEUE_FULL, data))
+    R.full_clear_a = a;
+}
+
+static void full_set(int64_t from, int value)
+{
+  if (R.full_len && R.full_history_value[R.full_len - 1] == value)
+    return;
+  if (R.full_len == 256) {
+    memmove(R.full_history_from, R.full_history_from + 1, sizeof(int64_t) * 255);
+    memmove(R.full_history_value, R.full_history_value + 1, sizeof(int) * 255);
+    R.full_len--;
+  }
+  R.full_history_from[R.full_len] = from;
+  R.full_history_value[R.full_len++] = value;
+}
+
+/* the queue-full halt in cycle x */
+int resp_queue_full(int64_t x)
+{
+  int value = 0;
+  if (R.full_clear_a >= 0 && R.full_clear_a + 1 <= x) {
+    if (R.lost_cycle != R.full_clear_a)
+      full_set(R.full_clear_a + 1, 0);
+    R.full_clear_a = -1;
+  }
+  for (int i = 0; i < R.full_len; i++) {
+    if (R.full_history_from[i] > x)
+      break;
+    value = R.full_history_value[i];
+  }
+  return value;
+}
+
+/* verdicts of queued responses, once their frame has one; each leaves one cycle after the later of
+   its verdict and the previous response */
+static void resp_resolve(void)
+{
+  for (int i = R.head; i < R.len; i++) {
+    resp_t *e = &R.q[i % MAX_RESP];
+    int64_t at;
+    int good;
+    if (e->r >= 0)
+      continue;
+    if (!front_holder_verdict(FUT_PORT, e->frame, e->c, &at, &good))
+      return;
+    e->v = at > e->c ? at : e->c;
+    e->good = good;
+    e->r = e->v + 1 > R.last_r + 1 ? e->v + 1 : R.last_r + 1;
+    R.last_r = e->r;
+    /* the back end's state at event cycle x is what checks of cycle x see, so the judgment of cycle u
+       runs at u + 1, ahead of the releases applied in that cycle */
+    ev_push(e->r + 3, -1, EVT_RESP_JUDGE, 0, 0, (int64_t)i, 0, NULL);
+  }
+}
+
+/* a response on resp_i in cycle c */
+static void resp_capture(int64_t c, int64_t frame, int fid, int kind, uint64_t order_id, int32_t price, uint32_t size,
+                         uint32_t leaves)
+{
+  int level = 0, groups = 0, joins = 0;
+  int64_t last_frame = -1;
+  resp_resolve();
+  for (int i = R.head; i < R.len; i++) {
+    resp_t *e = &R.q[i % MAX_RESP];
+    if (e->r >= 0 && e->r < c)
+      continue;
+    level++;
+    if (e->frame != last_frame)
+      groups++;
+    last_frame = e->frame;
+  }
+  joins = level > 0 && last_frame == frame;
+  if (level >= RESP_DEPTH || (!joins && groups >= RESP_GROUPS) || R.len - R.head >= MAX_RESP) {
+    if (!resp_queue_full(c + 1)) {
+      int64_t at = c + 2;
+      if (M->kill_pulse_cycle >= 0 && M->kill_pulse_cycle + 1 == at)
+        at++;
+      log_event(at, 0x32, EV_SRC_RISK_ALERT, (uint64_t)(fid & 0xF) | (uint64_t)(kind & 7) << 8);
+    }
+    full_set(c + 1, 1);
+    R.lost_cycle = c;
+    model_note("response of cycle %lld lost at queue level %d", (long long)c, level);
+    return;
+  }
+  {
+    resp_t *e = &R.q[R.len % MAX_RESP];
+    memset(e, 0, sizeof *e);
+    e->c = c;
+    e->frame = frame;
+    e->fid = fid;
+    e->kind = kind;
+    e->order_id = order_id;
+    e->price = price;
+    e->size = size;
+    e->leaves = leaves;
+    e->v = -1;
+    e->r = -1;
+    R.len++;
+  }
+  resp_resolve();
+}
+
+static uint64_t rd_field(const uint8_t *b, int off, int width)
+{
+  uint64_t v = 0;
+  for (int i = width - 1; i >= 0; i--)
+    v = v << 8 | b[off + i];
+  return v;
+}
+
+/* the previous segment's verdict restores or commits the stream before the next segment's bytes */
+static void resp_capture_resolve(void)
+{
+  int64_t at;
+  int good;
+  if (!R.capture)
+    return;
+  if (!front_holder_verdict(FUT_PORT, R.capture_frame, R.capture_cycle, &at, &good)) {
+    model_error("response stream: segment verdict still unknown when the next segment arrives");
+    return;
+  }
+  R.capture = 0;
+  if (good)
+    memcpy(&R.committed, &R.live, sizeof R.live);
+  else
+    memcpy(&R.live, &R.committed, sizeof R.live);
+}
+
+void session_payload_open(int64_t frame, int pay_start, int last_pay, int64_t first_cycle)
+{
+  resp_capture_resolve();
+  if (R.reset_at >= 0 && R.reset_at < first_cycle) {
+    memset(&R.live, 0, sizeof R.live);
+    memset(&R.committed, 0, sizeof R.committed);
+    R.reset_at = -1;
+  }
+  R.open_frame = frame;
+  R.open_start = pay_start;
+  R.open_last = last_pay;
+}
+
+/* the segment's bytes up to last_byte, decoded into responses; the frame can end before the segment does */
+void session_payload_end(int64_t frame, int last_byte, int ending_beat)
+{
+  static const int width[NUM_FIELDS] = {4, 4, 4, 1, 8, 4};
+  port_t *pt = &M->port[FUT_PORT];
+  rstream_t *s = &R.live;
+  int last;
+  int fid;
+  if (frame != R.open_frame)
+    return;
+  R.open_frame = -1;
+  fid = pt->ring[frame % FRAME_RING].id;
+  last = last_byte;
+  if (last > R.open_last)
+    last = R.open_last;
+  for (int x = R.open_start; x <= last && !s->stopped; x++) {
+    int64_t n = pt->beat_cycle[x / 8];
+    s->bytes[s->have++] = pt->buf[x];
+    if (s->have == 2) {
+      int length = (int)rd_field(s->bytes, 0, 2);
+      if (length < 8) {
+        s->stopped = 1;
+        session_lost(n + 1, fid, 5);
+        front_verdict_flag(FUT_PORT, frame, n + 2);
+        log_event(n + 2, EV_MALFORMED, EV_SRC_DECODER + FUT_PORT, (uint64_t)(fid & 0xF) << 4 | 5ull << 24);
+        break;
+      }
+      s->need = length;
+    } else if (s->have == 3) {
+      int type = s->bytes[2];
+      for (int i = 0; i < NUM_TEMPLATES; i++) {
+        if (pt->type_valid[i] && pt->tmpl[i].valid && pt->type_value[i] == type) {
+          if (s->need < pt->tmpl[i].extent) {
+            s->stopped = 1;
+            session_lost(n + 1, fid, 6);
+            front_verdict_flag(FUT_PORT, frame, n + 2);
+            log_event(n + 2, EV_MALFORMED, EV_SRC_DECODER + FUT_PORT, (uint64_t)(fid & 0xF) << 4 | 6ull << 24);
+          }
+          break;
+        }
+      }
+    }
+    if (s->stopped)
+      break;
+    if (s->have >= 3 && s->have == s->need) {
+      int type = s->bytes[2];
+      for (int i = 0; i < NUM_TEMPLATES; i++) {
+        template_t *t = &pt->tmpl[i];
+        if (!(pt->type_valid[i] && t->valid && pt->type_value[i] == type))
+          continue;
+        if (t->kind >= KIND_ACCEPTED && t->kind <= KIND_REJECT) {
+          uint64_t value[NUM_FIELDS];
+          for (int k = 0; k < NUM_FIELDS; k++)
+            value[k] = t->enable[k] ? rd_field(s->bytes, t->offset[k], width[k]) : 0;
+          resp_capture(n + 3, frame, fid, t->kind, value[FLD_ORDER_ID], (int32_t)(uint32_t)value[FLD_PRICE],
+                       (uint32_t)value[FLD_SIZE], (uint32_t)value[FLD_LEAVES]);
+        }
+        break;
+      }
+      s->have = 0;
+      s->need = 0;
+    }
+  }
+  R.capture = 1;
+  R.capture_frame = frame;
+  R.capture_cycle = pt->beat_cycle[ending_beat] + 4;
+}
+
+void resp_progress(void)
+{
+  int64_t v;
+  verdict_known(&v);
+  resp_resolve();
+}
+
+/* judged in cycle u against the order table of cycle u */
+static void resp_judge(int index, int64_t u)
+{
+  resp_t *e = &R.q[index % MAX_RESP];
+  int entry = (int)(e->order_id & 0x3F);
+  uint64_t counter = e->order_id >> 6;
+  int outcome;
+  uint64_t remaining = M->entry_qty[entry];
+  uint64_t beats[3];
+  int open = (M->entry_open >> entry & 1) && M->entry_visible[entry] <= u;
+  if (!e->good)
+    outcome = 2;
+  else if (e->kind < KIND_ACCEPTED || e->kind > KIND_REJECT)
+    outcome = 5;
+  else if (!open)
+    outcome = 3;
+  else if (M->entry_counter[entry] != counter)
+    outcome = 4;
+  else if (e->kind == KIND_FILL && e->size > remaining)
+    outcome = 1;
+  else
+    outcome = 0;
+
+  if (outcome <= 1 && e->kind == KIND_FILL) {
+    uint64_t moved = e->size < remaining ? e->size : remaining;
+    M->entry_qty[entry] = remaining - moved;
+    R.pending[M->entry_contract[entry]][M->entry_side[entry]] += moved;
+    ev_push(u + 2, PRIO_DECIDE, EVT_RESP_TOTALS, entry, M->entry_side[entry], (int64_t)moved, e->size, NULL);
+    if (outcome == 1 && R.overfill_len < MAX_RESP) {
+      R.overfill_contract[R.overfill_len] = M->entry_contract[entry];
+      R.overfill_side[R.overfill_len] = M->entry_side[entry];
+      R.overfill_cycle[R.overfill_len++] = u + 1;
+    }
+  } else if (outcome == 0 && e->kind >= KIND_DONE) {
+    M->entry_open &= ~(1ull << entry);
+    M->entry_qty[entry] = 0;
+    R.pending[M->entry_contract[entry]][M->entry_side[entry]] += remaining;
+    ev_push(u + 2, PRIO_DECIDE, EVT_RESP_TOTALS, entry, M->entry_side[entry], (int64_t)remaining, 0, NULL);
+  }
+  model_note("response %d kind %d order %llx outcome %d in cycle %lld", index, e->kind,
+             (unsigned long long)e->order_id, outcome, (long long)u);
+
+  beats[0] = 0x03 | (uint64_t)(e->kind & 7) << 8 | (uint64_t)(e->fid & 0xF) << 12 | (uint64_t)(outcome & 0xF) << 16 |
+             (uint64_t)e->leaves << 32;
+  beats[1] = e->order_id;
+  beats[2] = (uint64_t)(uint32_t)e->price | (uint64_t)e->size << 32;
+  stream_side_record(1, u + 1, beats, 3);
+  while (R.head < R.len && R.q[R.head % MAX_RESP].r >= 0 && R.head <= index)
+    R.head++;
+}
+
+/* an overfill of the contract and side reaches the totals at the edge that ends x - 1 */
+int resp_overfill(int contract, int side, int64_t x)
+{
+  for (int i = 0; i < R.overfill_len; i++)
+    if (R.overfill_contract[i] == contract && R.overfill_side[i] == side && R.overfill_cycle[i] == x)
+      return 1;
+  return 0;
+}
+
+void resp_event(event_t *ev)
+{
+  if (ev->type == EVT_RESP_JUDGE) {
+    resp_judge((int)ev->c, ev->cycle - 1);
+  } else if (ev->type == EVT_RESP_TOTALS) {
+    int entry = ev->a;
+    int c = M->entry_contract[entry];
+    uint64_t moved = (uint64_t)ev->c;
+    uint64_t size = ev->d;
+    R.pending[c][ev->b] -= moved;
+    if (ev->b == 0) {
+      M->open_buy[c] -= moved;
+      M->position[c] += (int64_t)size;
+    } else {
+      M->open_sell[c] -= moved;
+      M->position[c] -= (int64_t)size;
+    }
+    M->position[c] = (int64_t)((uint64_t)M->position[c] << 16) >> 16;
+  }
+}
+
+/* quantity out of the entries whose totals change at the next edge */
+uint64_t resp_pending(int contract, int side)
+{
+  return R.pending[contract][side];
+}
