@@ -31,7 +31,9 @@ MODEL_BUILD = $(BUILD)/model
 -include dv/feed_decoder/feed_decoder.mk
 -include dv/index_est/index_est.mk
 -include dv/order_tx/order_tx.mk
+-include dv/kalman/kalman.mk
 -include dv/tb/tb.mk
+-include dv/tb/kalman_accuracy.mk
 -include dv/mutants/mutants.mk
 -include dv/formal/formal.mk
 -include dv/coverage.mk
@@ -39,6 +41,8 @@ MODEL_BUILD = $(BUILD)/model
 # lint of each shipped build
 lint:
 	mkdir -p $(BUILD)/lint
+	python3 rtl/gen_kalman_seed.py $(BUILD)/lint/lpt_kalman_seed.sv
+	diff -u rtl/lpt_kalman_seed.sv $(BUILD)/lint/lpt_kalman_seed.sv
 	for build in $(BUILDS); do
 	  echo "lint: $$build"
 	  $(VERILATOR) --lint-only -Wall --top-module lpt_top rtl/lint/verilator.vlt $(MACRO_MODELS) -f rtl/$$build.f
@@ -61,12 +65,12 @@ sw/lpt_regs.h: sw/gen_regs.py $(wildcard doc/regs/*.csv)
 	python3 sw/gen_regs.py doc/regs $@
 
 # every self-checking test on fixed seeds
-test: model-test test-feed-decoder test-index-est test-order-tx tb-test tb-pcap-check test-builds
+test: model-test test-feed-decoder test-index-est test-order-tx test-kalman tb-test tb-pcap-check kalman-accuracy test-builds
 
 # the top level again in the reduced build, the largest index build and the corners of the build ranges
 BUILD_CORNERS ?= 1x32x1 8x1024x8 8x32x8 1x1024x1
 test-builds:
-	$(MAKE) --no-print-directory tb-test TB_ONLY="orders_directed orders_random reset_mid_traffic" \
+	$(MAKE) --no-print-directory tb-test TB_ONLY="orders_directed orders_random reset_mid_traffic reset_model_compare" \
 	  TB_DEFINES="+define+TB_REDUCED" TB_BUILD=$(BUILD)/tb_reduced
 	$(MAKE) --no-print-directory tb-test TB_ONLY="orders_directed orders_random" \
 	  TB_DEFINES="+define+TB_NUM_INDICES=8 +define+TB_NUM_CONSTITUENTS=1024 +define+TB_NUM_CONTRACTS=1" \
