@@ -4,7 +4,9 @@ Design review
 The plan was reviewed against the requirements before design work, by
 reviewers who had no part in it. Each finding below came with a failing case
 worked through the plan, and each was fixed in the plan before the RTL was
-written. A second review of the plan added SR-1 to SR-5. The last column names
+written. A second review of the plan added SR-1 to SR-5, and a review of the
+design added CR-1 to CR-4, each fixed in the specification and the RTL. A
+later review of the design added the RR findings. The last column names
 the test or run that would fail on the old behaviour. A bare name is a test of
 ``make tb-test``, and the others name their make target.
 
@@ -65,14 +67,15 @@ the test or run that would fail on the old behaviour. A bare name is a test of
        the segment's verdict, trading halts and a fill is lost.
      - high
      - 256-entry response queue, halt on full kept as a backstop.
-     - not built yet (response path)
+     - ``review_dr6_response_queue``
    * - DR-7
      - With a gain of 1/32 and observations 15 LSB above the level, a level
        held at the published 16 fractional bits never moves.
      - medium
      - Internal level with 32 more fractional bits, wide drift and covariance,
        one rounding at publication.
-     - not built yet (filter update)
+     - ``review_dr7_guard_bits``, ``make test-kalman`` (the DR-7 contract of
+       each seed)
    * - DR-8
      - 4,096 constituents on one lane cannot all be placed in a 4,096-entry
        two-choice table, so about 200 IDs always miss.
@@ -135,3 +138,105 @@ the test or run that would fail on the old behaviour. A bare name is a test of
      - high
      - Loss of lock or hi-BER faults every channel of the port.
      - ``review_sr5_link_loss``, ``test-feed-decoder`` test ``faults``
+   * - CR-1
+     - Link loss added one fault event per cycle, so an outage of 256 cycles
+       left the 8-bit count where the host had read it. A clear with that
+       count succeeded and trading resumed on prices that missed the outage.
+     - high
+     - An outage is one fault event, and a clear acknowledged while the link
+       is down changes nothing.
+     - ``review_cr1_link_loss_count``
+   * - CR-2
+     - The kill event waited for the first cycle without a refusal event, so
+       a refusal in every cycle delayed it without limit.
+     - medium
+     - The kill event has an event input of its own and is on it in cycle
+       *w* + 2 of the kill write's acknowledge *w*.
+     - ``review_cr2_kill_bound``
+   * - CR-3
+     - A message found to run past the payload end after its record had
+       triggered an order left the order with a good FCS, because the frame's
+       FCS was good, and the filter took the observation of the same record.
+     - high
+     - The decoder flags the malformed frame, the flag joins the frame's
+       verdict, and every verdict is broadcast four cycles after the MAC's own
+       so that such flags arrive in time.
+     - ``review_cr3_cut_message``
+   * - CR-4
+     - A decoder table write held the register bus until the decoder was
+       idle, about one frame under full-rate traffic, and a kill write behind
+       it waited as long.
+     - high
+     - Every decoder access is acknowledged at once. Table writes wait in a
+       one-entry buffer for an idle decoder cycle.
+     - ``review_cr4_write_bound``
+   * - RR-1
+     - A port-0 frame with a bad FCS and a corrupted index price ends 12
+       cycles after a futures trigger on the same index. Its fault rises
+       after the decision and its verdict is out before the observation's
+       capture, so the observation's wait set missed it and the filter learnt
+       the bad price into the basis.
+     - high
+     - The decision unit passes the pending frames of every port in its
+       decision cycle with the observation. At capture a frame of that set
+       already resolved bad discards it, and those still pending are waited
+       for.
+     - ``review_rr1_observation_window``
+   * - RR-2
+     - Every Start block took a new frame ID, so a Start followed by a Start
+       used up an ID in one block. A port-1 trigger frame with a bad FCS was
+       followed by 16 Start blocks and a good frame that reused its ID before
+       the order's capture, and the order took the good verdict of the new
+       frame.
+     - medium
+     - A frame claims its ID only when its length passes 40 bytes, and a
+       shorter frame, which can carry no payload, leaves the ID to the next
+       frame. Its ``done`` is dropped when the next frame starts within four
+       cycles of its own verdict. The next frame of an ID then starts at
+       least 109 cycles after the next Start block, after every capture.
+     - ``review_rr2_id_reuse``
+   * - RR-3
+     - The documents gave two rules for the cycle from which decisions see a
+       new basis, one of which let a decision during an update use a
+       half-updated level.
+     - medium
+     - One rule in the specification: the snapshot changes only at the edge
+       that ends the write cycle *u* of an update or an initialization of its
+       own contract, checked by an assertion per contract.
+     - ``review_rr3_snapshot_cycle``
+   * - RR-4
+     - With port 2 idle, the ``HOST_SEND`` of a 256-byte host frame is
+       acknowledged in cycle *a*, and an order passes the risk gate in
+       *a* + 1. The queue is empty and ``order_i`` is low in *a* + 1, so the
+       host frame starts, and the order's start block leaves 34 cycles late
+       although the port was idle when the order was decided.
+     - medium
+     - The transmitter takes the decision unit's request valid as a
+       look-ahead, and a host frame does not start while a request is in the
+       risk gate, passed or refused. An order requested before a host
+       frame's start block is never delayed by it, and the wait behind an
+       earlier host frame is counted from the request, at most 32 cycles.
+     - ``test-order-tx`` tests ``host_request_sweep`` and
+       ``host_order_wait``, ``review_rr4_host_start``
+   * - RR-5
+     - The venue sends a 40-byte fill for a template of extent 44. The
+       decoder finds the response stream malformed and the segment bad, the
+       session returns its receive pointer, and the venue sends the segment
+       again, without end. Nothing halts trading, the responses behind it are
+       never applied, and orders pass until all 64 order table entries are
+       busy.
+     - medium
+     - The decoder reports every response it drops for good (a malformed
+       response stream, a stopped stream) to the session with the segment's
+       frame ID and the cause. The session halts trading at that segment's
+       verdict and logs the halt with the cause.
+     - ``session_malformed``, ``review_rr5_malformed_loop``
+   * - RR-6
+     - ``tx_block_o`` of every port is all zeros in reset, an invalid sync
+       header, so a reset of 16 cycles or more makes the link partner's
+       receive PCS lose block lock.
+     - low
+     - The transmit output registers reset to an unscrambled idle block, a
+       control block with sync header 2'b01, and keep it in the first cycle
+       after reset.
+     - ``test-order-tx`` test ``reset_idle``, ``review_rr6_reset_idle``

@@ -58,14 +58,24 @@ the stated number of cycles from reset and nothing beyond it.
    * - ``lpt_risk_gate``
      - ``a_kill_clear``, ``a_halt_clear``, ``a_room``, ``a_qty_nonzero``,
        ``a_size_kept``, ``a_collar_kept``
-     - abc bmc3
-     - bounded, 16 steps
+     - smtbmc bitwuzla
+     - bounded, 20 steps
      - no counterexample
    * - ``lpt_risk_gate``
      - ``a_limit_kept``, ``a_entry_free``
-     - abc bmc3
-     - bounded, 15 steps
+     - smtbmc bitwuzla
+     - bounded, 13 steps
      - no counterexample
+   * - ``lpt_risk_gate``
+     - ``a_same_*``, ``a_unused_contract``
+     - smtbmc bitwuzla
+     - bounded, 13 steps
+     - no counterexample
+   * - ``lpt_risk_gate``
+     - ``c_order_after_fill`` (cover)
+     - smtbmc bitwuzla
+     - bounded, 13 steps
+     - reached at step 12
    * - ``lpt_order_tx``
      - ``a_bad_trigger_poisons``, ``a_pending_trigger_poisons``
      - abc bmc3
@@ -100,11 +110,28 @@ Risk gate
 For every order with ``order_o.req.valid`` in cycle *q* + 2, the checker
 recomputes checks 1 to 8 and 10 of the risk gate section from the ports and
 asserts each one. The register values come from the writes seen on the
-register bus, taken at the end of their acknowledge cycle. The order table
-and the open quantities come from the passed orders on ``order_o`` and from
-the releases on ``release_i`` and the ``RELEASE`` command, each applied one
-cycle after it is named and only to a busy entry. Sums are formed at 52 bits,
-so they are exact.
+register bus, taken at the end of their acknowledge cycle. The order table,
+the open quantities and the positions are rebuilt from the ports:
+
+* a passed order on ``order_o`` marks its entry open and in the transmitter,
+  with its quantity as the remaining quantity,
+* ``release_i``, ``sent_i`` and the ``RELEASE`` command change the flags and
+  release the remaining quantity as the order table section states, one cycle
+  after they are named,
+* a response record on ``resp_rec_o`` with outcome 0 or 1 changes its entry in
+  the cycle before the record (a fill moves min(*s*, *m*) out of the remaining
+  quantity, a close clears the open flag), and the open quantity and the
+  position at the edge that ends the record's cycle.
+
+The checker takes the outcome of a response from the record, but computes
+every quantity from its own table. ``a_limit_kept`` asserts that position plus
+open quantity on the order's side, plus the order's quantity, plus the excess
+of an overfill that reaches the totals in cycle *q* + 1 on that contract and
+side, is at most ``LIMIT``. That is the exposure after the edge that ends
+cycle *q* + 1 for either order of the fill and the order, apart from a host
+write of the position at that edge. ``a_entry_free`` asserts that the entry was
+neither open nor in the transmitter. Sums are formed at 52 bits, so they are
+exact.
 
 .. list-table::
    :header-rows: 1
@@ -125,32 +152,58 @@ so they are exact.
      - \|2 x ``price`` - (``book.bid_px`` + ``book.ask_px``)\| <= 2 x
        ``COLLAR`` of cycle *q*
    * - ``a_limit_kept``
-     - buy: position + open buy + ``qty`` <= ``LIMIT``, sell: - position +
-       open sell + ``qty`` <= ``LIMIT``, all of cycle *q* + 1
+     - the exposure above is at most ``LIMIT`` of cycle *q* + 1
    * - ``a_entry_free``
      - ``entry`` was free in cycle *q* + 1
 
-The register bus follows the protocol of the microarchitecture description: a
-request stays unchanged until its acknowledge and is withdrawn in the cycle
-after it. ``order_req_i.qty`` is held below 256, which keeps the order tables
-of the unit and of the checker within the solver's reach. Every other input,
-reset after the first cycle included, is free, and so are the written
-register values, so limits, positions and the collar take any value.
+A register request stays unchanged until its acknowledge, as the
+microarchitecture description requires, and the next request may follow at
+once (see below). ``order_req_i.qty`` and ``resp_i.size`` are held below 256, which
+keeps the order tables of the unit and of the checker within the solver's
+reach. Every other input, reset after the first cycle included, is free, and
+so are the written register values, so limits, positions and the collar take
+any value. The responses, the verdict broadcast and scoreboard, ``sent_i``
+and ``session_halt_i`` are free. The register-file macros of the response
+queue are cut out and their read data left free, so a response leaving the
+queue can carry any contents.
 
 The token bucket (check 9) is not modelled, so no assertion covers it. The
 order table model feeds only ``a_limit_kept`` and ``a_entry_free``, and
 those two run as a task of their own (``limit``), with the other six in the
-task ``checks``. No order can pass before ``MAX_SIZE``, ``LIMIT``,
-``BUCKET_DEPTH`` and ``TOKENS`` have been written, and a write takes three
-cycles of the protocol, so the first order is on ``order_o`` at step 14 at
-the earliest. The bound of 16 steps of ``checks`` therefore covers two
-cycles with passed orders (steps 14 and 15), and the bound of 15 steps of
-``limit`` covers one (step 14). Each further step took several times as long
-as the one before, and step 16 of ``checks`` and step 15 of ``limit`` were
-each still unsolved after ten minutes. No order can have passed before the
-one at step 14, so at that step the open quantities are zero and every entry
-is free. ``a_limit_kept`` is therefore exercised only with the position and
-the order's own quantity, and ``a_entry_free`` only on an empty table.
+task ``checks``.
+
+Each register write takes two cycles in the proof, because the wrapper lets a
+request follow the acknowledge of the one before, which the unit accepts
+although the host interface leaves a gap. No order can pass before
+``MAX_SIZE``, ``LIMIT``, ``BUCKET_DEPTH`` and ``TOKENS`` have been written, so
+the first order is on ``order_o`` at step 10. The cover ``c_order_after_fill``
+is reached at step 12 by an order passed at step 9, a fill of it judged at
+step 10 and a second order checked at step 11, in the cycle in which the fill
+reaches the totals. The 13 steps of ``limit`` therefore hold up to three
+passed orders, fills, closes and releases of the first ones, and the cycle
+in which a fill and an order meet. They do not hold an order checked after a
+fill has reached the totals, which needs step 13. In ``limit``, ``state`` and
+``reach`` the responses leaving the queue (whose read data is free) are held to
+sizes below 256 and to entries 0 to 3, and so are ``release_i``, ``sent_i``
+and the ``RELEASE`` command, because at most four orders can pass within the
+bound and they take entries 0 to 3.
+
+The 20 steps of ``checks`` hold ten cycles with passed orders (steps 10 to
+19).
+
+The task ``state`` asserts at every step that the unit's open quantities,
+positions, limits, order table flags, remaining quantities of open entries,
+pending releases and the response on its way to the totals equal those of
+the checker (``a_same_*``), and that the contract slots above the build's
+contracts stay zero. They need the unit's internal state, which the checker
+module does not see at the ports, so they and the cover exist in the wrapper
+only and have no concurrent form. The proof script connects the wrapper's
+copies of that state after flattening, because a hierarchical name cannot
+cross the two reads. These assertions are also the invariants of an
+induction proof of the limit. That proof (``mode prove``, depth 2 and 3, with
+both yices and bitwuzla) did not finish within 20 minutes and is not run.
+Step 13 of ``limit`` was still unsolved after 9 minutes with bitwuzla, and
+abc bmc3 had not finished step 12 after 8 minutes.
 
 Order transmitter
 -----------------
@@ -186,12 +239,15 @@ The wrapper assumes what the risk gate guarantees:
   transmitter,
 * the register bus follows its protocol.
 
-Register writes go only to ``TEMPLATE_LEN`` and ``MAX_FRAME_LEN``, so the
-frame and pad lengths take any value that the registers accept, while the
-template stays all zero and no field is patched. The FCS decision does not
-depend on the frame contents, and a CRC over symbolic template words was out
-of the solver's reach at a useful depth. ``kill_i``, ``tod_i``, the order
-contents and reset after the first cycle are free.
+Register writes go only to ``TEMPLATE_LEN``, ``MAX_FRAME_LEN``, ``HOST_LEN``
+and ``HOST_SEND``, so the frame and pad lengths take any value that the
+registers accept and host frames can start between orders, while the template
+and the host frame buffer stay all zero and no field is patched. The FCS
+decision does not depend on the frame contents, and a CRC over symbolic
+template words was out of the solver's reach at a useful depth. ``kill_i``,
+``order_req_valid_i``, ``tod_i``, ``rcv_ptr_i``, the order contents and reset
+after the first cycle are free, so the request look-ahead can hold a host
+frame back in any cycle or in none.
 
 With the port idle, the first order can arrive at step 3 and its report
 comes at step 14 at the earliest. An order queued behind a frame of the
