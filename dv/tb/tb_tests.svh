@@ -812,6 +812,7 @@ endtask
 `include "tb_review.svh"
 `include "tb_trading.svh"
 `include "tb_session.svh"
+`include "tb_session_regs.svh"
 `include "tb_host.svh"
 `include "tb_findings.svh"
 `include "tb_kalman.svh"
@@ -858,6 +859,7 @@ task automatic run_test(input string name);
     "session_done_cancel_reject": test_session_done_cancel_reject();
     "session_unknown_stale": test_session_unknown_stale();
     "session_segments": test_session_segments();
+    "session_registers": test_session_registers();
     "session_rst_fin": test_session_rst_fin();
     "session_bad_frames": test_session_bad_frames();
     "session_full_queue": test_session_full_queue();
