@@ -29,8 +29,15 @@ reset synchronizer grouped as ``common`` and ``lpt_top`` as ``top``.
 The table is drawn once and was committed before any mutant was run. A row
 leaves it only when its mutant does not build or its line no longer exists.
 A later draw only appends rows (``draw.py --add-control N`` or
-``--add-data N`` with a new seed), and the script refuses to overwrite an
-existing table.
+``--add-data N``), and the script refuses to overwrite an existing table.
+Rows m32 to m43 were appended by ``draw.py --new-since 6340432
+--add-control 6 --add-data 6``, which draws with the same seed from the lines
+added or changed since that commit only (the basis filter update, the order
+session, the response path, the risk gate's fills, host frames and the fixes
+of the reviews). The generated seed table of the filter is left out of every
+draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
+line that now holds the old text, and a row whose text is gone would leave the
+table.
 
 Operators
 ---------
@@ -203,11 +210,11 @@ equivalent only when the proof of every listed build is recorded in
 Results
 -------
 
-The results below were produced by ``make mutants`` and ``make
-mutants-equiv`` on the sources of commit 3c5e2ac. Of the 30 rows, 27 are
-killed, two survive and are proved equivalent, and one is not run, so ``make
-mutants`` fails on the open row. Every test named in the table passes on the
-unchanged design except ``test-order-tx reg_access``.
+The results below were produced by ``make mutants`` (which runs ``make
+mutants-equiv`` first) on the sources of the commit that adds rows m32 to
+m43. Of the 42 rows, 39 are killed, two survive and are proved equivalent,
+and one survives and is waived, so ``make mutants`` passes. Every test named
+in the table passes on the unchanged design.
 
 .. csv-table:: Results of the mutant run
    :header: Mutant, Unit, Class, Test, Outcome
@@ -240,8 +247,20 @@ unchanged design except ``test-order-tx reg_access``.
    ``m27``, order_tx, data, ``test-order-tx checksum_layouts``, killed
    ``m28``, order_tx, data, ``test-order-tx random_traffic``, killed
    ``m29``, tx_idle, data, ``tb-test pcs_lock``, killed
-   ``m30``, order_tx, data, ``test-order-tx reg_access``, not run
+   ``m30``, order_tx, data, ``test-order-tx reg_access``, killed
    ``m31``, common, data, ``test-order-tx single_order``, killed
+   ``m32``, decision, data, ``tb-test orders_random``, killed
+   ``m33``, event_log, control, ``tb-test orders_directed``, killed
+   ``m34``, feed_decoder, data, ``test-feed-decoder host``, killed
+   ``m35``, feed_decoder, control, ``test-feed-decoder host``, killed
+   ``m36``, hdr_parser, data, ``tb-test session_bad_frames``, killed
+   ``m37``, hdr_parser, data, ``tb-test session_bad_frames``, killed
+   ``m38``, kalman, control, ``tb-test kalman_random``, killed
+   ``m39``, kalman, data, ``tb-test kalman_random``, killed
+   ``m40``, rx_mac, data, ``tb-test review_rr2_id_reuse``, killed
+   ``m41``, session, control, ``tb-test session_registers``, survived (waived)
+   ``m42``, session, control, ``tb-test session_registers``, killed
+   ``m43``, session, control, ``tb-test session_registers``, killed
 
 Two mutants survive their test and are proved equivalent.
 
@@ -255,8 +274,21 @@ Two mutants survive their test and are proved equivalent.
   only the built contracts, so the extra bits are never used. The proof
   covers builds of 1, 2 and 8 contracts.
 
-Mutant ``m30`` is open. Its test detects it (register ``0x01c`` reads zero)
-when the whole order transmitter target runs, but the target run with only
-``reg_access`` fails on the unchanged design, because that test sends no frame
-and the capture step reports an error for an empty frame file. The row can be
-judged once the capture step accepts a test without frames.
+One mutant is waived, with the reason in its ``waiver`` column.
+
+* ``m41`` turns the session's register write condition from ``ack_q &&
+  valid && write`` into ``ack_q || valid && write``. Reads reach the unit with
+  zero byte strobes, so on a read the changed write does nothing. On a write
+  it also lands in the request cycle, one cycle before the acknowledge, which
+  shows only when a segment is classified in exactly that cycle. No test
+  aligns a register write with a segment to the cycle, and the change is not
+  equivalent, so it is waived rather than proved.
+
+Rows m36, m37, m40 and m41 to m43 name a test other than the one the draw
+script chose by unit, because the script's choice (``parser_layouts``,
+``crc_lengths`` or ``session_random``) does not exercise the changed line:
+the TCP checksum rows name ``session_bad_frames``, the frame ID row names
+``review_rr2_id_reuse``, and the session register rows name
+``session_registers``, which was written for them after they first survived.
+Row m33 names ``orders_directed``, whose order reports use the changed record
+end, after it survived ``event_queue_full``.

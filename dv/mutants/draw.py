@@ -15,6 +15,8 @@ SEED = "lapis"
 REMOVED = {
     "m17": ("rtl/lpt_reset_sync.sv", 19, "sync_q[Stages+1] indexes past the synchronizer and does not elaborate"),
 }
+# constant tables written by a generator, left out of the draw
+GENERATED = {"rtl/lpt_kalman_seed.sv"}
 COUNT_PER_CLASS = 15
 CAP_PER_UNIT = 3
 
@@ -27,6 +29,8 @@ UNITS = {
     "lpt_tx_idle": "tx_idle",
     "lpt_hdr_groups": "hdr_parser",
     "lpt_hdr_parser": "hdr_parser",
+    "lpt_hdr_tcp": "hdr_parser",
+    "lpt_tcp_session": "session",
     "lpt_tmpl_table": "feed_decoder",
     "lpt_feed_framer": "feed_decoder",
     "lpt_feed_extract": "feed_decoder",
@@ -34,6 +38,7 @@ UNITS = {
     "lpt_feed_faults": "feed_decoder",
     "lpt_feed_regs": "feed_decoder",
     "lpt_feed_decoder": "feed_decoder",
+    "lpt_feed_resp": "feed_decoder",
     "lpt_inst_lookup": "inst_lookup",
     "lpt_est_mul": "index_est",
     "lpt_est_acc": "index_est",
@@ -43,11 +48,18 @@ UNITS = {
     "lpt_fut_book": "fut_book",
     "lpt_kalman_obs": "kalman",
     "lpt_kalman": "kalman",
+    "lpt_kalman_engine": "kalman",
+    "lpt_kalman_mul": "kalman",
     "lpt_decision_mult": "decision",
     "lpt_decision_lane": "decision",
     "lpt_decision_regs": "decision",
     "lpt_decision": "decision",
     "lpt_risk_gate": "risk_gate",
+    "lpt_risk_regs": "risk_gate",
+    "lpt_risk_resp": "risk_gate",
+    "lpt_resp_queue": "risk_gate",
+    "lpt_event_queue": "event_log",
+    "lpt_log_queue": "event_log",
     "lpt_tx_regs": "order_tx",
     "lpt_tx_csum": "order_tx",
     "lpt_tx_frame": "order_tx",
@@ -90,7 +102,8 @@ TOP_TESTS = {
     "index_est": "orders_random",
     "memories": "orders_random",
     "fut_book": "orders_random",
-    "kalman": "orders_random",
+    "kalman": "kalman_random",
+    "session": "session_random",
     "decision": "orders_random",
     "risk_gate": "orders_directed",
     "order_tx": "orders_random",
@@ -605,7 +618,7 @@ def choose_test(unit, module, old):
 def collect(file_list):
     pool = []
     for path in open(file_list).read().split():
-        if not path.endswith(".sv") or path.endswith("_pkg.sv"):
+        if not path.endswith(".sv") or path.endswith("_pkg.sv") or path in GENERATED:
             continue
         module = os.path.basename(path)[:-3]
         if module not in UNITS:
