@@ -34,8 +34,12 @@ Rows m32 to m43 were appended by ``draw.py --new-since 6340432
 --add-control 6 --add-data 6``, which draws with the same seed from the lines
 added or changed since that commit only (the basis filter update, the order
 session, the response path, the risk gate's fills, host frames and the fixes
-of the reviews). The generated seed table of the filter is left out of every
-draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
+of the reviews). Because that draw placed no row in the transmitter or the risk gate,
+rows m44 to m51 were appended by two more draws of the same kind restricted to
+those units' files (``--files`` with a list of ``lpt_order_tx.sv`` and
+``lpt_tx_*.sv``, then of ``lpt_risk_gate.sv``, ``lpt_risk_regs.sv``,
+``lpt_risk_resp.sv`` and ``lpt_resp_queue.sv``, two control and two data lines
+each). The generated seed table of the filter is left out of every draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
 line that now holds the old text, and a row whose text is gone would leave the
 table.
 
@@ -100,6 +104,10 @@ Mutant ``m17`` (``rtl/lpt_reset_sync.sv`` line 19, ``sync_q[Stages-1]`` to
 it left the table. Its id is not reused, and its line is excluded from later
 draws. One data row (``m31``) was drawn in its place with
 ``draw.py --add-data 1 --seed lapis2``.
+
+Mutant ``m47`` (``rtl/lpt_tx_regs.sv`` line 461, ``host_buf_q[2*word+1]`` to
+``host_buf_q[2*word-1]``) indexes below the host frame buffer for word 0 and
+does not elaborate, so it left the table in the same way.
 
 Rows ``m05`` to ``m07`` and ``m12`` to ``m14`` moved up by one line when a
 line above them was removed from ``lpt_est_host`` and ``lpt_inst_lookup``, and
@@ -211,10 +219,11 @@ Results
 -------
 
 The results below were produced by ``make mutants`` (which runs ``make
-mutants-equiv`` first) on the sources of the commit that adds rows m32 to
-m43. Of the 42 rows, 39 are killed, two survive and are proved equivalent,
-and one survives and is waived, so ``make mutants`` passes. Every test named
-in the table passes on the unchanged design.
+mutants-equiv`` first) on the sources with rows m01 to m43, and by the same
+runner with ``--only`` for rows m44 to m51 on the sources that added them.
+Of the 49 rows, 45 are killed, two survive and are proved equivalent, and two
+survive and are waived, so ``make mutants`` passes. Every test named in the
+table passes on the unchanged design.
 
 .. csv-table:: Results of the mutant run
    :header: Mutant, Unit, Class, Test, Outcome
@@ -261,6 +270,13 @@ in the table passes on the unchanged design.
    ``m41``, session, control, ``tb-test session_registers``, survived (waived)
    ``m42``, session, control, ``tb-test session_registers``, killed
    ``m43``, session, control, ``tb-test session_registers``, killed
+   ``m44``, order_tx, data, ``test-order-tx host_patch_layouts``, killed
+   ``m45``, order_tx, control, ``test-order-tx host_patch_layouts``, killed
+   ``m46``, order_tx, control, ``test-order-tx host_patch_layouts``, killed
+   ``m48``, risk_gate, control, ``tb-test session_bad_frames``, survived (waived)
+   ``m49``, risk_gate, control, ``tb-test review_dr6_response_queue``, killed
+   ``m50``, risk_gate, data, ``tb-test session_bad_frames``, killed
+   ``m51``, risk_gate, data, ``tb-test session_done_cancel_reject``, killed
 
 Two mutants survive their test and are proved equivalent.
 
@@ -274,7 +290,8 @@ Two mutants survive their test and are proved equivalent.
   only the built contracts, so the extra bits are never used. The proof
   covers builds of 1, 2 and 8 contracts.
 
-One mutant is waived, with the reason in its ``waiver`` column.
+Two mutants are waived, the most the table allows, each with the reason in
+its ``waiver`` column.
 
 * ``m41`` turns the session's register write condition from ``ack_q &&
   valid && write`` into ``ack_q || valid && write``. Reads reach the unit with
@@ -283,6 +300,15 @@ One mutant is waived, with the reason in its ``waiver`` column.
   shows only when a segment is classified in exactly that cycle. No test
   aligns a register write with a segment to the cycle, and the change is not
   equivalent, so it is waived rather than proved.
+* ``m48`` resolves a new response group on a verdict of another frame in its
+  capture cycle instead of its own. A response is captured at most five
+  cycles after its frame's Terminate word reaches the MAC, and that frame's
+  verdict is broadcast six cycles after it, so no verdict of its own frame
+  falls in the capture cycle. Every other frame of the port ended before this
+  one started and had its verdict out earlier, so no other verdict falls there
+  while the frame is pending. The branch is out of reach at the top level but
+  not in the unit alone, so an equivalence proof of the unit would fail, and
+  the row is waived.
 
 Rows m36, m37, m40 and m41 to m43 name a test other than the one the draw
 script chose by unit, because the script's choice (``parser_layouts``,

@@ -14,6 +14,7 @@ SEED = "lapis"
 # rows that left the table because their mutant does not build, so their ids are never reused
 REMOVED = {
     "m17": ("rtl/lpt_reset_sync.sv", 19, "sync_q[Stages+1] indexes past the synchronizer and does not elaborate"),
+    "m47": ("rtl/lpt_tx_regs.sv", 461, "host_buf_q[2*word-1] indexes below the buffer for word 0 and does not elaborate"),
 }
 # constant tables written by a generator, left out of the draw
 GENERATED = {"rtl/lpt_kalman_seed.sv"}
