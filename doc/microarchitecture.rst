@@ -143,44 +143,66 @@ stamps (648 bits) and noise parameters (768 bits) are arrays of their own, so
 each stays below the 4,096 bits at which an array moves behind the RAM
 wrapper. The update engine and the host read them through plain
 multiplexers. The round-robin pick, the take from the ready slot and the
-latching of the observation happen in the start cycle. ``lpt_kalman_engine``
-then loads the state, forms the interval in two cycles (second and nanosecond
-differences, then a table of whole seconds and the clamp) and runs 16 steps of
-9 cycles each.
+latching of the observation happen in the start cycle *s*.
+``lpt_kalman_engine`` loads the state in *s* + 1 and forms the interval in two
+cycles (second and nanosecond differences, then a table of whole seconds and
+the clamp). From then on a fixed schedule issues each product to
+``lpt_kalman_mul`` as soon as its operands are in registers.
 
-.. list-table:: Cycles of one step
+``lpt_kalman_mul`` takes a 64 x 64 signed product and an addend every cycle
+and returns the 128-bit sum five cycles after the operands are presented. It
+registers the operands, forms 16 partial products of 17 x 17 bits from 16-bit
+limbs, adds them in four rows, adds the rows in pairs together with the addend
+and adds the pairs. Every add is at most 98 bits wide and has at most three
+operands, because the 128-bit accumulate of the earlier multiplier was the
+filter's slowest path. The engine gives the rounding constant of each step's
+shift as the addend, so the rounding costs no add of its own. A product
+presented in cycle *i* is in the product register in *i* + 5, is shifted and
+limited to a term in a register in *i* + 6, and the term is added to its state
+value and written at the edge that ends *i* + 6.
+
+``lpt_kalman_recip`` forms the mantissa and the shift *h* from *S*, reads the
+seed and runs the two iterations, with a multiply stage and an add stage for
+each of steps 6 to 9. Its multiplies are at most 17 x 24 bits. It takes an
+operand every cycle and returns *r2* and *h* 11 cycles later.
+
+.. list-table:: Schedule of one update
    :header-rows: 1
 
-   * - Phase
+   * - Cycle
      - Work
-   * - 0 to 3
-     - the four limb passes of the product enter the multiplier
-   * - 4 to 6
-     - the passes drain
-   * - 7
-     - the product is shifted and limited to a term
-   * - 8
-     - the term is added to its state value and written back
+   * - *s* + 1
+     - state, parameters and last stamp loaded
+   * - *s* + 2, *s* + 3
+     - interval
+   * - *s* + 4 to *s* + 7
+     - steps 1, 2, 3 and 5 issued
+   * - *s* + 11
+     - *P01* of step 1 ready, *u* registered
+   * - *s* + 12
+     - step 4 issued, *y* registered from the predicted level
+   * - *s* + 19
+     - *S* formed from the predicted *P00* and issued to the reciprocal
+   * - *s* + 30, *s* + 31
+     - steps 10 and 11 issued
+   * - *s* + 36 to *s* + 40
+     - steps 12 to 16 issued
+   * - *s* + 46
+     - last write-back (step 16)
+   * - *s* + 47
+     - cycle *u*, the state is written to the contract
 
-``lpt_kalman_mul`` is the only multiplier. It multiplies two 33-bit signed
-limbs, split into four partial products of at most 17 x 17 bits in its first
-stage, adds them in the second and accumulates the pass at weight 0, 2^32 or
-2^64 in a 128-bit accumulator in the third. The rounding constant of the
-step's shift is loaded into the accumulator with the first pass, so the
-rounding costs no extra add. A 64 x 64 product is exact after four passes.
-
-Work without a product runs in the idle phases of a step that follows its
-inputs. The innovation is formed in the write phase of step 3, and the
-variance, its leading-one position, the mantissa and the seed take phases 0
-to 3 of step 5. Each step reads only values written by an earlier step's phase
-8, so no step needs a bypass. The 16-step sequence is fixed, so the update is
-4 + 16 x 9 + 1 = 149 cycles long whatever the values, and a zero innovation
-variance only masks the write-back of steps 12 to 16.
+The length is set by the chain of dependent work: the interval, step 1, the
+sum *u*, step 4, *S* and the reciprocal, the gains, and the five last products
+issued back to back. Steps 2, 3 and 5 and the innovation run beside it. Step
+16 reads the predicted *P01* in *s* + 40, before step 15 writes the new one at
+the edge that ends *s* + 45. A zero *S* only masks the write-back of steps 12
+to 16.
 
 The engine rounds its working level to Q48.16 every cycle, one cycle behind
 it, but ``lpt_kalman`` copies that rounding to ``basis_o`` only together with
 the state, at the edge that ends cycle *u*. The level has been final since
-step 12 by then. Decisions of cycle *u* and earlier use the previous snapshot
+*s* + 43 by then. Decisions of cycle *u* and earlier use the previous snapshot
 and decisions of cycle *u* + 1 and later the new one, so no value from inside
 an update is ever published. An initialization acknowledged in cycle *w*
 publishes in the same way, with *u* = *w*.

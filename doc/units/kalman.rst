@@ -275,17 +275,17 @@ steps before it. *L*, *D*, *P00*, *P01* and *P11* start as the stored state.
        min(*P00* + *R* x 2^24, 2^63 - 1), and *y* = sat_64(rnd(*z* x 2^32 -
        *L*, 16))
    * - 6
-     - *x* x *r0*
-     - *e* = sat_64(2^64 - *x* x *r0*)
+     - *a* x *r0*
+     - *e1* = 2^34 - *a* x *r0*
    * - 7
-     - *r0* x *e*
-     - *r1* = sat_64(*r0* + sat_64(rnd(*r0* x *e*, 64)))
+     - *r0* x *e1*
+     - *r1* = *r0* x 2^14 + rnd(*r0* x *e1*, 20)
    * - 8
      - *x* x *r1*
-     - *e* = sat_64(2^64 - *x* x *r1*)
+     - *e2* = floor((2^56 - *x* x *r1*) / 2^20)
    * - 9
-     - *r1* x *e*
-     - *r2* = sat_64(*r1* + sat_64(rnd(*r1* x *e*, 64)))
+     - *r1* x *e2*
+     - *r2* = *r1* x 2^8 + rnd(*r1* x *e2*, 28)
    * - 10
      - *P00* x *r2*
      - *K0* = min(rnd(*P00* x *r2*, 32 - *h*), 2^62)
@@ -318,15 +318,48 @@ steps need no other limit.
 The gain divides by *S* through a reciprocal of its mantissa. With *b* the
 index of the most significant set bit of *S*, the shift is *h* = 62 - *b* (0
 to 62), the mantissa is *x* = floor(*S* x 2^*h* / 2^30), between 2^32 and
-2^33 - 1, and the reciprocal *r* of *x* is held at scale 2^-32, so *x* x *r*
-is near 2^64. The seed is *r0* = *T*[*i*] x 2^22, where *i* is bits 31:24 of
-*x* and
+2^33 - 1, and the reciprocal *r2* of *x* is held at scale 2^-32, so *x* x *r2*
+is near 2^64. The seed *r0* = *T*[*i*] is read from a table at *i*, bits 31:24
+of *x*, where
 
 *T*[*i*] = floor((2^20 + 513 + 2 *i*) / (2 (513 + 2 *i*)))
 
-is 2^19 / (513 + 2 *i*) rounded to nearest, a 10-bit value from 513 to 1022.
-Two Newton-Raphson iterations (steps 6 to 9) follow. *K0* is the level gain at
-scale 2^-62 and *K1* the drift gain at scale 2^-72 per nanosecond.
+is 2^19 / (513 + 2 *i*) rounded to nearest, a 10-bit value from 513 to 1022,
+at scale 2^-10. Two Newton-Raphson iterations (steps 6 to 9) follow, each at
+the precision that it needs. The first takes only the upper 25 bits of the
+mantissa, *a* = floor(*x* / 2^8), and gives *r1* at scale 2^-24. The second
+takes the whole mantissa, keeps the residual *e2* at scale 2^-36 and gives
+*r2*. *K0* is the level gain at scale 2^-62 and *K1* the drift gain at scale
+2^-72 per nanosecond.
+
+Every value of steps 6 to 9 stays within the range below for every mantissa
+from 2^32 to 2^33 - 1, so these steps need no limit. The ranges were found by
+running the four steps on every mantissa.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Range
+     - Width
+   * - *r0*
+     - 513 to 1022
+     - 10, unsigned
+   * - *a*
+     - 2^24 to 2^25 - 1
+     - 25, unsigned
+   * - *e1*
+     - -39,844,936 to 40,763,392
+     - 27, signed
+   * - *r1*
+     - 8,388,576 to 16,777,152
+     - 24, unsigned
+   * - *e2*
+     - -6,117 to 388,534
+     - 20, signed
+   * - *r2*
+     - 2^31 to 2^32
+     - 33, unsigned
 
 When *S* is zero (zero level variance and zero *R*), *K0* and *K1* are zero
 and steps 6 to 16 leave the predicted state as it is. With all noise
@@ -352,10 +385,9 @@ the nearest double (exactly, when each value has at most 53 significant bits):
 in ticks and nanoseconds. Its published basis is its level rounded to the
 nearest Q48.16 value.
 
-The reciprocal *r2* is within 2^-31.9 of 2^64 / *x*, relative to it, at both
-ends of every seed interval and at 200,000 random mantissas, and the mantissa
-drops less than 2^-32 of *S*, so the gains carry a relative error of about
-2^-31. The fixed-point snapshot is required to stay within 2 LSB of the
+The reciprocal *r2* is within 2^-31.8 of 2^64 / *x*, relative to it, for
+every mantissa, and the mantissa drops less than 2^-32 of *S*, so the gains
+carry a relative error of about 2^-31. The fixed-point snapshot is required to stay within 2 LSB of the
 reference filter's published basis while the innovation stays within 2^12
 ticks, *S* between 2^-16 and 2^8 ticks squared, *P11* at most 2^-50 ticks
 squared per nanosecond squared and the drift within 2^-18 ticks per
@@ -366,7 +398,7 @@ because both use the same index term.
 Update engine
 ^^^^^^^^^^^^^
 
-The engine runs one update at a time, and every update takes exactly 149
+The engine runs one update at a time, and every update takes exactly 48
 cycles. In a cycle *s* in which it is free, it starts an update of the first
 contract, in round-robin order from the contract after the one it started
 last (contract 0 after reset), whose ready slot holds an observation and whose
@@ -374,15 +406,33 @@ last (contract 0 after reset), whose ready slot holds an observation and whose
 edge that ends cycle *s*. An observation that becomes ready at that edge stays
 in the slot. The update reads the state and the last stamp at the edge that
 ends cycle *s* + 1, and writes the new state, the last stamp and the snapshot
-at the edge that ends cycle *u* = *s* + 148, so the snapshot is on
-``basis_o`` and used by decisions from cycle *s* + 149 on. The engine is free
-again in cycle *s* + 149.
+at the edge that ends cycle *u* = *s* + 47, so the snapshot is on ``basis_o``
+and used by decisions from cycle *s* + 48 on. The engine is free again in
+cycle *s* + 48. The length does not depend on the values, and a zero *S* only
+keeps steps 12 to 16 from writing.
+
+.. list-table:: Update engine bounds
+   :header-rows: 1
+
+   * - Bound
+     - Cycles
+   * - update length, cycles *s* to *u*
+     - 48
+   * - from the ready edge of cycle *x* to the start, any load
+     - at most 48 x ``NumContracts``
+   * - from the ready edge of cycle *x* to the snapshot on ``basis_o``, any
+       load
+     - at most 48 x (``NumContracts`` + 1)
+   * - every contract ready at the edge that ends cycle *x*, engine free:
+       last write *u*
+     - *x* + 48 x ``NumContracts`` (*x* + 384 for 8 contracts)
 
 An observation that becomes ready at the edge that ends cycle *x* can start in
-cycle *x* + 1 at the earliest. With every contract busy, it starts by cycle *x*
-+ 149 x ``NumContracts`` and its snapshot is on ``basis_o`` by cycle *x* + 149
-x (``NumContracts`` + 1), unless a newer observation of the same contract
-replaces it in the ready slot first.
+cycle *x* + 1 at the earliest. The bounds hold unless a newer observation of
+the same contract replaces it in the ready slot first. When every contract
+becomes ready at the same edge and the engine is free, the updates start in
+cycles *x* + 1, *x* + 49 and so on, in round-robin order, and the last one
+writes within eight update lengths in the full build.
 
 An initialization of the contract under update, acknowledged in any cycle from
 *s* to *u*, cancels the update. The update then writes nothing, its
