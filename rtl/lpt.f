@@ -34,6 +34,7 @@ rtl/lpt_fut_book.sv
 rtl/lpt_kalman_obs.sv
 rtl/lpt_kalman_seed.sv
 rtl/lpt_kalman_mul.sv
+rtl/lpt_kalman_recip.sv
 rtl/lpt_kalman_engine.sv
 rtl/lpt_kalman.sv
 rtl/lpt_decision_mult.sv

@@ -1,172 +1,123 @@
 module lpt_kalman_mul #(
     parameter int unsigned OperandW = 64,
-    parameter int unsigned AccW     = 128
+    parameter int unsigned ProductW = 128
 ) (
     input  logic                       clk,
     input  logic                       rst_ni,
-    input  logic                       issue_i,
-    input  logic                       first_i,
-    input  logic        [         1:0] pass_i,
+    input  logic                       valid_i,
     input  logic signed [OperandW-1:0] a_i,
     input  logic signed [OperandW-1:0] b_i,
-    input  logic        [    AccW-1:0] preload_i,
-    output logic signed [    AccW-1:0] acc_o
+    input  logic signed [OperandW-1:0] addend_i,
+    output logic                       valid_o,
+    output logic signed [ProductW-1:0] product_o
 );
 
-  localparam int unsigned LimbW = OperandW / 2;
-  localparam int unsigned PartW = LimbW + 1;
-  localparam int unsigned HalfW = LimbW / 2;
-  localparam int unsigned TopW = PartW - HalfW;
-  localparam int unsigned ProductW = 2 * PartW;
+  localparam int unsigned LimbW = 16;
+  localparam int unsigned NumLimbs = OperandW / LimbW;
+  localparam int unsigned PartW = 2 * (LimbW + 1);
+  localparam int unsigned RowW = PartW + (NumLimbs - 1) * LimbW;
+  localparam int unsigned PairW = RowW + LimbW;
+  localparam int unsigned Latency = 5;
 
-  // pass 0 low x low, 1 low x high, 2 high x low, 3 high x high
-  logic signed [PartW-1:0] limb_a;
-  logic signed [PartW-1:0] limb_b;
+  if (OperandW != 4 * LimbW) begin : g_width_check
+    $error("the multiplier adds four rows of 16-bit limbs");
+  end
+
+  // valid through the stages
+  logic [Latency-1:0] valid_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Latency-2:0], valid_i};
+    end
+  end
+
+  assign valid_o = valid_q[Latency-1];
+
+  // operands
+  logic signed [OperandW-1:0] a_q;
+  logic signed [OperandW-1:0] b_q;
+  logic signed [OperandW-1:0] addend_q;
+
+  always_ff @(posedge clk) begin
+    a_q      <= a_i;
+    b_q      <= b_i;
+    addend_q <= addend_i;
+  end
+
+  // limbs, the top one signed and the others zero-extended
+  logic signed [LimbW:0] limb_a[NumLimbs];
+  logic signed [LimbW:0] limb_b[NumLimbs];
 
   always_comb begin
-    if (pass_i[1]) begin
-      limb_a = {a_i[OperandW-1], a_i[OperandW-1:LimbW]};
-    end else begin
-      limb_a = {1'b0, a_i[LimbW-1:0]};
-    end
-    if (pass_i[0]) begin
-      limb_b = {b_i[OperandW-1], b_i[OperandW-1:LimbW]};
-    end else begin
-      limb_b = {1'b0, b_i[LimbW-1:0]};
+    for (int i = 0; i < NumLimbs; i++) begin
+      if (i == NumLimbs - 1) begin
+        limb_a[i] = {a_q[OperandW-1], a_q[i*LimbW+:LimbW]};
+        limb_b[i] = {b_q[OperandW-1], b_q[i*LimbW+:LimbW]};
+      end else begin
+        limb_a[i] = {1'b0, a_q[i*LimbW+:LimbW]};
+        limb_b[i] = {1'b0, b_q[i*LimbW+:LimbW]};
+      end
     end
   end
 
-  // issue register
-  logic                    issue_q;
-  logic                    first_q;
-  logic        [      1:0] pass_q;
-  logic signed [PartW-1:0] limb_a_q;
-  logic signed [PartW-1:0] limb_b_q;
-  logic        [ AccW-1:0] preload_q;
+  // partial products
+  logic signed [   PartW-1:0] part_q        [NumLimbs][NumLimbs];
+  logic signed [OperandW-1:0] part_addend_q;
 
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_q <= 1'b0;
-    end else begin
-      issue_q <= issue_i;
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NumLimbs; i++) begin
+      for (int j = 0; j < NumLimbs; j++) begin
+        part_q[i][j] <= limb_a[i] * limb_b[j];
+      end
+    end
+    part_addend_q <= addend_q;
+  end
+
+  // one row per limb of a
+  logic signed [    RowW-1:0] row          [NumLimbs];
+  logic signed [    RowW-1:0] row_q        [NumLimbs];
+  logic signed [OperandW-1:0] row_addend_q;
+
+  always_comb begin
+    for (int i = 0; i < NumLimbs; i++) begin
+      row[i] = '0;
+      for (int j = 0; j < NumLimbs; j++) begin
+        row[i] = row[i] + (RowW'(part_q[i][j]) <<< (j * LimbW));
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue_i) begin
-      first_q   <= first_i;
-      pass_q    <= pass_i;
-      limb_a_q  <= limb_a;
-      limb_b_q  <= limb_b;
-      preload_q <= preload_i;
-    end
+    row_q        <= row;
+    row_addend_q <= part_addend_q;
   end
 
-  // stage 1, four partial products of at most 17 x 17 bits
-  logic signed [   TopW-1:0] a_high;
-  logic signed [   TopW-1:0] b_high;
-  logic signed [    HalfW:0] a_low;
-  logic signed [    HalfW:0] b_low;
-  logic signed [ 2*TopW-1:0] part_hh;
-  logic signed [ 2*TopW-1:0] part_hl;
-  logic signed [ 2*TopW-1:0] part_lh;
-  logic        [2*HalfW-1:0] part_ll;
-
-  assign a_high = limb_a_q[PartW-1:HalfW];
-  assign b_high = limb_b_q[PartW-1:HalfW];
-  assign a_low  = {1'b0, limb_a_q[HalfW-1:0]};
-  assign b_low  = {1'b0, limb_b_q[HalfW-1:0]};
-
-  logic                      stage1_q;
-  logic                      stage1_first_q;
-  logic        [        1:0] stage1_pass_q;
-  logic        [   AccW-1:0] stage1_preload_q;
-  logic signed [ 2*TopW-1:0] part_hh_q;
-  logic signed [ 2*TopW-1:0] part_hl_q;
-  logic signed [ 2*TopW-1:0] part_lh_q;
-  logic        [2*HalfW-1:0] part_ll_q;
-
-  assign part_hh = a_high * b_high;
-  assign part_hl = a_high * b_low;
-  assign part_lh = a_low * b_high;
-  assign part_ll = limb_a_q[HalfW-1:0] * limb_b_q[HalfW-1:0];
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage1_q <= 1'b0;
-    end else begin
-      stage1_q <= issue_q;
-    end
-  end
+  // rows in pairs, the addend with the low pair
+  logic signed [PairW-1:0] pair_low_q;
+  logic signed [PairW-1:0] pair_high_q;
 
   always_ff @(posedge clk) begin
-    if (issue_q) begin
-      stage1_first_q   <= first_q;
-      stage1_pass_q    <= pass_q;
-      stage1_preload_q <= preload_q;
-      part_hh_q        <= part_hh;
-      part_hl_q        <= part_hl;
-      part_lh_q        <= part_lh;
-      part_ll_q        <= part_ll;
-    end
+    pair_low_q  <= PairW'(row_q[0]) + (PairW'(row_q[1]) <<< LimbW) + PairW'(row_addend_q);
+    pair_high_q <= PairW'(row_q[2]) + (PairW'(row_q[3]) <<< LimbW);
   end
 
-  // stage 2, sum of the partial products
-  logic signed [ProductW-1:0] product;
-
-  assign product = (ProductW'(part_hh_q) <<< (2 * HalfW))
-                 + (ProductW'(part_hl_q) <<< HalfW)
-                 + (ProductW'(part_lh_q) <<< HalfW)
-                 + ProductW'($signed(
-      {1'b0, part_ll_q}
-  ));
-
-  logic                       stage2_q;
-  logic                       stage2_first_q;
-  logic        [         1:0] stage2_pass_q;
-  logic        [    AccW-1:0] stage2_preload_q;
+  // sum of the pairs
   logic signed [ProductW-1:0] product_q;
 
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage2_q <= 1'b0;
-    end else begin
-      stage2_q <= stage1_q;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (stage1_q) begin
-      stage2_first_q   <= stage1_first_q;
-      stage2_pass_q    <= stage1_pass_q;
-      stage2_preload_q <= stage1_preload_q;
-      product_q        <= product;
-    end
+    product_q <= ProductW'(pair_low_q) + (ProductW'(pair_high_q) <<< (2 * LimbW));
   end
 
-  // stage 3, accumulate at the weight of the pass
-  logic signed [AccW-1:0] weighted;
-  logic signed [AccW-1:0] acc_q;
-
-  always_comb begin
-    unique case (stage2_pass_q)
-      2'd0: weighted = AccW'(product_q);
-      2'd3: weighted = AccW'(product_q) <<< (2 * LimbW);
-      default: weighted = AccW'(product_q) <<< LimbW;
-    endcase
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage2_q) begin
-      acc_q <= (stage2_first_q ? $signed(stage2_preload_q) : acc_q) + weighted;
-    end
-  end
-
-  assign acc_o = acc_q;
+  assign product_o = product_q;
 
   // assertions
-  a_first_on_pass_zero :
-  assert property (@(posedge clk) disable iff (!rst_ni) issue_i && first_i |-> pass_i == 2'd0)
-  else $error("product started on a later pass");
+  a_product_exact :
+  assert property (@(posedge clk) disable iff (!rst_ni) valid_i |-> ##(Latency) product_o == $past(
+      ProductW'(a_i) * ProductW'(b_i) + ProductW'(addend_i), Latency
+  ))
+  else $error("product differs from the exact sum");
 
 endmodule
