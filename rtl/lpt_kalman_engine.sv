@@ -151,7 +151,8 @@ module lpt_kalman_engine
     end
   end
 
-  // reciprocal results, ready in the cycle the level gain issues
+  // the reciprocal's output changes every cycle, so the level gain takes it
+  // straight from the unit and the drift gain from the copy taken then
   logic                   recip_valid;
   logic  [    RecipW-1:0] recip;
   logic  [NormShiftW-1:0] recip_norm_shift;
@@ -407,7 +408,9 @@ module lpt_kalman_engine
   assign variance = variance_sum[ValueW:ValueW-1] != 2'b00 ? MaxValue : variance_sum[ValueW-1:0];
 
   lpt_kalman_recip #(
-      .OperandW(ValueW - 1)
+      .OperandW(ValueW - 1),
+      .RecipW  (RecipW),
+      .ShiftW  (NormShiftW)
   ) u_recip (
       .clk      (clk),
       .rst_ni   (rst_ni),

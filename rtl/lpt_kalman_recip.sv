@@ -1,17 +1,22 @@
 module lpt_kalman_recip #(
-    parameter int unsigned OperandW = 63
+    parameter int unsigned OperandW = 63,
+    parameter int unsigned RecipW   = 33,
+    parameter int unsigned ShiftW   = 6
 ) (
     input  logic                clk,
     input  logic                rst_ni,
     input  logic                valid_i,
     input  logic [OperandW-1:0] operand_i,
     output logic                valid_o,
-    output logic [        32:0] recip_o,
-    output logic [         5:0] shift_o
+    output logic [  RecipW-1:0] recip_o,
+    output logic [  ShiftW-1:0] shift_o
 );
 
   localparam int unsigned Latency = 11;
-  localparam int unsigned ShiftW = 6;
+
+  if (OperandW != 63 || RecipW != 33 || ShiftW != 6) begin : g_width_check
+    $error("the iterations are sized for a 63-bit operand");
+  end
   localparam int unsigned MantissaW = 33;
   localparam int unsigned SeedW = 10;
   localparam int unsigned CoarseW = 25;
@@ -19,7 +24,6 @@ module lpt_kalman_recip #(
   localparam int unsigned FirstW = 24;
   localparam int unsigned ResidualW = 40;
   localparam int unsigned FineW = 20;
-  localparam int unsigned RecipW = 33;
   localparam int unsigned HalfW = 12;
   localparam int unsigned LowW = 16;
 
