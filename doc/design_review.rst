@@ -6,7 +6,8 @@ reviewers who had no part in it. Each finding below came with a failing case
 worked through the plan, and each was fixed in the plan before the RTL was
 written. A second review of the plan added SR-1 to SR-5, and a review of the
 design added CR-1 to CR-4, each fixed in the specification and the RTL. A
-later review of the design added the RR findings. The last column names
+later review of the design added the RR findings, and the review of the
+change to the filter engine added the FR findings. The last column names
 the test or run that would fail on the old behaviour. A bare name is a test of
 ``make tb-test``, and the others name their make target.
 
@@ -240,3 +241,40 @@ the test or run that would fail on the old behaviour. A bare name is a test of
        control block with sync header 2'b01, and keep it in the first cycle
        after reset.
      - ``test-order-tx`` test ``reset_idle``, ``review_rr6_reset_idle``
+   * - FR-1
+     - Long frames arrive back to back, and each frame's observation of a
+       contract is taken about 30 cycles after the verdict of the one
+       before and waits about 160 cycles for its own. With one slot per
+       contract the newest observation is almost always waiting when the
+       engine comes to the contract, so its basis never updates.
+     - high
+     - Two slots per contract. The ready slot holds the newest observation
+       whose verdicts are all good, and only it can be scheduled. The
+       pending slot holds the newest one still waiting.
+     - ``review_fr1_ready_slot``
+   * - FR-2
+     - Observations of one contract 100 ns apart replace each other while
+       the engine is busy, and the update 1.3 us after the last applied one
+       uses an interval of 100 ns, so drift and process noise are
+       undercounted 13 times.
+     - high
+     - The interval runs from the stamp of the observation applied by the
+       contract's last completed update.
+     - ``review_fr2_coalesced_interval``
+   * - FR-3
+     - A host initialization 20 cycles into an update of the same contract
+       is overwritten by the update's write-back, and a read of the state
+       over 15 bus reads that spans a write-back is torn.
+     - medium
+     - An initialization cancels the write-back of an update in progress on
+       its contract. A capture command copies the whole state in one cycle.
+     - ``review_fr3_init_read``
+   * - FR-4
+     - A cash price with a bad FCS moves the index term, and good futures
+       frames observe the mid against it before and after its verdict, so
+       the basis absorbs the error and fair value is off once the host has
+       reloaded the price.
+     - high
+     - An observation waits for the verdicts of every frame pending at its
+       decision, and none is taken while a fault blocks the contract.
+     - ``review_fr4_bad_cash``

@@ -8,7 +8,10 @@ import "DPI-C" function longint lpt_model_kalman_value(input longint now, input 
 import "DPI-C" function real lpt_model_kalman_accuracy(input int which);
 `endif
 
+// update length, and the cycles from ready to the last snapshot with every contract ready at once
 localparam int KalUpdateCycles = 149;
+localparam int KalAllContractsCycles = KalUpdateCycles * (Cfg.NumContracts + 1);
+localparam int NumKalWords = 15;
 localparam logic signed [63:0] KalNever = 64'sh7FFF_FFFF_FFFF_FFFF;
 
 // the model is asked two cycles back, so that every write of the current cycles has reached it
@@ -423,83 +426,119 @@ task automatic test_kalman_coalesce();
   kal_expect_state(0, "coalesce state");
 endtask
 
-// every contract ready in one cycle: round-robin updates, the last snapshot within the specified bound
-task automatic test_kalman_all_contracts();
-  feed_msg_t msgs[$];
-  lpt_tb_frame f;
-  longint polls[$];
-  logic signed [63:0] seen_values[$];
-  longint first_new = -1;
-  longint end_block;
-  longint ready_cycle;
-  longint bound;
-  int last = Cfg.NumContracts - 1;
-  logic signed [63:0] old_basis;
-  logic signed [63:0] value;
-  kal_start();
-  for (int c = 1; c < Cfg.NumContracts; c++) begin
+// books and fair value of contracts 1 and up, on instruments 16 apart
+task automatic kal_add_contracts(input int contracts);
+  for (int c = 1; c < contracts; c++) begin
     reg_write("book", $sformatf("C%0d_INST_ID", c), FutId + 32'(16 * c));
     reg_write("book", $sformatf("C%0d_VALID", c), 1);
     reg_write("decision", $sformatf("C%0d_INDEX", c), {18'h0, 6'd0, 5'h0, 3'(TradeIndex)});
     reg_write("decision", $sformatf("C%0d_RATIO", c), 32'h0100_0000);
   end
-  for (int c = 0; c < Cfg.NumContracts; c++) begin
+endtask
+
+// one BASIS_LO read, with the cycles in which it was posted and answered
+task automatic kal_poll_basis(input int contract, output logic [31:0] low, output longint posted,
+                              output longint answered);
+  posted = cycle;
+  reg_read("kalman", $sformatf("C%0d_BASIS_LO", contract), low);
+  answered = cycle;
+endtask
+
+// every contract ready in one cycle: the update length and the last snapshot against the specified bounds
+task automatic test_kalman_all_contracts();
+  feed_msg_t msgs[$];
+  lpt_tb_frame f;
+  int contracts = Cfg.NumContracts;
+  longint changed_lo[MaxContracts];
+  longint changed_hi[MaxContracts];
+  longint ready_cycle;
+  longint last_write;
+  longint length_lo;
+  longint length_hi;
+  longint model_length;
+  longint last_bound;
+  logic [31:0] old_low[MaxContracts];
+  logic signed [63:0] value;
+  kal_start();
+  kal_add_contracts(contracts);
+  for (int c = 0; c < contracts; c++) begin
     kal_params(c, 32'h0001_0000, 32'h0, 32'h0100_0000);
-    kal_init(c, kal_ticks(-c), 0, kal_ticks(4), 0, 0);
+    kal_init(c, kal_ticks(-1 - c), 0, kal_ticks(4), 0, 0);
   end
   reg_write("kalman", "FREEZE", 0);
-  kal_read_basis(last, old_basis);
+  for (int c = 0; c < contracts; c++) begin
+    kal_read_basis(c, value);
+    old_low[c] = value[31:0];
+  end
 
   // the frame stays open past the last capture, so every observation becomes ready at its verdict
-  for (int c = 0; c < Cfg.NumContracts; c++) begin
+  for (int c = 0; c < contracts; c++) begin
     msgs.push_back(trade_futures(FutId + 32'(16 * c), 0, 1000 + c, 50));
     msgs.push_back(trade_futures(FutId + 32'(16 * c), 1, 1010 + c, 40));
   end
   for (int i = 0; i < 4; i++) msgs.push_back(filler(40));
   send_feed(FutPort, msgs);
   f = sent_feed[sent_feed.size() - 1];
+  wait_frame_start(f);
+
+  // contracts start in round-robin order from contract 0 after reset, so poll each in turn until its snapshot
+  // changes. The change lies after the post of the last unchanged read and by the answer of the first changed
+  // one, and after the change of the contract before.
+  for (int c = 0; c < contracts; c++) begin
+    logic [31:0] low = old_low[c];
+    longint posted;
+    longint answered;
+    int guard = 0;
+    changed_lo[c] = (c == 0) ? f.start_cycle() : changed_lo[c-1];
+    while (low === old_low[c] && guard++ < 2000) begin
+      kal_poll_basis(c, low, posted, answered);
+      if (low === old_low[c]) changed_lo[c] = posted;
+    end
+    changed_hi[c] = answered;
+    if (low === old_low[c]) fail($sformatf("all contracts: contract %0d snapshot never changed", c));
+  end
   wait_serdes_idle(FutPort);
-
-  // poll the last contract's snapshot until it changes
-  end_block = f.end_cycle();
-  for (int guard = 0; guard < 2000 && first_new < 0; guard++) begin
-    longint start = cycle;
-    kal_read_basis(last, value);
-    polls.push_back(start);
-    seen_values.push_back(value);
-    if (value !== old_basis) first_new = start;
-  end
   kal_wait_idle();
-  for (int c = 0; c < Cfg.NumContracts; c++) kal_expect_basis(c, $sformatf("all contracts, contract %0d", c));
+  for (int c = 0; c < contracts; c++) kal_expect_basis(c, $sformatf("all contracts, contract %0d", c));
   kal_expect_counters("all contracts");
-  for (int c = 0; c < Cfg.NumContracts; c++) begin
+
+  // the same ready cycle for every contract, and the snapshot writes of the model in the polled brackets
+  ready_cycle = kal_model_value(0, 4);
+  for (int c = 0; c < contracts; c++) begin
     longint u = kal_model_value(c, 0);
-    note($sformatf("all contracts: contract %0d snapshot written in cycle %0d, %0d after the frame's last block",
-                   c, u, u - end_block));
+    if (kal_model_value(c, 4) != ready_cycle)
+      fail($sformatf("all contracts: contract %0d ready in cycle %0d, contract 0 in %0d", c, kal_model_value(c, 4),
+                     ready_cycle));
+    if (u + 1 < changed_lo[c] || u + 1 > changed_hi[c])
+      fail($sformatf("all contracts: contract %0d snapshot changed between cycles %0d and %0d, model writes it in %0d",
+                     c, changed_lo[c], changed_hi[c], u));
+    note($sformatf("all contracts: contract %0d snapshot seen between %0d and %0d cycles after ready, model %0d", c,
+                   changed_lo[c] - ready_cycle, changed_hi[c] - ready_cycle, u + 1 - ready_cycle));
   end
 
-  // bound of the specification from the cycle the observations became ready, read to within one poll
-  ready_cycle = kal_model_value(last, 4);
-  for (int c = 0; c < Cfg.NumContracts; c++)
-    if (kal_model_value(c, 4) != ready_cycle)
-      fail($sformatf("all contracts: contract %0d ready in cycle %0d, contract %0d in %0d", c,
-                     kal_model_value(c, 4), last, ready_cycle));
-  bound = ready_cycle + KalUpdateCycles * (Cfg.NumContracts + 1);
-  if (first_new < 0) fail("all contracts: the last contract's snapshot never changed");
-  else begin
-    note($sformatf("KALMAN_SCHEDULER contracts=%0d ready=%0d last_snapshot_read=%0d last_snapshot_model=%0d bound=%0d",
-                   Cfg.NumContracts, ready_cycle, first_new - ready_cycle,
-                   kal_model_value(last, 0) + 1 - ready_cycle, bound - ready_cycle));
-    if (first_new > bound + 12) fail($sformatf("all contracts: last snapshot seen in cycle %0d, bound %0d",
-                                               first_new, bound));
-    if (kal_model_value(last, 0) + 1 > bound)
-      fail($sformatf("all contracts: model puts the last snapshot in cycle %0d, bound %0d",
-                     kal_model_value(last, 0), bound));
-    if (first_new + 12 < kal_model_value(last, 0))
-      fail($sformatf("all contracts: snapshot changed by cycle %0d, model writes it in %0d", first_new,
-                     kal_model_value(last, 0)));
+  // update length from the spacing of the first and last snapshot, time to the last snapshot from ready
+  last_write = kal_model_value(contracts - 1, 0);
+  last_bound = ready_cycle + KalAllContractsCycles;
+  if (contracts > 1) begin
+    length_lo = (changed_lo[contracts-1] - changed_hi[0] + contracts - 2) / (contracts - 1);
+    length_hi = (changed_hi[contracts-1] - changed_lo[0]) / (contracts - 1);
+    model_length = (last_write - kal_model_value(0, 0)) / (contracts - 1);
+  end else begin
+    length_lo = changed_lo[0] - ready_cycle - 1;
+    length_hi = changed_hi[0] - ready_cycle - 1;
+    model_length = kal_model_value(0, 0) - ready_cycle;
   end
-  for (int c = 0; c < Cfg.NumContracts; c++) kal_expect_state(c, $sformatf("all contracts, contract %0d", c));
+  $display("KALMAN_SCHEDULER contracts=%0d update_cycles=%0d..%0d update_model=%0d update_bound=%0d last_snapshot=%0d..%0d last_model=%0d last_bound=%0d",
+           contracts, length_lo, length_hi, model_length, KalUpdateCycles, changed_lo[contracts-1] - ready_cycle,
+           changed_hi[contracts-1] - ready_cycle, last_write + 1 - ready_cycle, KalAllContractsCycles);
+  if (length_lo > KalUpdateCycles)
+    fail($sformatf("all contracts: updates at least %0d cycles apart, bound %0d", length_lo, KalUpdateCycles));
+  if (changed_lo[contracts-1] > last_bound)
+    fail($sformatf("all contracts: last snapshot after cycle %0d, bound %0d", changed_lo[contracts-1], last_bound));
+  if (last_write + 1 > last_bound)
+    fail($sformatf("all contracts: model puts the last snapshot in cycle %0d, bound %0d", last_write + 1,
+                   last_bound));
+  for (int c = 0; c < contracts; c++) kal_expect_state(c, $sformatf("all contracts, contract %0d", c));
 endtask
 
 // freeze during an update lets it finish and holds the next; init during an update cancels it
@@ -901,4 +940,308 @@ task automatic test_kalman_host_timing();
       if (!hit) fail($sformatf("host timing: %s never acknowledged at the aimed cycle", kinds[kind]));
     end
   collect_records();
+endtask
+
+// contract set-up of the review tests: books two-sided, observations taken from here on
+task automatic kal_review_setup(input int contracts);
+  feed_msg_t book[$];
+  kal_start();
+  kal_add_contracts(contracts);
+  for (int c = 1; c < contracts; c++) begin
+    book.push_back(trade_futures(FutId + 32'(16 * c), 0, 1000 + c, 50));
+    book.push_back(trade_futures(FutId + 32'(16 * c), 1, 1010 + c, 40));
+  end
+  if (book.size() > 0) review_send(FutPort, book);
+  for (int c = 0; c < contracts; c++) begin
+    kal_params(c, 32'h0001_0000, 32'h0000_0100, 32'h0100_0000);
+    kal_init(c, kal_ticks(-1 - c), 0, kal_ticks(4), 96'sd1 <<< 60, 96'sd1 <<< 52);
+  end
+  reg_write("kalman", "FREEZE", 0);
+endtask
+
+// the end of a review test: every contract against the model
+task automatic kal_review_check(input int contracts, input string what);
+  for (int q = 0; q < NumPorts; q++) wait_serdes_idle(q);
+  kal_wait_idle();
+  for (int c = 0; c < contracts; c++) begin
+    kal_expect_basis(c, $sformatf("%s, contract %0d", what, c));
+    kal_expect_last(c, $sformatf("%s, contract %0d", what, c));
+  end
+  kal_expect_counters(what);
+  for (int c = 0; c < contracts; c++) kal_expect_state(c, $sformatf("%s, contract %0d", what, c));
+  collect_records();
+endtask
+
+// FR-1: long frames back to back, each observing every contract in its first blocks. The next frame's
+// observation is taken about 30 cycles after the verdict of the last one and waits about 160 cycles for its
+// own, so when the engine comes to a contract its newest observation is mostly still waiting.
+task automatic test_review_fr1_ready_slot();
+  int contracts = Cfg.NumContracts;
+  int frames = 16;
+  int starts = 0;
+  int starts_waiting = 0;
+  longint last_start = -1;
+  longint updates;
+  logic signed [63:0] first_basis;
+  logic signed [63:0] value;
+  lpt_tb_frame stream[$];
+  kal_review_setup(contracts);
+  kal_read_basis(0, first_basis);
+  updates = kal_model_counter(5);
+
+  for (int k = 0; k < frames; k++) begin
+    feed_msg_t msgs[$];
+    for (int c = 0; c < contracts; c++)
+      msgs.push_back(trade_futures(FutId + 32'(16 * c), 0, 1001 + c + k % 5, 50));
+    for (int i = 0; i < 32; i++) msgs.push_back(filler(40));
+    send_feed(FutPort, msgs);
+    stream.push_back(sent_feed[sent_feed.size() - 1]);
+  end
+
+  // contract 0's starts, and whether a newer observation was waiting for its verdict at each
+  while (!serdes[FutPort].idle()) begin
+    longint s = kal_model_value(0, 3);
+    if (s >= 0 && s != last_start) begin
+      last_start = s;
+      starts++;
+`ifdef TB_MODEL
+      if (lpt_model_kalman_obs_status(kal_now(), 0) & 1) starts_waiting++;
+`endif
+    end
+    @(posedge clk);
+  end
+  note($sformatf("FR-1: %0d frames of %0d blocks, %0d cycles apart, %0d updates of contract 0, %0d of them with a newer observation waiting",
+                 frames, stream[1].num_blocks(), stream[2].start_cycle() - stream[1].start_cycle(), starts,
+                 starts_waiting));
+  kal_review_check(contracts, "FR-1");
+  if (starts < 2) fail($sformatf("FR-1: %0d updates of contract 0 during %0d frames", starts, frames));
+  if (starts_waiting == 0) fail("FR-1: no update of contract 0 started while a newer observation waited");
+  if (kal_model_counter(5) - updates < frames / 2)
+    fail($sformatf("FR-1: %0d updates for %0d frames", kal_model_counter(5) - updates, frames));
+  kal_read_basis(0, value);
+  if (value === first_basis) fail($sformatf("FR-1: basis of contract 0 stayed at %0d", value));
+endtask
+
+// FR-2: contract 0 observed every 100 ns while the engine works through the other contracts. The newest
+// replaces the older ones in the ready slot, and its update uses the interval from the observation applied
+// last, not from the one it replaced.
+task automatic test_review_fr2_coalesced_interval();
+  int contracts = Cfg.NumContracts;
+  int sent = 0;
+  longint s0;
+  longint next_start;
+  longint push;
+  longint expected_ns;
+  longint updates;
+  logic [31:0] interval;
+  lpt_tb_frame first;
+  lpt_tb_frame newest;
+  feed_msg_t others[$];
+  int guard = 0;
+  kal_review_setup(contracts);
+  kal_observe(1004);
+  kal_checkpoint(0, "FR-2 first update");
+  updates = kal_model_counter(5);
+
+  // contract 0 at 0 ns, then every other contract in a frame that starts after its capture, so that they
+  // become ready while contract 0 is updated
+  send_feed(FutPort, '{futures(0, 1003, 50)});
+  first = sent_feed[sent_feed.size() - 1];
+  while (kal_model_value(0, 3) < 0 && guard++ < 400) @(posedge clk);
+  s0 = kal_model_value(0, 3);
+  if (s0 < 0) begin
+    fail("FR-2: no update of contract 0 started");
+    return;
+  end
+  for (int c = 1; c < contracts; c++) others.push_back(trade_futures(FutId + 32'(16 * c), 0, 1003 + c, 50));
+  if (others.size() > 0) send_feed(FutPort, others);
+  // contract 0 comes round again after every other contract, so the last observation must be ready
+  // well before that
+  next_start = s0 + longint'(KalUpdateCycles) * contracts;
+
+  // one observation every 100 ns from the first frame's start, up to 1,300 ns
+  for (int k = 1; k <= 13; k++) begin
+    push = first.start_cycle() + longint'($ceil(100.0 * k / ClockPeriodNs)) - 2;
+    if (push + 60 > next_start) break;
+    while (cycle < push) @(posedge clk);
+    send_feed(FutPort, '{futures(0, 1004 + k % 3, 50)});
+    newest = sent_feed[sent_feed.size() - 1];
+    sent++;
+  end
+  wait_serdes_idle(FutPort);
+  kal_review_check(contracts, "FR-2");
+
+  reg_read("kalman", "C0_INTERVAL", interval);
+  expected_ns = longint'((newest.start_cycle() - first.start_cycle()) * ClockPeriodNs);
+  note($sformatf("FR-2: %0d observations from %0d ns to %0d ns, interval %0d ns, model %0d ns", sent + 1, 0,
+                 expected_ns, interval, kal_model_value(0, 1)));
+  if (sent < 4) fail($sformatf("FR-2: only %0d observations fitted while the engine was busy", sent));
+  if (kal_model_counter(5) - updates != contracts + 1)
+    fail($sformatf("FR-2: %0d updates, expected %0d", kal_model_counter(5) - updates, contracts + 1));
+  if (longint'(interval) < expected_ns - 4 || longint'(interval) > expected_ns + 4)
+    fail($sformatf("FR-2: interval %0d ns, the frames start %0d ns apart", interval, expected_ns));
+endtask
+
+// FR-3: an initialization 20 cycles into the update of its own contract cancels the write-back, and a capture
+// taken during an update reads back as one state while later updates write
+task automatic test_review_fr3_init_read();
+  int contracts = (Cfg.NumContracts < 4) ? Cfg.NumContracts : 4;
+  longint delay = 4;
+  longint ack = 0;
+  longint s = -1;
+  logic signed [63:0] value;
+  logic [31:0] word;
+  logic [95:0] staged[5] = '{kal_ticks(9), 96'sd1 <<< 70, kal_ticks(2), 96'sd1 <<< 60, 96'sd1 <<< 52};
+  string names[5] = '{"LEVEL", "DRIFT", "P00", "P01", "P11"};
+  kal_review_setup(contracts);
+  kal_observe(1004);
+  kal_checkpoint(0, "FR-3 first update");
+
+  // initialization aimed at s + 20 of contract 0's update
+  for (int attempt = 0; attempt < 4 && ack - s != 20; attempt++) begin
+    int guard = 0;
+    for (int k = 0; k < 5; k++)
+      for (int w = 0; w < 3; w++) reg_write("kalman", $sformatf("STAGE_%s_W%0d", names[k], w), staged[k][32*w+:32]);
+    kal_wait_idle();
+    send_feed(FutPort, '{futures(0, 1008 - attempt, 50)});
+    while (kal_model_value(0, 3) < 0 && guard++ < 400) @(posedge clk);
+    s = kal_model_value(0, 3);
+    if (s < 0) begin
+      fail("FR-3: no update of contract 0 started");
+      return;
+    end
+    kal_aimed_write("CMD", {22'h0, 2'd1, 5'h0, 3'd0}, s + 20, delay, ack);
+    kal_wait_idle();
+    kal_expect_basis(0, "FR-3 init in the update");
+    kal_expect_counters("FR-3 init in the update");
+    kal_expect_state(0, "FR-3 init in the update");
+    note($sformatf("FR-3: initialization acknowledged %0d cycles into the update", ack - s));
+  end
+  if (ack - s != 20) fail($sformatf("FR-3: initialization never acknowledged 20 cycles into the update"));
+  kal_read_basis(0, value);
+  if (value !== (64'sd9 <<< 16)) fail($sformatf("FR-3: basis %0d after the cancelled update, 9 ticks staged", value));
+  reg_read("kalman", "CANCELLED", word);
+  if (word == 0) fail("FR-3: no update cancelled");
+
+  // the first update after the initialization has an interval of zero
+  kal_observe(1006);
+  kal_checkpoint(0, "FR-3 update after the init");
+  reg_read("kalman", "C0_INTERVAL", word);
+  if (word !== 0) fail($sformatf("FR-3: interval %0d after the initialization", word));
+
+  // capture 20 cycles into an update of contract 0, read out on both sides of its write-back while the
+  // updates of the other contracts follow
+  begin
+    feed_msg_t msgs[$];
+    logic [95:0] prior[5];
+    logic [95:0] later[5];
+    logic [95:0] expected[5];
+    logic [95:0] seen[5];
+    longint u;
+    longint before_write = -1;
+    longint after_write = -1;
+    int guard = 0;
+    int differ = 0;
+    kal_wait_idle();
+    for (int k = 0; k < 5; k++) prior[k] = kal_model_word96(0, k);
+    for (int c = 0; c < contracts; c++) msgs.push_back(trade_futures(FutId + 32'(16 * c), 0, 1007 - c, 50));
+    send_feed(FutPort, msgs);
+    while (kal_model_value(0, 3) < 0 && guard++ < 400) @(posedge clk);
+    s = kal_model_value(0, 3);
+    if (s < 0) begin
+      fail("FR-3: no update of contract 0 started for the capture");
+      return;
+    end
+    u = s + KalUpdateCycles - 1;
+    kal_aimed_write("CMD", {22'h0, 2'd2, 5'h0, 3'd0}, s + 20, delay, ack);
+    repeat (3) @(posedge clk);
+    for (int k = 0; k < 5; k++) expected[k] = kal_model_word96(0, 5 + k);
+    for (int w = 0; w < NumKalWords; w++) begin
+      logic [31:0] low;
+      longint posted;
+      longint answered;
+      if (after_write < 0 && (cycle >= u - 10 || w == 8)) begin
+        while (cycle <= u + 1) @(posedge clk);
+        after_write = cycle;
+      end
+      posted = cycle;
+      reg_read("kalman", $sformatf("CAPTURE_%s_W%0d", names[w / 3], w % 3), low);
+      answered = cycle;
+      if (answered < u) before_write = answered;
+      seen[w / 3][32*(w%3)+:32] = low;
+    end
+    for (int k = 0; k < 5; k++) later[k] = kal_model_word96(0, k);
+    for (int k = 0; k < 5; k++) begin
+      if (seen[k] !== expected[k])
+        fail($sformatf("FR-3: captured %s %h, model %h", names[k], seen[k], expected[k]));
+      if (expected[k] !== prior[k])
+        fail($sformatf("FR-3: model captured %s %h, the state before the update was %h", names[k], expected[k],
+                       prior[k]));
+      if (later[k] !== prior[k]) differ++;
+    end
+    note($sformatf("FR-3: capture acknowledged %0d cycles into the update, words read until %0d and from %0d, write-back in %0d, %0d of 5 values changed by it",
+                   ack - s, before_write - s, after_write - s, u - s, differ));
+    if (before_write < 0 || after_write < 0) fail("FR-3: the capture read-back did not span the write-back");
+    if (differ < 3) fail($sformatf("FR-3: only %0d state values changed, a torn read would not show", differ));
+    send_feed(FutPort, '{futures(0, 1002, 50)});
+    kal_review_check(contracts, "FR-3 capture");
+  end
+endtask
+
+// FR-4: a cash frame with a bad FCS moves the index term. The futures observation taken while it is open is
+// discarded at its verdict, and none is taken while its fault blocks the contract.
+task automatic test_review_fr4_bad_cash();
+  obs_counts_t base;
+  logic signed [63:0] held;
+  logic signed [63:0] after;
+  logic [31:0] updates;
+  logic [31:0] updates_after;
+  lpt_tb_frame bad_frame;
+  feed_msg_t msgs[$];
+  kal_review_setup(1);
+  reg_write("decoder", "MASK_0", 32'h01, 0);
+  clear_fault(0, 0);
+  kal_observe(1004);
+  kal_checkpoint(0, "FR-4 first update");
+  kal_read_basis(0, held);
+  read_obs_counts(base);
+  reg_read("kalman", "UPDATES", updates);
+
+  // the index term moves by 40 ticks with the bad price, the futures observation comes while the frame is open
+  msgs.push_back(cash(CashIdA, 540));
+  for (int i = 0; i < 30; i++) msgs.push_back(filler(40));
+  send_feed(0, msgs, 0, 0, 1);
+  bad_frame = sent_feed[sent_feed.size() - 1];
+  feed_seq[0] -= msgs.size();
+  wait_frame_start(bad_frame);
+  while (cycle < bad_frame.byte_cycle(bad_frame.price_end[0]) + 10) @(posedge clk);
+  send_feed(FutPort, '{futures(0, 1006, 50)});
+  wait_serdes_idle(FutPort);
+  if (bad_frame.sent) fail("FR-4: the cash frame ended before the futures observation");
+  wait_serdes_idle(0);
+  repeat (60) @(posedge clk);
+  expect_fault(0, 0, 1, "FR-4 bad cash frame");
+  expect_obs_delta(base, 1, 1, 0, 0, "FR-4 observation behind the bad cash frame");
+
+  // good futures frames while the fault holds
+  read_obs_counts(base);
+  review_send(FutPort, '{futures(0, 1007, 50)});
+  review_send(FutPort, '{futures(0, 1002, 50), futures(1, 1012, 40)});
+  expect_obs_delta(base, 0, 0, 0, 0, "FR-4 fault set");
+  kal_checkpoint(0, "FR-4 fault set");
+  kal_read_basis(0, after);
+  reg_read("kalman", "UPDATES", updates_after);
+  if (after !== held) fail($sformatf("FR-4: basis moved from %0d to %0d", held, after));
+  if (updates_after != updates) fail($sformatf("FR-4: %0d updates from the faulted channel", updates_after - updates));
+
+  // the host reloads the price and clears the fault: the basis is the one before, and the next update is good
+  estimator_price(0, SlotA, 500);
+  clear_fault(0, 0);
+  expect_fault(0, 0, 0, "FR-4 cleared");
+  kal_expect_basis(0, "FR-4 after the reload");
+  read_obs_counts(base);
+  review_send(FutPort, '{futures(0, 1004, 50), futures(1, 1010, 40)});
+  expect_obs_delta(base, 2, 0, 0, 2, "FR-4 after the reload");
+  expect_ready_value(observation_value(1004, 1010, 1005), "FR-4 after the reload");
+  kal_review_check(1, "FR-4 end");
 endtask
