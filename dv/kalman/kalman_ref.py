@@ -24,6 +24,17 @@ def seed(index):
     return (2**20 + 513 + 2 * index) // (2 * (513 + 2 * index))
 
 
+def reciprocal(x):
+    """Steps 6 to 9 for a mantissa x: r0, a, e1, r1, e2 and r2."""
+    r0 = seed((x >> 24) & 255)
+    a = x >> 8
+    e1 = 2**34 - a * r0
+    r1 = r0 * 2**14 + rnd(r0 * e1, 20)
+    e2 = (2**56 - x * r1) >> 20
+    r2 = r1 * 2**8 + rnd(r1 * e2, 28)
+    return r0, a, e1, r1, e2, r2
+
+
 def interval(last, stamp, valid):
     if not valid:
         return 0
@@ -51,10 +62,7 @@ def update(state, params, z, dt):
         return (level, drift, p00, p01, p11), y, 0, 0
     shift = 62 - (s.bit_length() - 1)
     x = (s << shift) >> 30
-    recip = seed((x >> 24) & 255) << 22
-    for _ in range(2):
-        e = sat(2**64 - x * recip, 64)
-        recip = sat(recip + sat(rnd(recip * e, 64), 64), 64)
+    recip = reciprocal(x)[-1]
     k0 = min(rnd(p00 * recip, 32 - shift), 2**62)
     k1 = sat(rnd(p01 * recip, 54 - shift), 64)
     level = sat(level + rnd(k0 * y, 46), 96)

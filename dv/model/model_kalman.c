@@ -386,7 +386,7 @@ static int64_t publish(i128 level)
 }
 
 /* update engine */
-#define UPDATE_CYCLES 149
+#define UPDATE_CYCLES 48
 
 typedef struct {
   int running;
@@ -499,13 +499,33 @@ static uint32_t interval(const kal_state_t *s, tod_t stamp)
   return (uint32_t)delta;
 }
 
+/* steps 6 to 9: seed from bits 31:24 of the mantissa, then two Newton-Raphson iterations, the first on the
+   upper 25 bits of the mantissa. v receives r0, a, e1, r1, e2 and r2. */
+static i128 reciprocal_steps(i128 x, i128 *v)
+{
+  int i = (int)(x >> 24 & 0xFF);
+  v[0] = ((1 << 20) + 513 + 2 * i) / (2 * (513 + 2 * i));
+  v[1] = x >> 8;
+  v[2] = ((i128)1 << 34) - v[1] * v[0];
+  v[3] = v[0] * ((i128)1 << 14) + rnd(v[0] * v[2], 20);
+  v[4] = asr(((i128)1 << 56) - x * v[3], 20);
+  v[5] = v[3] * ((i128)1 << 8) + rnd(v[3] * v[4], 28);
+  return v[5];
+}
+
+static i128 reciprocal(i128 x)
+{
+  i128 v[6];
+  return reciprocal_steps(x, v);
+}
+
 /* the fixed-point update, step by step as the basis filter section lists them */
 static void update_fixed(kal_state_t *s, uint32_t dt, int64_t z, uint32_t q0, uint32_t q1, uint32_t r,
                          int64_t *innovation)
 {
   i128 L = s->level, D = s->drift, P00 = s->p00, P01 = s->p01, P11 = s->p11;
-  i128 P01old = P01, u, S, y, x, r0, r1, r2, e, K0, K1;
-  int b, h, i;
+  i128 P01old = P01, u, S, y, x, r2, K0, K1;
+  int b, h;
 
   P01 = sat64(P01 + sat64(rnd((i128)dt * P11, 32)));
   L = sat_bits(L + rnd(D * (i128)dt, 32), 96);
@@ -524,12 +544,7 @@ static void update_fixed(kal_state_t *s, uint32_t dt, int64_t z, uint32_t q0, ui
       ;
     h = 62 - b;
     x = (S << h) >> 30;
-    i = (int)(x >> 24 & 0xFF);
-    r0 = (i128)(((1 << 20) + 513 + 2 * i) / (2 * (513 + 2 * i))) << 22;
-    e = sat64(((i128)1 << 64) - x * r0);
-    r1 = sat64(r0 + sat64(rnd(r0 * e, 64)));
-    e = sat64(((i128)1 << 64) - x * r1);
-    r2 = sat64(r1 + sat64(rnd(r1 * e, 64)));
+    r2 = reciprocal(x);
     K0 = rnd(P00 * r2, 32 - h);
     if (K0 > ((i128)1 << 62))
       K0 = (i128)1 << 62;
@@ -801,23 +816,33 @@ int kal_selftest(void)
   kal_state_t s, d;
   int64_t innovation;
 
-  /* reciprocal after two iterations, against 2^64 / x */
-  for (int64_t k = 0; k <= 200000; k++) {
-    i128 x = ((i128)1 << 32) + (i128)(((u128)k * 0xFFFFFFFFull) / 200000);
-    i128 e, r0, r1, r2;
-    int i = (int)(x >> 24 & 0xFF);
-    long double want, rel;
-    r0 = (i128)(((1 << 20) + 513 + 2 * i) / (2 * (513 + 2 * i))) << 22;
-    e = sat64(((i128)1 << 64) - x * r0);
-    r1 = sat64(r0 + sat64(rnd(r0 * e, 64)));
-    e = sat64(((i128)1 << 64) - x * r1);
-    r2 = sat64(r1 + sat64(rnd(r1 * e, 64)));
-    want = 18446744073709551616.0L / (long double)x;
-    rel = ((long double)r2 - want) / want;
-    if (rel < 0)
-      rel = -rel;
-    if (rel > 2.5e-10L) {
-      printf("FAIL filter reciprocal of %llx: relative error %Lg\n", (unsigned long long)x, rel);
+  /* reciprocal at both ends of every seed interval and at spread mantissas: within 2^-31.8 of 2^64 / x,
+     |x r2 - 2^64| at most 2^32.2, and every value of steps 6 to 9 in its specified range */
+  for (int64_t k = 0; k < 512 + 200001; k++) {
+    static const int64_t low[6] = {513, (int64_t)1 << 24, -39844936, 8388576, -6117, (int64_t)1 << 31};
+    static const int64_t high[6] = {1022, ((int64_t)1 << 25) - 1, 40763392, 16777152, 388534, (int64_t)1 << 32};
+    static const char *names[6] = {"r0", "a", "e1", "r1", "e2", "r2"};
+    i128 x, v[6], miss;
+    int bad = 0;
+    if (k < 512)
+      x = ((i128)1 << 32) + ((i128)(k / 2) << 24) + (k % 2 ? ((i128)1 << 24) - 1 : 0);
+    else
+      x = ((i128)1 << 32) + (i128)(((u128)(k - 512) * 0xFFFFFFFFull) / 200000);
+    reciprocal_steps(x, v);
+    for (int n = 0; n < 6; n++)
+      if (v[n] < low[n] || v[n] > high[n]) {
+        printf("FAIL filter reciprocal of %llx: %s = %lld out of range\n", (unsigned long long)x, names[n],
+               (long long)v[n]);
+        bad = 1;
+      }
+    miss = x * v[5] - ((i128)1 << 64);
+    if (miss < 0)
+      miss = -miss;
+    if (miss > 4933621867LL) {
+      printf("FAIL filter reciprocal of %llx: x r2 - 2^64 = %lld\n", (unsigned long long)x, (long long)miss);
+      bad = 1;
+    }
+    if (bad) {
       failures++;
       break;
     }

@@ -8,9 +8,9 @@ import "DPI-C" function longint lpt_model_kalman_value(input longint now, input 
 import "DPI-C" function real lpt_model_kalman_accuracy(input int which);
 `endif
 
-// update length, and the cycles from ready to the last snapshot with every contract ready at once
-localparam int KalUpdateCycles = 149;
-localparam int KalAllContractsCycles = KalUpdateCycles * (Cfg.NumContracts + 1);
+// update length, and the last write after every contract became ready at once with the engine free
+localparam int KalUpdateCycles = 48;
+localparam int KalAllContractsCycles = KalUpdateCycles * Cfg.NumContracts;
 localparam int NumKalWords = 15;
 localparam logic signed [63:0] KalNever = 64'sh7FFF_FFFF_FFFF_FFFF;
 
@@ -528,16 +528,16 @@ task automatic test_kalman_all_contracts();
     length_hi = changed_hi[0] - ready_cycle - 1;
     model_length = kal_model_value(0, 0) - ready_cycle;
   end
-  $display("KALMAN_SCHEDULER contracts=%0d update_cycles=%0d..%0d update_model=%0d update_bound=%0d last_snapshot=%0d..%0d last_model=%0d last_bound=%0d",
-           contracts, length_lo, length_hi, model_length, KalUpdateCycles, changed_lo[contracts-1] - ready_cycle,
-           changed_hi[contracts-1] - ready_cycle, last_write + 1 - ready_cycle, KalAllContractsCycles);
+  $display("KALMAN_SCHEDULER contracts=%0d update_cycles=%0d..%0d update_model=%0d update_bound=%0d last_write=%0d..%0d last_model=%0d last_bound=%0d",
+           contracts, length_lo, length_hi, model_length, KalUpdateCycles, changed_lo[contracts-1] - 1 - ready_cycle,
+           changed_hi[contracts-1] - 1 - ready_cycle, last_write - ready_cycle, KalAllContractsCycles);
   if (length_lo > KalUpdateCycles)
     fail($sformatf("all contracts: updates at least %0d cycles apart, bound %0d", length_lo, KalUpdateCycles));
-  if (changed_lo[contracts-1] > last_bound)
-    fail($sformatf("all contracts: last snapshot after cycle %0d, bound %0d", changed_lo[contracts-1], last_bound));
-  if (last_write + 1 > last_bound)
-    fail($sformatf("all contracts: model puts the last snapshot in cycle %0d, bound %0d", last_write + 1,
-                   last_bound));
+  if (changed_lo[contracts-1] > last_bound + 1)
+    fail($sformatf("all contracts: last snapshot seen after cycle %0d, written by %0d at the latest",
+                   changed_lo[contracts-1], last_bound));
+  if (last_write > last_bound)
+    fail($sformatf("all contracts: model writes the last snapshot in cycle %0d, bound %0d", last_write, last_bound));
   for (int c = 0; c < contracts; c++) kal_expect_state(c, $sformatf("all contracts, contract %0d", c));
 endtask
 
@@ -571,15 +571,25 @@ task automatic test_kalman_freeze_init();
   kal_expect_counters("frozen");
   kal_expect_basis(0, "frozen");
 
-  // an observation ready before the freeze waits in the slot until the bit clears
+  // an observation pending behind an open port 1 frame when the bit is set becomes ready and waits in the slot
+  // until the bit clears
   reg_write("kalman", "FREEZE", 0);
-  send_feed(FutPort, '{futures(0, 1003, 50)});
-  guard = 0;
-  while (kal_model_value(0, 3) < 0 && guard++ < 400) @(posedge clk);
-  send_feed(FutPort, '{futures(0, 1001, 50)});
-  wait_serdes_idle(FutPort);
-  repeat (40) @(posedge clk);
-  reg_write("kalman", "FREEZE", 32'h01);
+  begin
+    feed_msg_t tail[$];
+    lpt_tb_frame open;
+    for (int i = 0; i < 30; i++) tail.push_back(filler(40));
+    send_feed(1, tail);
+    open = sent_feed[sent_feed.size() - 1];
+    wait_frame_start(open);
+    repeat (10) @(posedge clk);
+    send_feed(FutPort, '{futures(0, 1001, 50)});
+    wait_serdes_idle(FutPort);
+    repeat (30) @(posedge clk);
+    reg_read("kalman", "C0_OBS_STATUS", status);
+    if (status !== 32'h1 || open.sent) fail($sformatf("freeze: status %h before the freeze, expected pending", status));
+    reg_write("kalman", "FREEZE", 32'h01);
+    wait_serdes_idle(1);
+  end
   repeat (300) @(posedge clk);
   reg_read("kalman", "C0_OBS_STATUS", status);
   if (status[1] !== 1'b1) fail($sformatf("freeze: status %h, the ready observation left the slot while frozen",
@@ -620,7 +630,7 @@ task automatic test_kalman_reset_mid_update();
   guard = 0;
   while (kal_model_value(0, 3) < 0 && guard++ < 400) @(posedge clk);
   if (kal_model_value(0, 3) < 0) fail("reset: no update started");
-  repeat (60) @(posedge clk);
+  repeat (20) @(posedge clk);
   for (int p = 0; p < NumPorts; p++) serdes_stop(p);
   collect_records();
   assert_reset(3);
@@ -879,7 +889,7 @@ endtask
 // capture at u and u + 1, each outcome against the model
 task automatic test_kalman_host_timing();
   string kinds[4] = '{"R_OBS at the start", "init at the start", "init at the write", "capture at the write"};
-  int first[4] = '{0, -1, 148, 148};
+  int first[4] = '{0, -1, KalUpdateCycles - 1, KalUpdateCycles - 1};
   longint delay = 4;
   kal_start();
   for (int kind = 0; kind < 4; kind++)
@@ -972,11 +982,12 @@ task automatic kal_review_check(input int contracts, input string what);
   collect_records();
 endtask
 
-// FR-1: long frames back to back, each observing every contract in its first blocks. The next frame's
+// FR-1: long frames back to back, each observing four contracts in its first blocks. The next frame's
 // observation is taken about 30 cycles after the verdict of the last one and waits about 160 cycles for its
-// own, so when the engine comes to a contract its newest observation is mostly still waiting.
+// own. Four updates take about one frame, so the engine comes to contract 0 at every point of the frame and
+// mostly while its newest observation is still waiting.
 task automatic test_review_fr1_ready_slot();
-  int contracts = Cfg.NumContracts;
+  int contracts = (Cfg.NumContracts < 4) ? Cfg.NumContracts : 4;
   int frames = 16;
   int starts = 0;
   int starts_waiting = 0;
@@ -1015,7 +1026,8 @@ task automatic test_review_fr1_ready_slot();
                  starts_waiting));
   kal_review_check(contracts, "FR-1");
   if (starts < 2) fail($sformatf("FR-1: %0d updates of contract 0 during %0d frames", starts, frames));
-  if (starts_waiting == 0) fail("FR-1: no update of contract 0 started while a newer observation waited");
+  if (starts_waiting < 2) fail($sformatf("FR-1: %0d updates of contract 0 started while a newer observation waited",
+                                         starts_waiting));
   if (kal_model_counter(5) - updates < frames / 2)
     fail($sformatf("FR-1: %0d updates for %0d frames", kal_model_counter(5) - updates, frames));
   kal_read_basis(0, value);
