@@ -86,14 +86,17 @@ def next_stamp(rng, stamp):
     return divmod(total, 10**9)
 
 
-def observe(rng, contract, lines, c, fixed=None):
+def observe(rng, contract, lines, c, fixed=None, dt_ns=None):
     stamp = next_stamp(rng, contract.stamp if contract.valid else
                        (STAMP_SEC + rng.randrange(100), rng.randrange(10**9)))
+    if dt_ns is not None and contract.valid:
+        stamp = divmod(contract.stamp[0] * 10**9 + contract.stamp[1] + dt_ns, 10**9)
     dt = ref.interval(contract.stamp, stamp, contract.valid)
     if fixed is not None:
         z = fixed
-        contract.double = ref.update_double(contract.double, ref.params_double(contract.params),
-                                            z * 2.0**-16, dt)
+        if contract.double is not None:
+            contract.double = ref.update_double(contract.double, ref.params_double(contract.params),
+                                                z * 2.0**-16, dt)
     elif contract.double is None:
         level = contract.state[0] >> 32
         z = ref.sat(level + rng.randrange(-2**28, 2**28), 64)
@@ -117,8 +120,14 @@ def observe(rng, contract, lines, c, fixed=None):
     lines.append("expect " + " ".join(f"{v:x}" for v in expect))
 
 
-def initialize(rng, contract, lines, c, kind, verb="init"):
-    staged = random_state(rng, kind)
+def set_params(contract, lines, c, params):
+    contract.params = params
+    lines.append(f"param {c} " + " ".join(f"{v:08x}" for v in params))
+
+
+def initialize(rng, contract, lines, c, kind, verb="init", staged=None):
+    if staged is None:
+        staged = random_state(rng, kind)
     contract.state = from_words(*staged)
     contract.double = None
     if kind == "track":
@@ -130,6 +139,48 @@ def initialize(rng, contract, lines, c, kind, verb="init"):
     lines.append(f"{verb} {c} " + " ".join(f"{w:08x}" for w in words(staged)))
     lines.append("expect " + " ".join(
         f"{v:x}" for v in [contract.basis & ref.M64, 0, 0] + words(contract.state)))
+
+
+# limits that cannot act: a product of an interval and a value below 2^63 stays below 2^63 after the shift
+# by 32, P11 and P00 are never negative and P00 never above 2^56 after an update, an interval follows an
+# update, z x 2^32 is at least 2^32 below the largest level, and K1 and P01 have one sign
+UNREACHABLE = {"dt*P11+", "dt*P11-", "P01 predicted-", "P00 + q0 dt+", "P00 + q0 dt-", "dt*u+", "dt*u-",
+               "P00 + dt u-", "L updated+", "P11 + q1 dt-", "K1*P01-", "P11 updated+", "P11 updated-"}
+LIMIT_NAMES = {"dt*P11", "P01 predicted", "L predicted", "u", "P00 + q0 dt", "dt*u", "P00 + dt u",
+               "P11 + q1 dt", "y", "K1", "L updated", "K1*y", "D updated", "K1*P01", "P11 updated",
+               "P01 updated"}
+REQUIRED = ({n + side for n in LIMIT_NAMES for side in "+-"} - UNREACHABLE) | {
+    "P00 predicted zero", "P11 predicted zero", "P11 updated zero", "S", "S zero", "K0"}
+
+
+def extreme64(rng):
+    top = 2**63 - 1
+    return rng.choice([top - rng.randrange(2**20), -top - 1 + rng.randrange(2**20), 0, rng.randrange(2**40),
+                       rng.randrange(2**62, 2**63), -rng.randrange(2**62, 2**63),
+                       rng.randrange(-2**63, 2**63)])
+
+
+def extreme_case(rng):
+    level = rng.choice([2**95 - 1 - rng.randrange(2**40), -2**95 + rng.randrange(2**40),
+                        rng.randrange(-2**62, 2**62) << 32, rng.randrange(-2**95, 2**95)])
+    staged = (level,) + tuple(extreme64(rng) for _ in range(4))
+    params = tuple(rng.choice([2**32 - 1, 0, rng.randrange(2**16), rng.randrange(2**32)]) for _ in range(3))
+    values = [rng.choice([2**63 - 1, -2**63, level >> 32, rng.randrange(-2**63, 2**63)]) for _ in range(2)]
+    dt = rng.choice([2**32 - 1, rng.randrange(2**32), rng.randrange(1000)])
+    return staged, params, values, dt
+
+
+def try_limits(case):
+    """The limits that act in the two updates of an extreme case."""
+    staged, params, values, dt = case
+    saved = set(ref.LIMITS)
+    ref.LIMITS.clear()
+    state, _, _, _ = ref.update(from_words(*staged), params, values[0], 0)
+    ref.update(state, params, values[1], dt)
+    acted = set(ref.LIMITS)
+    ref.LIMITS.clear()
+    ref.LIMITS.update(saved)
+    return acted
 
 
 def main():
@@ -163,6 +214,38 @@ def main():
         lines.pop()
         initialize(rng, contracts[c], lines, c, kinds[c], "init_during")
         observe(rng, contracts[c], lines, c)
+
+    # both ends of every seed interval, each at a random exponent, with S split between P00 and R
+    for index in range(256):
+        for end in range(2):
+            c = (2 * index + end) % NUM_CONTRACTS
+            x = 2**32 + (index << 24) + (2**24 - 1 if end else 0)
+            total = x << rng.randrange(0, 31)
+            r = rng.randrange(0, min(2**32, (total >> 24) + 1))
+            p00 = total - (r << 24)
+            set_params(contracts[c], lines, c, (0, 0, r))
+            level = rng.randrange(-2**60, 2**60) << 16
+            p01 = rng.randrange(-2**40, 2**40)
+            initialize(rng, contracts[c], lines, c, None, staged=(level, 0, p00, p01, 0))
+            observe(rng, contracts[c], lines, c, fixed=ref.sat((level >> 32) + rng.randrange(-2**24, 2**24), 64))
+
+    # extreme states, parameters, observations and intervals, kept where they make a limit act
+    for _ in range(20000):
+        if REQUIRED <= ref.LIMITS:
+            break
+        case = extreme_case(rng)
+        if try_limits(case) <= ref.LIMITS:
+            continue
+        staged, params, values, dt = case
+        c = rng.randrange(NUM_CONTRACTS)
+        set_params(contracts[c], lines, c, params)
+        initialize(rng, contracts[c], lines, c, None, staged=staged)
+        observe(rng, contracts[c], lines, c, fixed=values[0])
+        observe(rng, contracts[c], lines, c, fixed=values[1], dt_ns=dt)
+    missing = REQUIRED - ref.LIMITS
+    print(f"limits: {len(REQUIRED & ref.LIMITS)} of {len(REQUIRED)} acted, {len(UNREACHABLE)} cannot act")
+    if missing:
+        sys.exit("limits: never acted: " + ", ".join(sorted(missing)))
 
     # DR-7: a gain near 1/32 and observations 15 LSB above the level
     c = 2

@@ -11,12 +11,22 @@ def rnd(value, shift):
     return value << -shift
 
 
-def sat(value, bits):
+# limits that acted, by name and side, for the vector generator's coverage
+LIMITS = set()
+
+
+def sat(value, bits, name=None):
     high = (1 << (bits - 1)) - 1
+    if name and value > high:
+        LIMITS.add(name + "+")
+    if name and value < -high - 1:
+        LIMITS.add(name + "-")
     return max(-high - 1, min(high, value))
 
 
-def pos(value):
+def pos(value, name=None):
+    if name and value < 0:
+        LIMITS.add(name)
     return max(value, 0)
 
 
@@ -50,26 +60,33 @@ def update(state, params, z, dt):
     level, drift, p00, p01, p11 = state
     q0, q1, r = params
     p01_old = p01
-    p01 = sat(p01 + sat(rnd(dt * p11, 32), 64), 64)
-    level = sat(level + rnd(drift * dt, 32), 96)
-    u = sat(p01_old + p01, 64)
-    p00 = sat(p00 + rnd(q0 * dt, 8), 64)
-    p00 = pos(sat(p00 + sat(rnd(dt * u, 32), 64), 64))
-    p11 = pos(sat(p11 + rnd(q1 * dt, 16), 64))
-    s = min(p00 + (r << 24), 2**63 - 1)
-    y = sat(rnd((z << 32) - level, 16), 64)
+    p01 = sat(p01 + sat(rnd(dt * p11, 32), 64, "dt*P11"), 64, "P01 predicted")
+    level = sat(level + rnd(drift * dt, 32), 96, "L predicted")
+    u = sat(p01_old + p01, 64, "u")
+    p00 = sat(p00 + rnd(q0 * dt, 8), 64, "P00 + q0 dt")
+    p00 = pos(sat(p00 + sat(rnd(dt * u, 32), 64, "dt*u"), 64, "P00 + dt u"), "P00 predicted zero")
+    p11 = pos(sat(p11 + rnd(q1 * dt, 16), 64, "P11 + q1 dt"), "P11 predicted zero")
+    s = p00 + (r << 24)
+    if s > 2**63 - 1:
+        LIMITS.add("S")
+        s = 2**63 - 1
+    y = sat(rnd((z << 32) - level, 16), 64, "y")
     if s == 0:
+        LIMITS.add("S zero")
         return (level, drift, p00, p01, p11), y, 0, 0
     shift = 62 - (s.bit_length() - 1)
     x = (s << shift) >> 30
     recip = reciprocal(x)[-1]
-    k0 = min(rnd(p00 * recip, 32 - shift), 2**62)
-    k1 = sat(rnd(p01 * recip, 54 - shift), 64)
-    level = sat(level + rnd(k0 * y, 46), 96)
-    drift = sat(drift + sat(rnd(k1 * y, 24), 64), 64)
-    p11 = pos(sat(p11 - sat(rnd(k1 * p01, 40), 64), 64))
+    k0 = rnd(p00 * recip, 32 - shift)
+    if k0 > 2**62:
+        LIMITS.add("K0")
+        k0 = 2**62
+    k1 = sat(rnd(p01 * recip, 54 - shift), 64, "K1")
+    level = sat(level + rnd(k0 * y, 46), 96, "L updated")
+    drift = sat(drift + sat(rnd(k1 * y, 24), 64, "K1*y"), 64, "D updated")
+    p11 = pos(sat(p11 - sat(rnd(k1 * p01, 40), 64, "K1*P01"), 64, "P11 updated"), "P11 updated zero")
     p00 = rnd(k0 * r, 38)
-    p01 = sat(rnd(k1 * r, 16), 64)
+    p01 = sat(rnd(k1 * r, 16), 64, "P01 updated")
     return (level, drift, p00, p01, p11), y, k0, k1
 
 

@@ -4,7 +4,7 @@ module tb;
   import lpt_pkg::*;
 
   localparam int NumContracts = 8;
-  localparam int UpdateCycles = 149;
+  localparam int UpdateCycles = 48;
   localparam int NumWords = 15;
   localparam int WatchdogCycles = 2_000_000;
 
@@ -193,6 +193,7 @@ module tb;
     expect_t burst_expect[NumContracts];
     expect_t last[NumContracts];
     int frozen;
+    bit froze;
     int observations;
     int burst_contract[NumContracts];
     int order[$];
@@ -205,6 +206,7 @@ module tb;
     updates = 0;
     cancelled = 0;
     observations = 0;
+    froze = 0;
     for (int k = 0; k < NumContracts; k++) shown[k] = '0;
 
     repeat (3) next_cycle();
@@ -232,9 +234,15 @@ module tb;
         x = cycle;
         drive_obs(c, value, sec, ns);
         observations++;
+        if (observations % 5 == 2) begin
+          // a freeze during the update lets it complete
+          wait_until(x + 6);
+          reg_write(RegFreeze, 32'(1) << c);
+          froze = 1;
+        end
         if (observations % 4 == 0) begin
-          // a capture during the update returns the state before it
-          wait_until(x + 40);
+          // a capture during the update returns the state before it, also when read after the write
+          wait_until(x + 12);
           reg_write(RegCmd, {22'h0, 2'd2, 5'h0, 3'(c)});
           for (int w = 0; w < NumWords; w++) begin
             reg_read(RegCapture + 14'(4 * w), word);
@@ -243,6 +251,10 @@ module tb;
           end
         end
         check_publication(c, x + 1, shown[c], e.basis);
+        if (froze) begin
+          reg_write(RegFreeze, '0);
+          froze = 0;
+        end
         shown[c] = e.basis;
         last[c]  = e;
         updates++;
@@ -294,7 +306,7 @@ module tb;
         stage(fd, c, e);
         x = cycle;
         drive_obs(c, value, sec, ns);
-        wait_until(x + 60);
+        wait_until(x + 20);
         reg_write(RegCmd, {22'h0, 2'd1, 5'h0, 3'(c)});
         cancelled++;
         wait_until(x + 1 + UpdateCycles + 2);
@@ -315,7 +327,7 @@ module tb;
     // reset in mid-update, then an access in the first cycle after it
     x = cycle;
     drive_obs(1, 64'h0000_0000_0012_3456, 48'd1_700_000_500, 32'd5);
-    wait_until(x + 70);
+    wait_until(x + 25);
     rst_ni = 1'b0;
     next_cycle();
     next_cycle();
