@@ -448,8 +448,10 @@ model against hand-worked cases before it is trusted.
        sequence number and halts, a segment dropped while halted, and an
        out-of-order segment that halts with the pointer kept
    * - filter
-     - the reciprocal after two iterations within 2^-31.9 of 2^64 / *x* at
-       200,001 mantissas, ties of the snapshot rounding, a gain of one half,
+     - the reciprocal at both ends of every seed interval and at 200,001
+       mantissas spread over the range: every value of steps 6 to 9 within
+       its specified range and *x* x *r2* within 2^32.2 of 2^64 (2^-31.8
+       relative), ties of the snapshot rounding, a gain of one half,
        an update with zero covariance that moves the level by the drift alone,
        and the DR-7 case (gain near 1/32, observation 15 LSB above the level)
        converging with the double filter
