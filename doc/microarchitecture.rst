@@ -152,19 +152,21 @@ the clamp). From then on a fixed schedule issues each product to
 ``lpt_kalman_mul`` takes a 64 x 64 signed product and an addend every cycle
 and returns the 128-bit sum five cycles after the operands are presented. It
 registers the operands, forms 16 partial products of 17 x 17 bits from 16-bit
-limbs, adds them in four rows, adds the rows in pairs together with the addend
-and adds the pairs. Every add is at most 98 bits wide and has at most three
-operands, because the 128-bit accumulate of the earlier multiplier was the
-filter's slowest path. The engine gives the rounding constant of each step's
-shift as the addend, so the rounding costs no add of its own. A product
-presented in cycle *i* is in the product register in *i* + 5, is shifted and
-limited to a term in a register in *i* + 6, and the term is added to its state
-value and written at the edge that ends *i* + 6.
+limbs, adds them in four rows of four, adds the rows in pairs together with
+the addend and adds the pairs. The last add carries over 96 bits only, since
+the low 32 bits of the low pair pass through. The adds are split this finely
+because the 128-bit accumulate of the earlier multiplier was the filter's
+slowest path. The engine gives the rounding constant of each step's shift as
+the addend, so the rounding costs no add of its own. A product presented in
+cycle *i* is in the product register in *i* + 5, is shifted and limited to a
+term in a register in *i* + 6, and the term is added to its state value and
+written at the edge that ends *i* + 6.
 
 ``lpt_kalman_recip`` forms the mantissa and the shift *h* from *S*, reads the
 seed and runs the two iterations, with a multiply stage and an add stage for
-each of steps 6 to 9. Its multiplies are at most 17 x 24 bits. It takes an
-operand every cycle and returns *r2* and *h* 11 cycles later.
+each of steps 6 to 9. Its partial products are at most 17 x 12 and 13 x 20
+bits. It takes an operand every cycle and returns *r2* and *h* 11 cycles
+later.
 
 .. list-table:: Schedule of one update
    :header-rows: 1
