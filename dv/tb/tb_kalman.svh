@@ -111,12 +111,17 @@ task automatic kal_expect_basis(input int contract, input string what);
                    expected, after));
 endtask
 
+// idle for 40 cycles in the model, because a record decided after the last block is captured in t + 24
 task automatic kal_wait_idle(input int limit = 3000);
   int guard = 0;
-  while (guard < limit && (kal_model_value(0, 3) >= 0 || kal_busy_any())) begin
+  int quiet = 0;
+  while (guard < limit && quiet < 40) begin
+    if (kal_model_value(0, 3) >= 0 || kal_busy_any()) quiet = 0;
+    else quiet += 10;
     repeat (10) @(posedge clk);
     guard += 10;
   end
+  if (quiet < 40) fail($sformatf("basis filter still busy in the model after %0d cycles", limit));
   repeat (8) @(posedge clk);
 endtask
 
