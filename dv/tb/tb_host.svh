@@ -285,6 +285,7 @@ endtask
 task automatic test_orders_host_random();
   lpt_tb_rng rng = new(seed + 41);
   longint triggers[$];
+  bit meet_high = 1;
   host_start();
   for (int n = 0; n < 160; n++) begin
     int p = rng.below(3);
@@ -292,26 +293,36 @@ task automatic test_orders_host_random();
     int count = 1 + rng.below(3);
     // large moves of the index in half of the cash frames, so that orders are frequent
     bit swing = rng.chance(500);
+    bit host = rng.chance(400);
+    // most host frames are aimed at an order, whose trigger then ends a frame of port 0 and moves the index the
+    // other way from the last aimed one, so that it fires whatever the random traffic left
+    bit meet = host && rng.chance(800);
+    if (meet) p = 0;
     for (int m = 0; m < count; m++) begin
       if (rng.chance(200)) msgs.push_back(filler(8 + rng.below(24)));
       else if (p == 0) msgs.push_back(cash(rng.chance(800) ? CashIdA : CashIdOther, swing ? 540 : 470 + rng.below(80)));
       else if (p == 1) msgs.push_back(cash(CashIdB, swing ? 470 : 470 + rng.below(80)));
       else msgs.push_back(futures(rng.below(2), 995 + rng.below(20), 1 + rng.below(60)));
     end
-    if (rng.chance(400)) begin
+    if (meet) begin
+      msgs.push_back(cash(CashIdA, meet_high ? 540 : 470));
+      meet_high = !meet_high;
+    end
+    if (host) begin
       host_frame_t h = host_frame(60 + rng.below(197), rng.chance(750), rng.chance(100), rng.below(256));
       host_wait_idle();
       host_load(h);
-      send_feed(p, msgs, rng.below(3), rng.below(3));
+      if (meet) send_feed(p, msgs);
+      else send_feed(p, msgs, rng.below(3), rng.below(3));
       begin
         lpt_tb_frame f = sent_feed[sent_feed.size() - 1];
         longint handshake;
         longint at_cycle = -1;
-        // mostly timed so that the host frame starts up to 40 cycles before the last message's order
+        // an aimed host frame starts 3 or more cycles before the order, within its own length
         wait_frame_start(f);
-        if (f.price_end.size() > 0 && rng.chance(800))
+        if (meet)
           at_cycle = f.block_cycle[0] + 1 + f.price_end[f.price_end.size() - 1] / 8 + longint'(LatTotal) - 6 -
-                     longint'(rng.range(-4, 40));
+                     longint'(rng.range(3, h.length / 8));
         if (at_cycle > cycle + 2) host_send_at(h, at_cycle);
         else host_send(h, handshake);
       end
