@@ -101,6 +101,7 @@ typedef struct {
   int closed;
   int64_t own_verdict_cycle;
   int64_t flag_cycle;
+  int done_dropped;
 } frame_rec_t;
 
 typedef struct {
@@ -534,6 +535,7 @@ int kal_selftest(void);
 int64_t front_frame_owner(int port, int id, int64_t x);
 const frame_rec_t *front_frame(int port, int64_t number);
 const frame_rec_t *front_frame_reuse(int port, int64_t number);
+void front_drop_done(int port, int id);
 
 /* event log queues and stream */
 void stream_reset(int64_t cycle);

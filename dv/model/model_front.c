@@ -143,6 +143,8 @@ typedef struct {
 } fport_t;
 
 static fport_t front[NUM_PORTS];
+/* id of the next frame per port whose done the testbench removes from the broadcast, plus one */
+static int drop_done[NUM_PORTS];
 
 static uint64_t rd_le(const uint8_t *p, int n)
 {
@@ -160,6 +162,7 @@ static int rd_be16(const uint8_t *p)
 void front_reset(void)
 {
   memset(front, 0, sizeof front);
+  memset(drop_done, 0, sizeof drop_done);
   front_change_len = 0;
   decoder_wait_len = 0;
   for (int p = 0; p < NUM_PORTS; p++)
@@ -226,21 +229,24 @@ int front_holder_verdict(int p, int64_t frame, int64_t capture, int64_t *cycle, 
   frame_rec_t *r = frame_rec(p, frame);
   /* a reusing frame counts from its start broadcast, which its first beat gives */
   const frame_rec_t *reuse = front_frame_reuse(p, frame);
+  int closed;
   if (!r) {
     model_error("port %d frame %lld no longer held", p, (long long)frame);
     *cycle = capture;
     *good = 0;
     return 1;
   }
+  /* a frame whose done was removed is resolved only by the reuse of its id */
+  closed = r->closed && !r->done_dropped;
   /* an id reuse before the verdict resolves the holder as bad */
-  if (reuse && reuse->start_cycle <= capture && (!r->closed || reuse->start_cycle < r->verdict_cycle)) {
+  if (reuse && reuse->start_cycle <= capture && (!closed || reuse->start_cycle < r->verdict_cycle)) {
     if (reuse->start_cycle < capture)
       model_note("port %d frame id %d reused before a capture", p, r->id);
     *cycle = capture;
     *good = 0;
     return 1;
   }
-  if (r->closed) {
+  if (closed) {
     if (reuse && reuse->start_cycle > capture && reuse->start_cycle < r->verdict_cycle) {
       *cycle = reuse->start_cycle;
       *good = 0;
@@ -250,7 +256,18 @@ int front_holder_verdict(int p, int64_t frame, int64_t capture, int64_t *cycle, 
     *good = r->good;
     return 1;
   }
+  if (r->done_dropped && reuse) {
+    *cycle = reuse->start_cycle;
+    *good = 0;
+    return 1;
+  }
   return 0;
+}
+
+/* the done of the next frame of port p that closes with this id never reaches the broadcast */
+void front_drop_done(int p, int id)
+{
+  drop_done[p] = (id & 0xF) + 1;
 }
 
 /* decoder events, one per cycle, by priority */
@@ -905,6 +922,7 @@ static void frame_open(int p, int64_t m, int preamble_bad)
   r->verdict_cycle = -1;
   r->own_verdict_cycle = -1;
   r->flag_cycle = -1;
+  r->done_dropped = 0;
   pt->in_frame = 1;
   pt->drop_rest = 0;
   pt->len = 0;
@@ -949,6 +967,10 @@ static void frame_close(int p, int64_t own_verdict, int good)
     good = 0;
   r->closed = 1;
   r->good = good;
+  if (drop_done[p] && drop_done[p] - 1 == r->id) {
+    r->done_dropped = 1;
+    drop_done[p] = 0;
+  }
   r->own_verdict_cycle = own_verdict;
   r->verdict_cycle = own_verdict + VERDICT_DELAY;
   if (good)

@@ -7,6 +7,8 @@
 #define MAX_SWRITES 256
 #define MAX_LOST 64
 #define EVENT_RING 64
+#define MAX_COUNTS 65536
+#define MAX_CLEARS 256
 
 /* segment kinds */
 enum { SEG_IN_ORDER, SEG_OUT_OF_ORDER, SEG_DUPLICATE, SEG_OVERLAP, SEG_RESET, SEG_FIN, SEG_DROPPED, SEG_COMMITTED };
@@ -21,6 +23,36 @@ typedef struct {
   int offset;
   uint32_t data;
 } swrite_t;
+
+/* counters that the model predicts, by id: the eight segment record kinds, then the response counters */
+enum {
+  CNT_RESP_APPLIED = 8,
+  CNT_RESP_DROPPED,
+  CNT_RESP_IGNORED,
+  CNT_RESP_LOST,
+  CNT_RESP_SENT,
+  CNT_RESP_LEVEL,
+  NUM_COUNTERS
+};
+
+/* one counter increment, visible in reads from cycle `from` on */
+static struct {
+  int64_t from[MAX_COUNTS];
+  int id[MAX_COUNTS];
+  int len;
+  int64_t clear_from[MAX_CLEARS];
+  int clears;
+} C;
+
+static void count(int id, int64_t from)
+{
+  if (C.len == MAX_COUNTS) {
+    model_error("more than %d counted events", MAX_COUNTS);
+    return;
+  }
+  C.from[C.len] = from;
+  C.id[C.len++] = id;
+}
 
 /* value of a register from a cycle on */
 typedef struct {
@@ -123,6 +155,8 @@ static void session_log(int64_t cycle, int code, uint64_t data, int unmarked)
 void session_reset(void)
 {
   memset(&S, 0, sizeof S);
+  C.len = 0;
+  C.clears = 0;
   history_set(&S.ptr_history, M->reset_cycle, 0);
   history_set(&S.halt_history, M->reset_cycle, 0);
 }
@@ -235,8 +269,12 @@ void session_host_write(int64_t h, int offset, uint32_t data)
     model_error("too many session writes ahead of the session");
     return;
   }
-  if (offset == REG(SESSION_COUNTER_CLEAR))
+  if (offset == REG(SESSION_COUNTER_CLEAR)) {
+    /* a clear at the edge that ends a wins over a count at that edge */
+    if (FIELD(SESSION_COUNTER_CLEAR, CLEAR, data) && C.clears < MAX_CLEARS)
+      C.clear_from[C.clears++] = a + 1;
     return;
+  }
   S.writes[S.writes_len].a = a;
   S.writes[S.writes_len].offset = offset;
   S.writes[S.writes_len].data = data;
@@ -365,6 +403,7 @@ static void session_record(int64_t cycle, const segment_t *s, int kind)
   beats[1] = (uint64_t)s->seq | (uint64_t)s->ack << 32;
   beats[2] = (s->stamp.sec & 0xFFFFFFFFFFFFull) | (uint64_t)(s->length & 0xFFFF) << 48;
   stream_side_record(2, cycle, beats, 3);
+  count(kind & 7, cycle + 1);
 }
 
 /* response stream of the futures decoder: position in the current message and its bytes so far */
@@ -403,6 +442,7 @@ static struct {
   int64_t open_frame;
   int open_start;
   int open_last;
+  int64_t stopped_from;
 
   resp_t q[MAX_RESP];
   int head;
@@ -424,6 +464,7 @@ void resp_reset(void)
 {
   memset(&R, 0, sizeof R);
   R.reset_at = -1;
+  R.stopped_from = -1;
   R.open_frame = -1;
   R.last_r = M->reset_cycle;
   R.full_clear_a = -1;
@@ -517,6 +558,7 @@ static void resp_capture(int64_t c, int64_t frame, int fid, int kind, uint64_t o
       log_event(at, 0x32, EV_SRC_RISK_ALERT, (uint64_t)(fid & 0xF) | (uint64_t)(kind & 7) << 8);
     }
     full_set(c + 1, 1);
+    count(CNT_RESP_LOST, c + 2);
     R.lost_cycle = c;
     model_note("response of cycle %lld lost at queue level %d", (long long)c, level);
     return;
@@ -547,32 +589,41 @@ static uint64_t rd_field(const uint8_t *b, int off, int width)
   return v;
 }
 
-/* the previous segment's verdict restores or commits the stream before the next segment's bytes */
-static void resp_capture_resolve(void)
+/* the held capture's verdict commits or restores the stream when it is on the broadcast by cycle x */
+static int resp_capture_resolve(int64_t x)
 {
   int64_t at;
   int good;
   if (!R.capture)
-    return;
-  if (!front_holder_verdict(FUT_PORT, R.capture_frame, R.capture_cycle, &at, &good)) {
-    model_error("response stream: segment verdict still unknown when the next segment arrives");
-    return;
-  }
+    return 1;
+  if (!front_holder_verdict(FUT_PORT, R.capture_frame, R.capture_cycle, &at, &good) || at > x)
+    return 0;
   R.capture = 0;
   if (good)
     memcpy(&R.committed, &R.live, sizeof R.live);
   else
     memcpy(&R.live, &R.committed, sizeof R.live);
+  return 1;
+}
+
+static int resp_stopped(int64_t x)
+{
+  return R.stopped_from >= 0 && R.stopped_from <= x;
 }
 
 void session_payload_open(int64_t frame, int pay_start, int last_pay, int64_t first_cycle)
 {
-  resp_capture_resolve();
+  /* RESP_RESET drops both copies of the stream, any held capture and a stop */
   if (R.reset_at >= 0 && R.reset_at < first_cycle) {
     memset(&R.live, 0, sizeof R.live);
     memset(&R.committed, 0, sizeof R.committed);
+    R.capture = 0;
+    R.stopped_from = -1;
     R.reset_at = -1;
   }
+
+  /* a verdict still missing here is looked for again when this segment is captured */
+  resp_capture_resolve(first_cycle);
   R.open_frame = frame;
   R.open_start = pay_start;
   R.open_last = last_pay;
@@ -586,13 +637,20 @@ void session_payload_end(int64_t frame, int last_byte, int ending_beat)
   rstream_t *s = &R.live;
   int last;
   int fid;
+  int64_t capture;
   if (frame != R.open_frame)
     return;
   R.open_frame = -1;
   fid = pt->ring[frame % FRAME_RING].id;
+  capture = pt->beat_cycle[ending_beat] + 4;
   last = last_byte;
   if (last > R.open_last)
     last = R.open_last;
+
+  /* nothing of a stopped stream is decoded until RESP_RESET */
+  if (resp_stopped(pt->beat_cycle[R.open_start / 8]))
+    return;
+
   for (int x = R.open_start; x <= last && !s->stopped; x++) {
     int64_t n = pt->beat_cycle[x / 8];
     s->bytes[s->have++] = pt->buf[x];
@@ -632,6 +690,7 @@ void session_payload_end(int64_t frame, int last_byte, int ending_beat)
           uint64_t value[NUM_FIELDS];
           for (int k = 0; k < NUM_FIELDS; k++)
             value[k] = t->enable[k] ? rd_field(s->bytes, t->offset[k], width[k]) : 0;
+          count(CNT_RESP_SENT, n + 4);
           resp_capture(n + 3, frame, fid, t->kind, value[FLD_ORDER_ID], (int32_t)(uint32_t)value[FLD_PRICE],
                        (uint32_t)value[FLD_SIZE], (uint32_t)value[FLD_LEAVES]);
         }
@@ -641,9 +700,39 @@ void session_payload_end(int64_t frame, int last_byte, int ending_beat)
       s->need = 0;
     }
   }
+
+  /* a capture still held when this one is made, with no verdict on the broadcast in its cycle, stops the stream.
+     Every response of this segment has left by then, and its frame ID goes to the session in the next cycle. */
+  if (R.capture && !resp_capture_resolve(capture)) {
+    if (R.reset_at >= 0 && R.reset_at <= capture) {
+      R.capture = 0;
+      return;
+    }
+    model_note("response stream stopped in cycle %lld, capture of frame %lld still held", (long long)capture,
+               (long long)R.capture_frame);
+    R.capture = 0;
+    R.stopped_from = capture + 1;
+    session_lost(capture + 1, fid, 7);
+    return;
+  }
+  if (R.capture)
+    model_error("response stream: the held verdict lands inside the next segment");
   R.capture = 1;
   R.capture_frame = frame;
-  R.capture_cycle = pt->beat_cycle[ending_beat] + 4;
+  R.capture_cycle = capture;
+}
+
+/* RESP_STATE as a read in cycle x returns it: partial, held, malformed and stopped in bits 0 to 3 */
+static int resp_state(int64_t x)
+{
+  int64_t at;
+  int good;
+  if (R.reset_at >= 0 && R.reset_at < x)
+    return 0;
+  if (R.capture && front_holder_verdict(FUT_PORT, R.capture_frame, R.capture_cycle, &at, &good) && at < x)
+    resp_capture_resolve(at);
+  return (R.live.have > 0) | (R.capture && R.capture_cycle < x) << 1 | (R.live.stopped != 0) << 2 |
+         resp_stopped(x) << 3;
 }
 
 void resp_progress(void)
@@ -692,6 +781,7 @@ static void resp_judge(int index, int64_t u)
     R.pending[M->entry_contract[entry]][M->entry_side[entry]] += remaining;
     ev_push(u + 2, PRIO_DECIDE, EVT_RESP_TOTALS, entry, M->entry_side[entry], (int64_t)remaining, 0, NULL);
   }
+  count(outcome <= 1 ? CNT_RESP_APPLIED : outcome == 2 ? CNT_RESP_DROPPED : CNT_RESP_IGNORED, u + 2);
   model_note("response %d kind %d order %llx outcome %d in cycle %lld", index, e->kind,
              (unsigned long long)e->order_id, outcome, (long long)u);
 
@@ -738,4 +828,65 @@ void resp_event(event_t *ev)
 uint64_t resp_pending(int contract, int side)
 {
   return R.pending[contract][side];
+}
+
+/* a counter as a read in cycle x returns it */
+static uint32_t counter_at(int id, int64_t x)
+{
+  int64_t clear = -1;
+  uint64_t n = 0;
+  if (id == CNT_RESP_LEVEL) {
+    resp_resolve();
+    for (int i = R.head; i < R.len; i++) {
+      const resp_t *e = &R.q[i % MAX_RESP];
+      if (e->c < x && (e->r < 0 || e->r >= x))
+        n++;
+    }
+    return (uint32_t)n;
+  }
+  if (id < 8)
+    for (int i = 0; i < C.clears; i++)
+      if (C.clear_from[i] <= x && C.clear_from[i] > clear)
+        clear = C.clear_from[i];
+  for (int i = 0; i < C.len; i++)
+    if (C.id[i] == id && C.from[i] <= x && C.from[i] > clear)
+      n++;
+  /* the session's counters saturate, the others wrap */
+  if (id < 8 && n > 0xFFFFFFFFull)
+    n = 0xFFFFFFFFull;
+  return (uint32_t)n;
+}
+
+long long lpt_model_session_counter(long long now, int id)
+{
+  long long value = 0;
+  model_lock();
+  if (M && id >= 0 && id < NUM_COUNTERS) {
+    if (now > M->input_cycle)
+      lpt_model_advance(now);
+    value = counter_at(id, now);
+  }
+  model_unlock();
+  return value;
+}
+
+int lpt_model_resp_state(long long now)
+{
+  int value = 0;
+  model_lock();
+  if (M) {
+    if (now > M->input_cycle)
+      lpt_model_advance(now);
+    value = resp_state(now);
+  }
+  model_unlock();
+  return value;
+}
+
+void lpt_model_drop_done(int port, int id)
+{
+  model_lock();
+  if (M && port >= 0 && port < NUM_PORTS)
+    front_drop_done(port, id);
+  model_unlock();
 }
