@@ -247,9 +247,62 @@ function automatic logic [31:0] order_ack(input lpt_tb_tx_frame f);
   return ack;
 endfunction
 
+`ifdef TB_MODEL
+import "DPI-C" function longint lpt_model_session_counter(input longint now, input int id);
+import "DPI-C" function int lpt_model_resp_state(input longint now);
+import "DPI-C" function void lpt_model_drop_done(input int port, input int id);
+`endif
+
+// counters of the session, the response queue and the decoder, by the model's counter id
+string session_counters[14][3] = '{
+  '{"session", "SEG_IN_ORDER", "0"}, '{"session", "SEG_OUT_OF_ORDER", "0"}, '{"session", "SEG_DUPLICATE", "0"},
+  '{"session", "SEG_OVERLAP", "0"}, '{"session", "SEG_RESET", "0"}, '{"session", "SEG_FIN", "0"},
+  '{"session", "SEG_DROPPED", "0"}, '{"session", "SEG_COMMITTED", "0"}, '{"risk", "RESP_APPLIED", "0"},
+  '{"risk", "RESP_DROPPED", "0"}, '{"risk", "RESP_IGNORED", "0"}, '{"risk", "RESP_LOST", "0"},
+  '{"decoder", "CNT_RESPONSES", "2"}, '{"risk", "RESP_LEVEL", "0"}
+};
+
+// a register read of a quiet moment against the model
+task automatic session_model_counters(input string what);
+`ifdef TB_MODEL
+  logic [31:0] value;
+  longint expected;
+  string seen = "";
+  if (!model_on) return;
+  foreach (session_counters[i]) begin
+    reg_read(session_counters[i][0], session_counters[i][1], value, session_counters[i][2].atoi());
+    expected = lpt_model_session_counter(cycle - 2, i);
+    if (longint'(value) != expected)
+      fail($sformatf("%s: %s.%s reads %0d, model %0d", what, session_counters[i][0], session_counters[i][1], value,
+                     expected));
+    seen = {seen, $sformatf(" %0d", value)};
+  end
+  note($sformatf("%s: counters against the model:%s", what, seen));
+`endif
+endtask
+
+// RESP_STATE of port 2 against the model. HELD is not compared while the stream is stopped, because the
+// specification leaves open which capture is then held, and PARTIAL not while decoding waits on a malformed message.
+task automatic session_model_resp_state(input string what, output logic [31:0] value);
+  reg_read("decoder", "RESP_STATE", value, FutPort);
+`ifdef TB_MODEL
+  if (model_on) begin
+    logic [31:0] expected = 32'(lpt_model_resp_state(cycle - 2));
+    logic [31:0] mask = 32'hF;
+    if (expected[3]) mask[1] = 0;
+    if (expected[2]) mask[0] = 0;
+    if ((value & mask) !== (expected & mask))
+      fail($sformatf("%s: RESP_STATE %b, model %b (mask %b)", what, value[3:0], expected[3:0], mask[3:0]));
+  end
+`endif
+endtask
+
 task automatic session_finish(input string what);
+  logic [31:0] state;
   repeat (200) @(posedge clk);
   collect_records();
+  session_model_counters(what);
+  session_model_resp_state(what, state);
   if (session_rx_fd != 0) $fclose(session_rx_fd);
   note($sformatf("%s checks done", what));
 endtask
@@ -872,4 +925,84 @@ task automatic test_session_release_race();
   note($sformatf("done and release: done first %0d, release first %0d", done_first, release_first));
   if (done_first == 0 || release_first == 0) fail("the sweep did not cross the cycle of the judgment");
   session_finish("release beside a done");
+endtask
+
+// the done of port 2 that names this frame ID is taken off the verdict broadcast once, as a missing verdict
+int drop_done_id = -1;
+longint drop_done_cycle = -1;
+
+always @(posedge clk) begin : drop_done
+  vbus_t [NumPorts-1:0] value;
+  if (drop_done_id >= 0) begin
+    #(ClockPeriodNs * 0.1);
+    value = dut.vbus;
+    if (value[FutPort].done && value[FutPort].done_id == 4'(drop_done_id)) begin
+      value[FutPort].done = 0;
+      value[FutPort].done_id = '0;
+      value[FutPort].good = 0;
+      force dut.vbus = value;
+      drop_done_id = -1;
+      drop_done_cycle = cycle;
+      @(posedge clk);
+      #(ClockPeriodNs * 0.05);
+      release dut.vbus;
+    end
+  end
+end
+
+// CR-8: a segment whose verdict never comes holds its response capture, and the next segment stops the stream
+task automatic test_review_cr8_stopped_responses();
+  logic [63:0] id;
+  logic [31:0] value;
+  logic [31:0] tail;
+  session_start("session_cr8.txt");
+  session_fire(0, id, "CR-8 buy");
+  session_expect_id(id, 0, 0, "CR-8 buy");
+
+  // the first five bytes of a fill, whose done is taken off the broadcast
+  reg_read("mac", "NEXT_FRAME_ID", value, FutPort);
+`ifdef TB_MODEL
+  if (model_on) lpt_model_drop_done(FutPort, int'(value[3:0]));
+`endif
+  drop_done_id = int'(value[3:0]);
+  session_send("head");
+  if (drop_done_cycle < 0) fail("CR-8: the done of the first segment was not on the broadcast");
+  reg_expect("session", "STATUS", 32'h2, 0, 32'h3);
+  session_model_resp_state("CR-8 capture without a verdict", value);
+  if (value[1:0] !== 2'b11) fail($sformatf("CR-8: RESP_STATE %b without a verdict, expected partial and held", value[3:0]));
+
+  // the session lets go of the segment through a pointer write while disabled
+  tail = frame_seq("tail");
+  reg_write("session", "CONTROL", 0);
+  reg_write("session", "RCV_PTR", tail);
+  reg_write("session", "CONTROL", 1);
+  reg_expect("session", "STATUS", 0, 0, 32'h3);
+  expect_recv(tail, "CR-8 pointer past the first segment");
+
+  // the rest of the fill and the done leave before the stop, and the session halts at their verdict
+  session_send("tail");
+  expect_halt(1, "CR-8 stopped stream");
+  expect_position(2, 0, 0, "CR-8 responses ahead of the stop");
+  expect_free('1, "CR-8 entry released ahead of the stop");
+  expect_recv(tail + frame_payload("tail"), "CR-8 stopped stream");
+  if (session_lost_halts(7, tail, SegInOrder) != 1) fail("CR-8: no single halt event of cause 7");
+  session_model_resp_state("CR-8 stopped stream", value);
+  if (value[3] !== 1'b1) fail($sformatf("CR-8: RESP_STATE %b, expected stopped", value[3:0]));
+  note($sformatf("CR-8: done taken off in cycle %0d, RESP_STATE %b after the stop", drop_done_cycle, value[3:0]));
+  session_model_counters("CR-8 stopped stream");
+  session_fire(0, id, "CR-8 buy while halted", 0);
+
+  // RESP_RESET and a clear let trading resume on the new stream
+  reg_write("decoder", "RESP_RESET", 1, FutPort);
+  session_model_resp_state("CR-8 after RESP_RESET", value);
+  if (value[3:0] !== 4'b0000) fail($sformatf("CR-8: RESP_STATE %b after RESP_RESET", value[3:0]));
+  session_clear_halt();
+  session_fire(0, id, "CR-8 buy after the clear");
+  session_expect_id(id, 1, 0, "CR-8 buy after the clear");
+  session_send("after");
+  expect_position(6, 0, 0, "CR-8 fill of the new stream");
+  expect_free('1, "CR-8 every entry released");
+  expect_halt(0, "CR-8 new stream");
+  expect_recv(session_recv_end, "CR-8 new stream");
+  session_finish("CR-8");
 endtask

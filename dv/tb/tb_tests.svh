@@ -874,6 +874,7 @@ task automatic run_test(input string name);
     "session_reset_mid": test_session_reset_mid();
     "session_random": test_session_random();
     "session_release_race": test_session_release_race();
+    "review_cr8_stopped_responses": test_review_cr8_stopped_responses();
     "orders_host_sweep": test_orders_host_sweep();
     "orders_host_random": test_orders_host_random();
     "orders_host_cases": test_orders_host_cases();

@@ -366,6 +366,20 @@ def split_bad(path):
     w.write()
 
 
+# CR-8: the first five bytes of a fill lose their verdict, the rest of the fill and a done stop the stream, and
+# after RESP_RESET a new stream from the pointer of the host fills the next order
+def cr8_stopped(path):
+    w = SessionWriter(path)
+    w.templates()
+    o0 = order_id(0, 0)
+    body = fill(o0, 2, 3) + done(o0)
+    w.segment("head", body[:5])
+    w.segment("tail", body[5:])
+    o1 = order_id(1, 0)
+    w.segment("after", fill(o1, 4, 1) + done(o1))
+    w.write()
+
+
 # the acknowledgment of every order follows the receive pointer
 def ack(path):
     w = SessionWriter(path)
@@ -548,6 +562,7 @@ def main():
     malformed(out / "session_malformed.txt")
     rr5_malformed_loop(out / "session_rr5.txt")
     split_bad(out / "session_split_bad.txt")
+    cr8_stopped(out / "session_cr8.txt")
     random_session(out / "session_random.txt", 21)
     release_race(out / "session_release_race.txt")
 
