@@ -438,9 +438,11 @@ static void decide(int64_t d)
       idx = M->acc[k][M->active[k]];
     fair[c] = fair_value(idx, ct->shift, ct->ratio, M->basis[c], &term48[c], &term);
     kal_decision(c, term, fair[c]);
+    /* halt_i carries the risk gate's copy of the session halt, one cycle behind the session */
     blocked = !ct->enable || k >= M->num_indices ||
               (k < M->num_indices && back_index_blocked(k)) || back_contract_blocked(c) ||
-              M->halt || session_halted(d) || resp_queue_full(d) || bk->bid_sz == 0 || bk->ask_sz == 0 || bk->bid_px >= bk->ask_px;
+              M->halt || session_halted(d - 1) || resp_queue_full(d) || bk->bid_sz == 0 || bk->ask_sz == 0 ||
+              bk->bid_px >= bk->ask_px;
     /* filter observation: mid minus index term, on obs_i six cycles later */
     if ((decision_book_upd >> c & 1) && decision_fut_trig.valid && bk->bid_sz && bk->ask_sz &&
         bk->bid_px < bk->ask_px && k < M->num_indices && !back_index_blocked(k) && !back_contract_blocked(c))

@@ -671,6 +671,8 @@ static void tcp_check_progress(int p, int bi, int eof)
   port_t *pt = &M->port[p];
   int64_t c;
   int good;
+  if (f->tcp_check && bi < f->tcp_last / 8 && !eof)
+    session_payload_bytes(pt->frame_number, bi * 8 + 7);
   if (!f->tcp_check || (bi < f->tcp_last / 8 && !eof))
     return;
   f->tcp_check = 0;

@@ -441,6 +441,7 @@ static struct {
   int64_t capture_cycle;
   int64_t open_frame;
   int open_start;
+  int open_next;
   int open_last;
   int64_t stopped_from;
 
@@ -626,32 +627,28 @@ void session_payload_open(int64_t frame, int pay_start, int last_pay, int64_t fi
   resp_capture_resolve(first_cycle);
   R.open_frame = frame;
   R.open_start = pay_start;
+  R.open_next = pay_start;
   R.open_last = last_pay;
 }
 
 /* the segment's bytes up to last_byte, decoded into responses; the frame can end before the segment does */
-void session_payload_end(int64_t frame, int last_byte, int ending_beat)
+/* the open segment's bytes up to last_byte, decoded into responses as their beats arrive */
+static void resp_decode(int64_t frame, int last_byte)
 {
   static const int width[NUM_FIELDS] = {4, 4, 4, 1, 8, 4};
   port_t *pt = &M->port[FUT_PORT];
   rstream_t *s = &R.live;
-  int last;
-  int fid;
-  int64_t capture;
-  if (frame != R.open_frame)
-    return;
-  R.open_frame = -1;
-  fid = pt->ring[frame % FRAME_RING].id;
-  capture = pt->beat_cycle[ending_beat] + 4;
-  last = last_byte;
-  if (last > R.open_last)
-    last = R.open_last;
+  int last = last_byte < R.open_last ? last_byte : R.open_last;
+  int first = R.open_next;
+  int fid = pt->ring[frame % FRAME_RING].id;
+  if (last >= R.open_next)
+    R.open_next = last + 1;
 
   /* nothing of a stopped stream is decoded until RESP_RESET */
   if (resp_stopped(pt->beat_cycle[R.open_start / 8]))
     return;
 
-  for (int x = R.open_start; x <= last && !s->stopped; x++) {
+  for (int x = first; x <= last && !s->stopped; x++) {
     int64_t n = pt->beat_cycle[x / 8];
     s->bytes[s->have++] = pt->buf[x];
     if (s->have == 2) {
@@ -700,6 +697,28 @@ void session_payload_end(int64_t frame, int last_byte, int ending_beat)
       s->need = 0;
     }
   }
+}
+
+void session_payload_bytes(int64_t frame, int last_byte)
+{
+  if (frame == R.open_frame)
+    resp_decode(frame, last_byte);
+}
+
+/* the segment ends with its ending beat; the frame can end before the segment does */
+void session_payload_end(int64_t frame, int last_byte, int ending_beat)
+{
+  port_t *pt = &M->port[FUT_PORT];
+  int fid;
+  int64_t capture;
+  if (frame != R.open_frame)
+    return;
+  resp_decode(frame, last_byte);
+  R.open_frame = -1;
+  fid = pt->ring[frame % FRAME_RING].id;
+  capture = pt->beat_cycle[ending_beat] + 4;
+  if (resp_stopped(pt->beat_cycle[R.open_start / 8]))
+    return;
 
   /* a capture still held when this one is made, with no verdict on the broadcast in its cycle, stops the stream.
      Every response of this segment has left by then, and its frame ID goes to the session in the next cycle. */
