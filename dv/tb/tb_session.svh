@@ -134,14 +134,44 @@ task automatic session_send(input string tag, input int settle = 120);
   repeat (settle) @(posedge clk);
 endtask
 
+// contract of the futures instrument, from the seed, so that seeds above 1 trade on the other contracts
+int session_contract = 0;
+
+function automatic string session_reg(input string name);
+  return $sformatf("C%0d_%s", session_contract, name);
+endfunction
+
+// the set-up of contract 0 moved to the session's contract, and the opening book sent again
+task automatic session_use_contract();
+  if (session_contract == 0) return;
+  reg_write("decision", "C0_ENABLE", 0);
+  reg_write("book", "C0_VALID", 0);
+  reg_write("book", session_reg("INST_ID"), FutId);
+  reg_write("book", session_reg("VALID"), 1);
+  reg_write("decision", session_reg("INDEX"), {18'h0, 6'd0, 5'h0, 3'(TradeIndex)});
+  reg_write("decision", session_reg("RATIO"), 32'h0100_0000);
+  reg_write("decision", session_reg("COOLDOWN"), 0);
+  reg_write64("decision", session_reg("BUY_THR"), 64'(BuyThreshold) << 16);
+  reg_write64("decision", session_reg("SELL_THR"), 64'(SellThreshold) << 16);
+  reg_write64("decision", session_reg("HYST"), 64'(Hysteresis) << 16);
+  reg_write("decision", session_reg("AGGR"), Aggression);
+  reg_write("decision", session_reg("CLIP"), Clip);
+  reg_write("order_tx", $sformatf("INSTRUMENT_%0d", session_contract), 32'h0000_BEEF);
+  reg_write("decision", session_reg("ENABLE"), 1);
+  review_send(FutPort, '{futures(0, 1000, 50), futures(1, 1010, 40)});
+endtask
+
 task automatic session_start(input string file, input int limit = 1_000_000);
+  session_contract = int'((seed - 1) % Cfg.NumContracts);
   review_start();
   // the model is not given m_axis_tready, and these tests overflow the record queues, so tready stays high
   u_axis.ready_permille = 1000;
+  session_use_contract();
   session_rx_open();
   session_configure();
   session_load(file);
-  reg_write("risk", "C0_LIMIT", limit);
+  reg_write("risk", session_reg("LIMIT"), limit);
+  note($sformatf("session on contract %0d", session_contract));
 endtask
 
 // the order session's four-tuple and receive pointer, loaded while it is disabled
@@ -221,14 +251,14 @@ task automatic expect_position(input longint position, input longint open_buy, i
   longint seen_position;
   longint seen_buy;
   longint seen_sell;
-  reg_read("risk", "C0_POS_LO", low);
-  reg_read("risk", "C0_POS_HI", high);
+  reg_read("risk", session_reg("POS_LO"), low);
+  reg_read("risk", session_reg("POS_HI"), high);
   seen_position = {high, low};
-  reg_read("risk", "C0_OPEN_BUY_LO", low);
-  reg_read("risk", "C0_OPEN_BUY_HI", high);
+  reg_read("risk", session_reg("OPEN_BUY_LO"), low);
+  reg_read("risk", session_reg("OPEN_BUY_HI"), high);
   seen_buy = {high, low};
-  reg_read("risk", "C0_OPEN_SELL_LO", low);
-  reg_read("risk", "C0_OPEN_SELL_HI", high);
+  reg_read("risk", session_reg("OPEN_SELL_LO"), low);
+  reg_read("risk", session_reg("OPEN_SELL_HI"), high);
   seen_sell = {high, low};
   if (seen_position != position || seen_buy != open_buy || seen_sell != open_sell)
     fail($sformatf("%s: position %0d open buy %0d sell %0d, expected %0d, %0d and %0d", what, seen_position,
@@ -601,8 +631,8 @@ task automatic test_session_same_cycle();
     lpt_tb_frame release_frame = session_frame($sformatf("release%0d", k));
     int base;
     // short by 2: a sell of 5 passes only once the buy fill of 1 is in the position
-    reg_write("risk", "C0_POS_LO", 32'hFFFF_FFFE);
-    reg_write("risk", "C0_POS_HI", 32'hFFFF);
+    reg_write("risk", session_reg("POS_LO"), 32'hFFFF_FFFE);
+    reg_write("risk", session_reg("POS_HI"), 32'hFFFF);
     session_fire(0, id, "open buy");
     session_expect_id(id, 2 * k, 0, "open buy");
     base = orders_seen();
@@ -845,9 +875,10 @@ task automatic test_session_reset_mid();
   for (int p = 0; p < NumPorts; p++) feed_seq[p] = 0;
   setup_trading(0, 0);
   review_send(FutPort, '{futures(0, 1000, 50), futures(1, 1010, 40)});
+  session_use_contract();
   session_configure();
   session_load("session_dr6.txt");
-  reg_write("risk", "C0_LIMIT", 1_000_000);
+  reg_write("risk", session_reg("LIMIT"), 1_000_000);
   for (int k = 0; k < 3; k++) begin
     session_fire(0, id, "buy after the reset");
     session_expect_id(id, k, k, "buy after the reset");
@@ -1005,4 +1036,138 @@ task automatic test_review_cr8_stopped_responses();
   expect_halt(0, "CR-8 new stream");
   expect_recv(session_recv_end, "CR-8 new stream");
   session_finish("CR-8");
+endtask
+
+// check 2: a trigger swept against the session halt of a segment ahead of the pointer. The decision unit does not
+// fire once it sees the halt, so only a halt that rises between a decision and its request is refused with code 2.
+task automatic test_session_halt_request();
+  logic [63:0] id;
+  int passed = 0;
+  int refused = 0;
+  int quiet = 0;
+  session_start("session_halt_request.txt");
+  for (int k = 0; k < 56; k++) begin
+    lpt_tb_frame ahead = session_frame("ahead");
+    logic [31:0] count_before;
+    logic [31:0] after;
+    logic [31:0] last;
+    int base = orders_seen();
+    reg_read("risk", "REFUSED", count_before);
+    if (k < 16) begin
+      serdes[FutPort].push(ahead);
+      repeat (16 - k) @(posedge clk);
+      send_feed(0, '{cash(CashIdA, 540), filler(40), cash(CashIdA, 500)});
+    end else begin
+      send_feed(0, '{cash(CashIdA, 540), filler(40), cash(CashIdA, 500)});
+      repeat (k - 16) @(posedge clk);
+      serdes[FutPort].push(ahead);
+    end
+    wait_serdes_idle(0);
+    wait_serdes_idle(FutPort);
+    session_rx_record(ahead);
+    repeat (300) @(posedge clk);
+    expect_halt(1, $sformatf("round %0d", k));
+    reg_read("risk", "REFUSED", after);
+    if (orders_seen() == base + 1) begin
+      passed++;
+      id = frame_order_id(last_order());
+      reg_write("risk", "RELEASE", 32'(id[5:0]));
+    end else if (orders_seen() != base) begin
+      fail($sformatf("round %0d: %0d orders", k, orders_seen() - base));
+    end else if (after == count_before + 1) begin
+      refused++;
+      reg_read("risk", "LAST_REFUSE", last);
+      if (last[7:0] != 2) fail($sformatf("round %0d: refusal code %0d, expected 2", k, last[7:0]));
+    end else if (after == count_before) begin
+      quiet++;
+    end else begin
+      fail($sformatf("round %0d: %0d refusals", k, after - count_before));
+    end
+    session_clear_halt();
+    repeat (20) @(posedge clk);
+  end
+  note($sformatf("trigger beside a session halt: %0d passed, %0d refused, %0d not decided", passed, refused, quiet));
+  if (passed == 0 || refused == 0 || quiet == 0) fail("the sweep did not cross the halt between a decision and its request");
+  session_finish("session halt beside a request");
+endtask
+
+// check 2: a trigger swept against the queue-full halt of the 257th response of a segment
+task automatic test_session_full_request();
+  logic [63:0] id;
+  int passed = 0;
+  int refused = 0;
+  int quiet = 0;
+  session_start("session_full_request.txt");
+  reg_write("mac", "MAX_FRAME_LENGTH", 9000, FutPort);
+  for (int k = 0; k < 48; k++) begin
+    lpt_tb_frame flood = session_frame("flood");
+    logic [31:0] count_before;
+    logic [31:0] after;
+    logic [31:0] last;
+    logic [31:0] status;
+    int base = orders_seen();
+    reg_write("session", "CONTROL", 0);
+    reg_write("session", "RCV_PTR", session_recv_start);
+    reg_write("session", "CONTROL", 1);
+    reg_read("risk", "REFUSED", count_before);
+    // the 257th response is captured about 370 cycles after the start of the flood
+    serdes[FutPort].push(flood);
+    wait_frame_start(flood);
+    repeat (320 + k) @(posedge clk);
+    send_feed(0, '{cash(CashIdA, 540), filler(40), cash(CashIdA, 500)});
+    wait_serdes_idle(0);
+    wait_serdes_idle(FutPort);
+    session_rx_record(flood);
+    repeat (500) @(posedge clk);
+    reg_read("risk", "STATUS", status);
+    if (status[3] !== 1'b1) fail($sformatf("round %0d: risk STATUS %h, expected queue_full", k, status));
+    reg_read("risk", "REFUSED", after);
+    if (orders_seen() == base + 1) begin
+      passed++;
+      id = frame_order_id(last_order());
+      reg_write("risk", "RELEASE", 32'(id[5:0]));
+    end else if (orders_seen() != base) begin
+      fail($sformatf("round %0d: %0d orders", k, orders_seen() - base));
+    end else if (after == count_before + 1) begin
+      refused++;
+      reg_read("risk", "LAST_REFUSE", last);
+      if (last[7:0] != 2) fail($sformatf("round %0d: refusal code %0d, expected 2", k, last[7:0]));
+    end else if (after == count_before) begin
+      quiet++;
+    end else begin
+      fail($sformatf("round %0d: %0d refusals", k, after - count_before));
+    end
+    reg_write("risk", "STATUS", 32'h8);
+    reg_expect("risk", "STATUS", 0, 0, 32'h8);
+    repeat (20) @(posedge clk);
+  end
+  note($sformatf("trigger beside a queue-full halt: %0d passed, %0d refused, %0d not decided", passed, refused, quiet));
+  if (passed == 0 || refused == 0 || quiet == 0)
+    fail("the sweep did not cross the queue-full halt between a decision and its request");
+  session_finish("queue-full halt beside a request");
+endtask
+
+// a kill written at a sweep of distances from the judgment of a fill and a done
+task automatic test_session_kill_judgment();
+  logic [63:0] id;
+  session_start("session_kill_judgment.txt");
+  for (int k = 0; k < 40; k++) begin
+    lpt_tb_frame close = session_frame($sformatf("close%0d", k));
+    session_fire(0, id, "buy");
+    session_expect_id(id, k, 0, "buy");
+    serdes[FutPort].push(close);
+    repeat (k) @(posedge clk);
+    reg_write("risk", "CONTROL", 1);
+    wait_serdes_idle(FutPort);
+    session_rx_record(close);
+    repeat (150) @(posedge clk);
+    expect_position(k + 1, 0, 0, $sformatf("round %0d fill beside a kill", k));
+    expect_free('1, $sformatf("round %0d done beside a kill", k));
+    session_fire(0, id, $sformatf("round %0d buy while killed", k), 0);
+    expect_refusal(1, $sformatf("round %0d buy while killed", k));
+    reg_write("risk", "CONTROL", 0);
+    repeat (20) @(posedge clk);
+  end
+  if (count_events(EvKill) != 40) fail($sformatf("%0d kill events, expected 40", count_events(EvKill)));
+  session_finish("kill beside a judgment");
 endtask

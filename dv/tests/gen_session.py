@@ -380,6 +380,36 @@ def cr8_stopped(path):
     w.write()
 
 
+# check 2: a segment ahead of the pointer, sent again in every round of a sweep against a trigger
+def halt_request(path):
+    w = SessionWriter(path)
+    w.templates()
+    w.segment("ahead", done(order_id(0, 0)), seq=RECV_START + 4096, advance=False)
+    w.write()
+
+
+# check 2: 300 shortest responses, sent again from a rewound pointer in every round of a sweep
+def full_request(path):
+    w = SessionWriter(path)
+    w.templates()
+    payload = b"".join(response("accepted_short", order_id(0, 0)) for _ in range(300))
+    w.segment("flood", payload, advance=False)
+    w.write()
+
+
+KILL_ROUNDS = 40
+
+
+# a fill and a done of each round's order, against a kill written at a sweep of distances
+def kill_judgment(path):
+    w = SessionWriter(path)
+    w.templates()
+    for k in range(KILL_ROUNDS):
+        oid = order_id(k, 0)
+        w.segment("close%d" % k, fill(oid, 1, 4) + done(oid))
+    w.write()
+
+
 # the acknowledgment of every order follows the receive pointer
 def ack(path):
     w = SessionWriter(path)
@@ -563,6 +593,9 @@ def main():
     rr5_malformed_loop(out / "session_rr5.txt")
     split_bad(out / "session_split_bad.txt")
     cr8_stopped(out / "session_cr8.txt")
+    halt_request(out / "session_halt_request.txt")
+    full_request(out / "session_full_request.txt")
+    kill_judgment(out / "session_kill_judgment.txt")
     random_session(out / "session_random.txt", 21)
     release_race(out / "session_release_race.txt")
 
