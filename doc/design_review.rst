@@ -240,3 +240,15 @@ the test or run that would fail on the old behaviour. A bare name is a test of
        control block with sync header 2'b01, and keep it in the first cycle
        after reset.
      - ``test-order-tx`` test ``reset_idle``, ``review_rr6_reset_idle``
+   * - CR-8
+     - A segment whose ``done`` never reaches the broadcast keeps its
+       response capture held, and the next segment stops the response stream
+       (cause 7). No test reached this guard, and the C model reported an
+       error there, so a fault in the halt, its event, ``RESP_STATE`` or
+       ``RESP_RESET`` on that path would have gone unseen.
+     - low
+     - The model follows the stopped stream with the specification's cycles,
+       and the test takes one ``done`` of port 2 off the broadcast to reach
+       it. The design met the specification on this path, so the RTL is
+       unchanged.
+     - ``review_cr8_stopped_responses``
