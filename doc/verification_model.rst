@@ -96,18 +96,27 @@ holder capturing in cycle *d* + 1 learns. The segment record of the
 classification is placed at *d* + 2 and the record and halt event of the
 verdict at *v* + 1 as soon as the verdict is known, while the pointer and
 halt changes are applied in cycle order together with the session's register
-writes. A halt clear and a halt set at one edge leave the halt set. The
+writes. The decision unit takes the session halt through the risk gate's
+``halt_o``, one cycle after the session sets it, so the decision of cycle *d*
+is blocked by the session halt of cycle *d* - 1. A halt clear and a halt set at one edge leave the halt set. The
 committed pointer and the halt are kept as a history by cycle, because the
 front end runs a few cycles ahead of the back end, which reads the pointer in
 the transmitter's cycle *d* and the halt in the risk check. The TCP checksum is
 summed when the beat with the last segment byte arrives, and a failure joins
 the verdict through the flag of cycle *c* + 3.
 
-The response stream of an admitted segment is decoded when its ending beat
-arrives, byte by byte, as one stream of messages across segments. Each
-response goes to the queue in cycle *n* + 3 of the beat with its last byte. The
-stream state is committed or restored by the segment's verdict before the next
-segment's first byte, which the session's one-segment rule allows. The queue
+The response stream of an admitted segment is decoded beat by beat as the
+beats arrive, as one stream of messages across segments. Each response goes
+to the queue in cycle *n* + 3 of the beat with its last byte. The stream
+state is committed or restored by the segment's verdict before the next
+segment's first byte, which the session's one-segment rule allows. A
+capture whose verdict is still unknown when the next segment is captured in
+cycle *c* stops the stream. The model then reports the lost responses to the
+session in cycle *c* + 1 with cause 7 and the frame ID of the segment
+captured in *c*, decodes nothing more until ``RESP_RESET`` and shows
+``STOPPED`` from *c* + 1. A verdict can only be missing when the testbench
+takes a ``done`` off the broadcast (``lpt_model_drop_done``), because every
+frame that carries a segment gets one. The queue
 model counts the responses still held in each capture cycle (a response
 leaving in that cycle still counts), the frame groups, the losses, the
 queue-full halt and its alert, and gives each response its cycles *v*, *r* and
@@ -302,6 +311,21 @@ The SystemVerilog import of each function uses the types below. ``frame`` and
      - ``longint now``
      - ``HOST_STATUS`` (``pending`` in bit 0, ``busy`` in bit 1) as a read
        with its request in cycle ``now`` returns it
+   * - ``lpt_model_session_counter``
+     - ``longint now``, ``int id``
+     - as a read in cycle ``now`` returns it: the session's ``SEG_*``
+       counters in record kind order (``id`` 0 to 7), ``RESP_APPLIED``,
+       ``RESP_DROPPED``, ``RESP_IGNORED``, ``RESP_LOST``, ``CNT_RESPONSES``
+       of port 2, ``RESP_LEVEL``, and ``DROP_TCP`` and ``DROP_TCP_HEADER`` of
+       port 2 (``id`` 8 to 15)
+   * - ``lpt_model_resp_state``
+     - ``longint now``
+     - ``RESP_STATE`` of port 2 as a read in cycle ``now`` returns it
+   * - ``lpt_model_drop_done``
+     - ``int port``, ``int id``
+     - the ``done`` of the next frame of the port that closes with frame ID
+       ``id`` is taken as missing from the broadcast, so that holders of that
+       frame are resolved only by the reuse of its ID
 
 ``frame`` holds the whole frame from the destination address through the FCS,
 ``length`` bytes. ``tx_cycle`` is the cycle in which the start block is on
@@ -364,15 +388,19 @@ Not modelled
 ~~~~~~~~~~~~
 
 The model predicts no register read other than the fault state, the
-transmitter queue count and the basis filter's snapshots, state, interval,
-innovation, observation status and counters, and no interrupt. The double
+transmitter queue count, the basis filter's snapshots, state, interval,
+innovation, observation status and counters, and the order session's
+counters and ``RESP_STATE`` named in the table above, and no interrupt. The double
 filter does not saturate its innovation, so it departs from the fixed-point
 filter when an observation lies more than 2^31 ticks from the level.
-Of the order session it does not model the counters of the session, the
-parser, the decoder and the response queue, ``RESP_STATE``, the guard that
-stops the response stream when a verdict is missing, and a host
-``RCV_PTR`` write that lands while a segment's verdict is known to the model
-but not yet applied. The response stream takes the templates as they stand
+Of the order session it does not model the parser's other counters on port 2, the decoder's
+other counters for the response stream, or a host ``RCV_PTR`` write that
+lands while a segment's verdict is known to the model but not yet applied.
+``RESP_STATE`` is right only between segments, and ``HELD`` is not
+predicted while the stream is stopped, because the specification does not
+say which capture is then held. A held capture whose verdict arrives after
+the next segment's first beat and no later than that segment's capture is
+reported as a model error. The response stream takes the templates as they stand
 when a segment ends, not when each type byte arrives. It takes whole-word writes only,
 so a write with partial byte strobes changes nothing in the model. Two cases
 that the specification shows cannot arise in normal traffic are simplified: a
@@ -445,8 +473,12 @@ model against hand-worked cases before it is trusted.
        at *d* + 2 worked from the block cycles, a duplicate and a segment
        2^31 ahead (read as behind) with their events, a bad TCP checksum
        admitted and then dropped by its verdict, a FIN that takes one
-       sequence number and halts, a segment dropped while halted, and an
-       out-of-order segment that halts with the pointer kept
+       sequence number and halts, a segment dropped while halted, an
+       out-of-order segment that halts with the pointer kept, and a segment
+       whose ``done`` is taken away: the capture is held, the next segment
+       stops the stream and halts at its verdict with an event of cause 7,
+       ``RESP_STATE`` shows the stop until ``RESP_RESET``, and the record
+       counters
    * - filter
      - the reciprocal after two iterations within 2^-31.9 of 2^64 / *x* at
        200,001 mantissas, ties of the snapshot rounding, a gain of one half,

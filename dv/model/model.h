@@ -556,6 +556,8 @@ int session_match(uint32_t src_ip, uint32_t dst_ip, int src_port, int dst_port, 
 int session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_t *tcp, int length);
 void session_payload_open(int64_t frame, int pay_start, int last_pay, int64_t first_cycle);
 void session_payload_bytes(int64_t frame, int last_byte);
+void session_parser_drop(int header, int64_t d);
+void session_parser_clear(int64_t a);
 void session_payload_end(int64_t frame, int last_byte, int ending_beat);
 void resp_progress(void);
 void session_tcp_checked(int64_t frame, int64_t c, int good);

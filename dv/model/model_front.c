@@ -639,9 +639,15 @@ static void parse_tcp(int p, int e, int ihl, int tl)
     return;
   }
   decision = pt->beat_cycle[q] - 1;
-  if (csum_fold(csum_add(0, b + e, (size_t)(4 * ihl))) != 0xFFFF || offset < 5 || 4 * ihl + 4 * offset > tl ||
+  if (csum_fold(csum_add(0, b + e, (size_t)(4 * ihl))) != 0xFFFF) {
+    f->parse_state = 2;
+    pt->count_hdr_drops++;
+    return;
+  }
+  if (offset < 5 || 4 * ihl + 4 * offset > tl ||
       !session_match(rd_be16(b + e + 12) << 16 | rd_be16(b + e + 14), rd_be16(b + e + 16) << 16 | rd_be16(b + e + 18),
                      rd_be16(b + u), rd_be16(b + u + 2), decision)) {
+    session_parser_drop(offset < 5 || 4 * ihl + 4 * offset > tl, decision);
     f->parse_state = 2;
     pt->count_hdr_drops++;
     return;
@@ -1495,6 +1501,8 @@ void front_host_write(int64_t h, int region, int instance, int offset, uint32_t 
   if (region == REGION(PARSER)) {
     int stride = REG(PARSER_GROUP1_ADDR_LO) - REG(PARSER_GROUP0_ADDR_LO);
     int first = REG(PARSER_GROUP0_ADDR_LO);
+    if (p == FUT_PORT && offset == REG(PARSER_COUNTER_CLEAR) && FIELD(PARSER_COUNTER_CLEAR, CLEAR, data))
+      session_parser_clear(w);
     if (offset >= first && offset < first + stride * NUM_GROUPS && front_change_len < MAX_FCHANGES) {
       int entry = (offset - first) / stride;
       int rel = (offset - first) % stride + first;

@@ -32,6 +32,8 @@ enum {
   CNT_RESP_LOST,
   CNT_RESP_SENT,
   CNT_RESP_LEVEL,
+  CNT_DROP_TCP,
+  CNT_DROP_TCP_HEADER,
   NUM_COUNTERS
 };
 
@@ -42,6 +44,8 @@ static struct {
   int len;
   int64_t clear_from[MAX_CLEARS];
   int clears;
+  int64_t parser_clear_from[MAX_CLEARS];
+  int parser_clears;
 } C;
 
 static void count(int id, int64_t from)
@@ -52,6 +56,18 @@ static void count(int id, int64_t from)
   }
   C.from[C.len] = from;
   C.id[C.len++] = id;
+}
+
+/* a tcp frame of port 2 dropped by the parser's header or session check in its decision cycle d */
+void session_parser_drop(int header, int64_t d)
+{
+  count(header ? CNT_DROP_TCP_HEADER : CNT_DROP_TCP, d + 1);
+}
+
+void session_parser_clear(int64_t a)
+{
+  if (C.parser_clears < MAX_CLEARS)
+    C.parser_clear_from[C.parser_clears++] = a + 1;
 }
 
 /* value of a register from a cycle on */
@@ -157,6 +173,7 @@ void session_reset(void)
   memset(&S, 0, sizeof S);
   C.len = 0;
   C.clears = 0;
+  C.parser_clears = 0;
   history_set(&S.ptr_history, M->reset_cycle, 0);
   history_set(&S.halt_history, M->reset_cycle, 0);
 }
@@ -867,11 +884,15 @@ static uint32_t counter_at(int id, int64_t x)
     for (int i = 0; i < C.clears; i++)
       if (C.clear_from[i] <= x && C.clear_from[i] > clear)
         clear = C.clear_from[i];
+  if (id >= CNT_DROP_TCP)
+    for (int i = 0; i < C.parser_clears; i++)
+      if (C.parser_clear_from[i] <= x && C.parser_clear_from[i] > clear)
+        clear = C.parser_clear_from[i];
   for (int i = 0; i < C.len; i++)
     if (C.id[i] == id && C.from[i] <= x && C.from[i] > clear)
       n++;
-  /* the session's counters saturate, the others wrap */
-  if (id < 8 && n > 0xFFFFFFFFull)
+  /* the session's and the parser's counters saturate, the others wrap */
+  if ((id < 8 || id >= CNT_DROP_TCP) && n > 0xFFFFFFFFull)
     n = 0xFFFFFFFFull;
   return (uint32_t)n;
 }

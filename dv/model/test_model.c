@@ -1774,6 +1774,34 @@ static void test_session(void)
   /* out of order halts at its good verdict */
   EXPECT(session_step(20, 0x18, 8, 0, kinds, &at) == 1 && kinds[0] == 1, "out of order");
   EXPECT(session_halted(now) && session_recv_ptr(now) == 9, "gap halts with the pointer kept");
+
+  /* a segment whose done is taken off the broadcast holds its capture, and the next segment stops the stream */
+  host(A(SESSION, 0, CONTROL), 3u);
+  run(10);
+  lpt_model_drop_done(2, M->port[2].next_id);
+  EXPECT(session_step(9, 0x18, 8, 0, kinds, &at) == 1 && kinds[0] == 0, "segment without a verdict");
+  EXPECT(lpt_model_resp_state(now) == 2, "capture held (state %d)", lpt_model_resp_state(now));
+  host(A(SESSION, 0, CONTROL), 0u);
+  host(A(SESSION, 0, RCV_PTR), 17u);
+  host(A(SESSION, 0, CONTROL), 1u);
+  run(10);
+  EXPECT(session_step(17, 0x18, 8, 0, kinds, &at) == 2 && kinds[0] == 0 && kinds[1] == 7,
+         "segment after the held one committed");
+  EXPECT(session_halted(now) && session_recv_ptr(now) == 25, "stopped stream halts at the segment's verdict");
+  {
+    int found = 0;
+    while (find_event(EV_SESSION_HALT, beats, &cyc))
+      if (((beats[2] >> 36) & 0xF) == 7)
+        found = ((beats[2] >> 40) & 7) == 0 && (uint32_t)beats[2] == 17;
+    EXPECT(found, "halt event of cause 7 with the segment's kind and sequence");
+  }
+  EXPECT(lpt_model_resp_state(now) == 8, "stream stopped (state %d)", lpt_model_resp_state(now));
+  host(A(DECODER, 2, RESP_RESET), 1u);
+  run(10);
+  EXPECT(lpt_model_resp_state(now) == 0, "RESP_RESET clears the stop");
+  EXPECT(lpt_model_session_counter(now, 0) == 5 && lpt_model_session_counter(now, 7) == 4,
+         "in-order and committed records counted (%lld, %lld)", lpt_model_session_counter(now, 0),
+         lpt_model_session_counter(now, 7));
 }
 
 int main(int argc, char **argv)

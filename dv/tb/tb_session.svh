@@ -283,13 +283,14 @@ import "DPI-C" function int lpt_model_resp_state(input longint now);
 import "DPI-C" function void lpt_model_drop_done(input int port, input int id);
 `endif
 
-// counters of the session, the response queue and the decoder, by the model's counter id
-string session_counters[14][3] = '{
+// counters of the session, the response queue, the decoder and the parser of port 2, by the model's counter id
+string session_counters[16][3] = '{
   '{"session", "SEG_IN_ORDER", "0"}, '{"session", "SEG_OUT_OF_ORDER", "0"}, '{"session", "SEG_DUPLICATE", "0"},
   '{"session", "SEG_OVERLAP", "0"}, '{"session", "SEG_RESET", "0"}, '{"session", "SEG_FIN", "0"},
   '{"session", "SEG_DROPPED", "0"}, '{"session", "SEG_COMMITTED", "0"}, '{"risk", "RESP_APPLIED", "0"},
   '{"risk", "RESP_DROPPED", "0"}, '{"risk", "RESP_IGNORED", "0"}, '{"risk", "RESP_LOST", "0"},
-  '{"decoder", "CNT_RESPONSES", "2"}, '{"risk", "RESP_LEVEL", "0"}
+  '{"decoder", "CNT_RESPONSES", "2"}, '{"risk", "RESP_LEVEL", "0"}, '{"parser", "DROP_TCP", "2"},
+  '{"parser", "DROP_TCP_HEADER", "2"}
 };
 
 // a register read of a quiet moment against the model
