@@ -293,7 +293,7 @@ string session_counters[16][3] = '{
   '{"parser", "DROP_TCP_HEADER", "2"}
 };
 
-// a register read of a quiet moment against the model
+// counters read while port 2 is quiet, against the model
 task automatic session_model_counters(input string what);
 `ifdef TB_MODEL
   logic [31:0] value;
