@@ -317,7 +317,8 @@ The SystemVerilog import of each function uses the types below. ``frame`` and
        counters in record kind order (``id`` 0 to 7), ``RESP_APPLIED``,
        ``RESP_DROPPED``, ``RESP_IGNORED``, ``RESP_LOST``, ``CNT_RESPONSES``
        of port 2, ``RESP_LEVEL``, and ``DROP_TCP`` and ``DROP_TCP_HEADER`` of
-       port 2 (``id`` 8 to 15)
+       port 2 (``id`` 8 to 15), and the number of responses judged in the
+       cycle of a kill pulse (``id`` 16), which no register shows
    * - ``lpt_model_resp_state``
      - ``longint now``
      - ``RESP_STATE`` of port 2 as a read in cycle ``now`` returns it

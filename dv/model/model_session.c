@@ -34,6 +34,7 @@ enum {
   CNT_RESP_LEVEL,
   CNT_DROP_TCP,
   CNT_DROP_TCP_HEADER,
+  CNT_KILL_JUDGED,
   NUM_COUNTERS
 };
 
@@ -818,6 +819,8 @@ static void resp_judge(int index, int64_t u)
     ev_push(u + 2, PRIO_DECIDE, EVT_RESP_TOTALS, entry, M->entry_side[entry], (int64_t)remaining, 0, NULL);
   }
   count(outcome <= 1 ? CNT_RESP_APPLIED : outcome == 2 ? CNT_RESP_DROPPED : CNT_RESP_IGNORED, u + 2);
+  if (M->kill_pulse_cycle == u)
+    count(CNT_KILL_JUDGED, u + 1);
   model_note("response %d kind %d order %llx outcome %d in cycle %lld", index, e->kind,
              (unsigned long long)e->order_id, outcome, (long long)u);
 

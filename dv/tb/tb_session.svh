@@ -1170,5 +1170,13 @@ task automatic test_session_kill_judgment();
     repeat (20) @(posedge clk);
   end
   if (count_events(EvKill) != 40) fail($sformatf("%0d kill events, expected 40", count_events(EvKill)));
+`ifdef TB_MODEL
+  // the model knows the cycle of each judgment and of each kill pulse
+  if (model_on) begin
+    longint met = lpt_model_session_counter(cycle - 2, 16);
+    note($sformatf("responses judged in the cycle of a kill pulse: %0d", met));
+    if (met == 0) fail("no kill pulse fell in the cycle of a judgment");
+  end
+`endif
   session_finish("kill beside a judgment");
 endtask
