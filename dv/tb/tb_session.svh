@@ -1180,3 +1180,78 @@ task automatic test_session_kill_judgment();
 `endif
   session_finish("kill beside a judgment");
 endtask
+
+// the response stream stops at the capture of a segment that the session no longer follows, because a pointer
+// write while disabled dropped it, so the lost pulse halts at once with the committed pointer in its event
+task automatic test_session_lost_unfollowed();
+  logic [63:0] id;
+  logic [31:0] value;
+  logic [31:0] tail;
+  logic [31:0] next;
+  logic [3:0] fid;
+  longint written;
+  int seen = 0;
+  lpt_tb_frame f;
+  session_start("session_lost_unfollowed.txt");
+  session_fire(0, id, "buy");
+
+  // the head of a fill loses its done, and the session is moved past it
+  reg_read("mac", "NEXT_FRAME_ID", value, FutPort);
+`ifdef TB_MODEL
+  if (model_on) lpt_model_drop_done(FutPort, int'(value[3:0]));
+`endif
+  drop_done_id = int'(value[3:0]);
+  session_send("head");
+  if (drop_done_cycle < 0) fail("the done of the head segment was not on the broadcast");
+  tail = frame_seq("tail");
+  next = tail + frame_payload("tail");
+  reg_write("session", "CONTROL", 0);
+  reg_write("session", "RCV_PTR", tail);
+  reg_write("session", "CONTROL", 1);
+
+  // the session lets go of the tail while its payload still arrives
+  reg_read("mac", "NEXT_FRAME_ID", value, FutPort);
+  fid = value[3:0];
+  f = session_frame("tail");
+  serdes[FutPort].push(f);
+  wait_frame_start(f);
+  repeat (20) @(posedge clk);
+  reg_write("session", "CONTROL", 0);
+  reg_write("session", "RCV_PTR", next);
+  written = cycle;
+  wait_serdes_idle(FutPort);
+  session_rx_record(f);
+  if (f.end_cycle() <= written) fail($sformatf("pointer write done in %0d, after the tail ended in %0d", written,
+                                               f.end_cycle()));
+  repeat (150) @(posedge clk);
+
+  expect_halt(1, "stopped stream of a dropped segment");
+  reg_expect("session", "STATUS", 32'h1, 0, 32'h3);
+  expect_recv(next, "stopped stream of a dropped segment");
+  expect_position(2, 0, 0, "responses ahead of the stop");
+  expect_free('1, "entry released ahead of the stop");
+  if (session_lost_halts(7, next, SegDropped) != 1) fail("no single halt event of cause 7 and kind SegDropped");
+  foreach (events_seen[i])
+    if (events_seen[i].code == EvSessionHalt && events_seen[i].source == EvSrcSession &&
+        events_seen[i].data[39:36] == 4'd7) begin
+      seen++;
+      if (events_seen[i].data[35:32] !== fid)
+        fail($sformatf("halt event names frame %0d, the tail was frame %0d", events_seen[i].data[35:32], fid));
+    end
+  if (seen != 1) fail($sformatf("%0d halt events of cause 7", seen));
+  session_model_resp_state("stopped stream of a dropped segment", value);
+  if (value[3] !== 1'b1) fail($sformatf("RESP_STATE %b, expected stopped", value[3:0]));
+  session_model_counters("stopped stream of a dropped segment");
+
+  // RESP_RESET, enable and clear, and the next order trades on the new stream
+  reg_write("decoder", "RESP_RESET", 1, FutPort);
+  reg_write("session", "CONTROL", 1);
+  session_clear_halt();
+  session_fire(0, id, "buy after the clear");
+  session_expect_id(id, 1, 0, "buy after the clear");
+  session_send("after");
+  expect_position(6, 0, 0, "fill of the new stream");
+  expect_free('1, "every entry released");
+  expect_recv(session_recv_end, "new stream");
+  session_finish("lost responses of a dropped segment");
+endtask

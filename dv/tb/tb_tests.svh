@@ -878,6 +878,7 @@ task automatic run_test(input string name);
     "session_halt_request": test_session_halt_request();
     "session_full_request": test_session_full_request();
     "session_kill_judgment": test_session_kill_judgment();
+    "session_lost_unfollowed": test_session_lost_unfollowed();
     "orders_host_sweep": test_orders_host_sweep();
     "orders_host_random": test_orders_host_random();
     "orders_host_cases": test_orders_host_cases();

@@ -380,6 +380,19 @@ def cr8_stopped(path):
     w.write()
 
 
+# a stopped stream whose segment the session has let go of: the halt comes with the lost pulse itself
+def lost_unfollowed(path):
+    w = SessionWriter(path)
+    w.templates()
+    o0 = order_id(0, 0)
+    body = fill(o0, 2, 3) + b"".join(response("accepted_short", o0) for _ in range(60)) + done(o0)
+    w.segment("head", body[:5])
+    w.segment("tail", body[5:])
+    o1 = order_id(1, 0)
+    w.segment("after", fill(o1, 4, 1) + done(o1))
+    w.write()
+
+
 # check 2: a segment ahead of the pointer, sent again in every round of a sweep against a trigger
 def halt_request(path):
     w = SessionWriter(path)
@@ -593,6 +606,7 @@ def main():
     rr5_malformed_loop(out / "session_rr5.txt")
     split_bad(out / "session_split_bad.txt")
     cr8_stopped(out / "session_cr8.txt")
+    lost_unfollowed(out / "session_lost_unfollowed.txt")
     halt_request(out / "session_halt_request.txt")
     full_request(out / "session_full_request.txt")
     kill_judgment(out / "session_kill_judgment.txt")
