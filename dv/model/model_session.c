@@ -24,7 +24,8 @@ typedef struct {
   uint32_t data;
 } swrite_t;
 
-/* counters that the model predicts, by id: the eight segment record kinds, then the response counters */
+/* counters that the model predicts, by id: the eight segment record kinds, then the response, decoder and
+   parser counters, and the judgments that meet a kill pulse */
 enum {
   CNT_RESP_APPLIED = 8,
   CNT_RESP_DROPPED,
