@@ -101,6 +101,7 @@ typedef struct {
   int closed;
   int64_t own_verdict_cycle;
   int64_t flag_cycle;
+  int done_dropped;
 } frame_rec_t;
 
 typedef struct {
@@ -534,6 +535,7 @@ int kal_selftest(void);
 int64_t front_frame_owner(int port, int id, int64_t x);
 const frame_rec_t *front_frame(int port, int64_t number);
 const frame_rec_t *front_frame_reuse(int port, int64_t number);
+void front_drop_done(int port, int id);
 
 /* event log queues and stream */
 void stream_reset(int64_t cycle);
@@ -553,6 +555,9 @@ void session_host_write(int64_t h, int offset, uint32_t data);
 int session_match(uint32_t src_ip, uint32_t dst_ip, int src_port, int dst_port, int64_t d);
 int session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_t *tcp, int length);
 void session_payload_open(int64_t frame, int pay_start, int last_pay, int64_t first_cycle);
+void session_payload_bytes(int64_t frame, int last_byte);
+void session_parser_drop(int header, int64_t d);
+void session_parser_clear(int64_t a);
 void session_payload_end(int64_t frame, int last_byte, int ending_beat);
 void resp_progress(void);
 void session_tcp_checked(int64_t frame, int64_t c, int good);

@@ -143,6 +143,8 @@ typedef struct {
 } fport_t;
 
 static fport_t front[NUM_PORTS];
+/* id of the next frame per port whose done the testbench removes from the broadcast, plus one */
+static int drop_done[NUM_PORTS];
 
 static uint64_t rd_le(const uint8_t *p, int n)
 {
@@ -160,6 +162,7 @@ static int rd_be16(const uint8_t *p)
 void front_reset(void)
 {
   memset(front, 0, sizeof front);
+  memset(drop_done, 0, sizeof drop_done);
   front_change_len = 0;
   decoder_wait_len = 0;
   for (int p = 0; p < NUM_PORTS; p++)
@@ -226,21 +229,24 @@ int front_holder_verdict(int p, int64_t frame, int64_t capture, int64_t *cycle, 
   frame_rec_t *r = frame_rec(p, frame);
   /* a reusing frame counts from its start broadcast, which its first beat gives */
   const frame_rec_t *reuse = front_frame_reuse(p, frame);
+  int closed;
   if (!r) {
     model_error("port %d frame %lld no longer held", p, (long long)frame);
     *cycle = capture;
     *good = 0;
     return 1;
   }
+  /* a frame whose done was removed is resolved only by the reuse of its id */
+  closed = r->closed && !r->done_dropped;
   /* an id reuse before the verdict resolves the holder as bad */
-  if (reuse && reuse->start_cycle <= capture && (!r->closed || reuse->start_cycle < r->verdict_cycle)) {
+  if (reuse && reuse->start_cycle <= capture && (!closed || reuse->start_cycle < r->verdict_cycle)) {
     if (reuse->start_cycle < capture)
       model_note("port %d frame id %d reused before a capture", p, r->id);
     *cycle = capture;
     *good = 0;
     return 1;
   }
-  if (r->closed) {
+  if (closed) {
     if (reuse && reuse->start_cycle > capture && reuse->start_cycle < r->verdict_cycle) {
       *cycle = reuse->start_cycle;
       *good = 0;
@@ -250,7 +256,18 @@ int front_holder_verdict(int p, int64_t frame, int64_t capture, int64_t *cycle, 
     *good = r->good;
     return 1;
   }
+  if (r->done_dropped && reuse) {
+    *cycle = reuse->start_cycle;
+    *good = 0;
+    return 1;
+  }
   return 0;
+}
+
+/* the done of the next frame of port p that closes with this id never reaches the broadcast */
+void front_drop_done(int p, int id)
+{
+  drop_done[p] = (id & 0xF) + 1;
 }
 
 /* decoder events, one per cycle, by priority */
@@ -622,9 +639,15 @@ static void parse_tcp(int p, int e, int ihl, int tl)
     return;
   }
   decision = pt->beat_cycle[q] - 1;
-  if (csum_fold(csum_add(0, b + e, (size_t)(4 * ihl))) != 0xFFFF || offset < 5 || 4 * ihl + 4 * offset > tl ||
+  if (csum_fold(csum_add(0, b + e, (size_t)(4 * ihl))) != 0xFFFF) {
+    f->parse_state = 2;
+    pt->count_hdr_drops++;
+    return;
+  }
+  if (offset < 5 || 4 * ihl + 4 * offset > tl ||
       !session_match(rd_be16(b + e + 12) << 16 | rd_be16(b + e + 14), rd_be16(b + e + 16) << 16 | rd_be16(b + e + 18),
                      rd_be16(b + u), rd_be16(b + u + 2), decision)) {
+    session_parser_drop(offset < 5 || 4 * ihl + 4 * offset > tl, decision);
     f->parse_state = 2;
     pt->count_hdr_drops++;
     return;
@@ -654,6 +677,8 @@ static void tcp_check_progress(int p, int bi, int eof)
   port_t *pt = &M->port[p];
   int64_t c;
   int good;
+  if (f->tcp_check && bi < f->tcp_last / 8 && !eof)
+    session_payload_bytes(pt->frame_number, bi * 8 + 7);
   if (!f->tcp_check || (bi < f->tcp_last / 8 && !eof))
     return;
   f->tcp_check = 0;
@@ -905,6 +930,7 @@ static void frame_open(int p, int64_t m, int preamble_bad)
   r->verdict_cycle = -1;
   r->own_verdict_cycle = -1;
   r->flag_cycle = -1;
+  r->done_dropped = 0;
   pt->in_frame = 1;
   pt->drop_rest = 0;
   pt->len = 0;
@@ -949,6 +975,10 @@ static void frame_close(int p, int64_t own_verdict, int good)
     good = 0;
   r->closed = 1;
   r->good = good;
+  if (drop_done[p] && drop_done[p] - 1 == r->id) {
+    r->done_dropped = 1;
+    drop_done[p] = 0;
+  }
   r->own_verdict_cycle = own_verdict;
   r->verdict_cycle = own_verdict + VERDICT_DELAY;
   if (good)
@@ -1471,6 +1501,8 @@ void front_host_write(int64_t h, int region, int instance, int offset, uint32_t 
   if (region == REGION(PARSER)) {
     int stride = REG(PARSER_GROUP1_ADDR_LO) - REG(PARSER_GROUP0_ADDR_LO);
     int first = REG(PARSER_GROUP0_ADDR_LO);
+    if (p == FUT_PORT && offset == REG(PARSER_COUNTER_CLEAR) && FIELD(PARSER_COUNTER_CLEAR, CLEAR, data))
+      session_parser_clear(w);
     if (offset >= first && offset < first + stride * NUM_GROUPS && front_change_len < MAX_FCHANGES) {
       int entry = (offset - first) / stride;
       int rel = (offset - first) % stride + first;

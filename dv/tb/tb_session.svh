@@ -134,14 +134,44 @@ task automatic session_send(input string tag, input int settle = 120);
   repeat (settle) @(posedge clk);
 endtask
 
+// contract of the futures instrument, from the seed, so that seeds above 1 trade on the other contracts
+int session_contract = 0;
+
+function automatic string session_reg(input string name);
+  return $sformatf("C%0d_%s", session_contract, name);
+endfunction
+
+// the set-up of contract 0 moved to the session's contract, and the opening book sent again
+task automatic session_use_contract();
+  if (session_contract == 0) return;
+  reg_write("decision", "C0_ENABLE", 0);
+  reg_write("book", "C0_VALID", 0);
+  reg_write("book", session_reg("INST_ID"), FutId);
+  reg_write("book", session_reg("VALID"), 1);
+  reg_write("decision", session_reg("INDEX"), {18'h0, 6'd0, 5'h0, 3'(TradeIndex)});
+  reg_write("decision", session_reg("RATIO"), 32'h0100_0000);
+  reg_write("decision", session_reg("COOLDOWN"), 0);
+  reg_write64("decision", session_reg("BUY_THR"), 64'(BuyThreshold) << 16);
+  reg_write64("decision", session_reg("SELL_THR"), 64'(SellThreshold) << 16);
+  reg_write64("decision", session_reg("HYST"), 64'(Hysteresis) << 16);
+  reg_write("decision", session_reg("AGGR"), Aggression);
+  reg_write("decision", session_reg("CLIP"), Clip);
+  reg_write("order_tx", $sformatf("INSTRUMENT_%0d", session_contract), 32'h0000_BEEF);
+  reg_write("decision", session_reg("ENABLE"), 1);
+  review_send(FutPort, '{futures(0, 1000, 50), futures(1, 1010, 40)});
+endtask
+
 task automatic session_start(input string file, input int limit = 1_000_000);
+  session_contract = int'((seed - 1) % Cfg.NumContracts);
   review_start();
   // the model is not given m_axis_tready, and these tests overflow the record queues, so tready stays high
   u_axis.ready_permille = 1000;
+  session_use_contract();
   session_rx_open();
   session_configure();
   session_load(file);
-  reg_write("risk", "C0_LIMIT", limit);
+  reg_write("risk", session_reg("LIMIT"), limit);
+  note($sformatf("session on contract %0d", session_contract));
 endtask
 
 // the order session's four-tuple and receive pointer, loaded while it is disabled
@@ -221,14 +251,14 @@ task automatic expect_position(input longint position, input longint open_buy, i
   longint seen_position;
   longint seen_buy;
   longint seen_sell;
-  reg_read("risk", "C0_POS_LO", low);
-  reg_read("risk", "C0_POS_HI", high);
+  reg_read("risk", session_reg("POS_LO"), low);
+  reg_read("risk", session_reg("POS_HI"), high);
   seen_position = {high, low};
-  reg_read("risk", "C0_OPEN_BUY_LO", low);
-  reg_read("risk", "C0_OPEN_BUY_HI", high);
+  reg_read("risk", session_reg("OPEN_BUY_LO"), low);
+  reg_read("risk", session_reg("OPEN_BUY_HI"), high);
   seen_buy = {high, low};
-  reg_read("risk", "C0_OPEN_SELL_LO", low);
-  reg_read("risk", "C0_OPEN_SELL_HI", high);
+  reg_read("risk", session_reg("OPEN_SELL_LO"), low);
+  reg_read("risk", session_reg("OPEN_SELL_HI"), high);
   seen_sell = {high, low};
   if (seen_position != position || seen_buy != open_buy || seen_sell != open_sell)
     fail($sformatf("%s: position %0d open buy %0d sell %0d, expected %0d, %0d and %0d", what, seen_position,
@@ -247,9 +277,63 @@ function automatic logic [31:0] order_ack(input lpt_tb_tx_frame f);
   return ack;
 endfunction
 
+`ifdef TB_MODEL
+import "DPI-C" function longint lpt_model_session_counter(input longint now, input int id);
+import "DPI-C" function int lpt_model_resp_state(input longint now);
+import "DPI-C" function void lpt_model_drop_done(input int port, input int id);
+`endif
+
+// counters of the session, the response queue, the decoder and the parser of port 2, by the model's counter id
+string session_counters[16][3] = '{
+  '{"session", "SEG_IN_ORDER", "0"}, '{"session", "SEG_OUT_OF_ORDER", "0"}, '{"session", "SEG_DUPLICATE", "0"},
+  '{"session", "SEG_OVERLAP", "0"}, '{"session", "SEG_RESET", "0"}, '{"session", "SEG_FIN", "0"},
+  '{"session", "SEG_DROPPED", "0"}, '{"session", "SEG_COMMITTED", "0"}, '{"risk", "RESP_APPLIED", "0"},
+  '{"risk", "RESP_DROPPED", "0"}, '{"risk", "RESP_IGNORED", "0"}, '{"risk", "RESP_LOST", "0"},
+  '{"decoder", "CNT_RESPONSES", "2"}, '{"risk", "RESP_LEVEL", "0"}, '{"parser", "DROP_TCP", "2"},
+  '{"parser", "DROP_TCP_HEADER", "2"}
+};
+
+// counters read while port 2 is quiet, against the model
+task automatic session_model_counters(input string what);
+`ifdef TB_MODEL
+  logic [31:0] value;
+  longint expected;
+  string seen = "";
+  if (!model_on) return;
+  foreach (session_counters[i]) begin
+    reg_read(session_counters[i][0], session_counters[i][1], value, session_counters[i][2].atoi());
+    expected = lpt_model_session_counter(cycle - 2, i);
+    if (longint'(value) != expected)
+      fail($sformatf("%s: %s.%s reads %0d, model %0d", what, session_counters[i][0], session_counters[i][1], value,
+                     expected));
+    seen = {seen, $sformatf(" %0d", value)};
+  end
+  note($sformatf("%s: counters against the model:%s", what, seen));
+`endif
+endtask
+
+// RESP_STATE of port 2 against the model. HELD is not compared while the stream is stopped, because the
+// specification leaves open which capture is then held, and PARTIAL not while decoding waits on a malformed message.
+task automatic session_model_resp_state(input string what, output logic [31:0] value);
+  reg_read("decoder", "RESP_STATE", value, FutPort);
+`ifdef TB_MODEL
+  if (model_on) begin
+    logic [31:0] expected = 32'(lpt_model_resp_state(cycle - 2));
+    logic [31:0] mask = 32'hF;
+    if (expected[3]) mask[1] = 0;
+    if (expected[2]) mask[0] = 0;
+    if ((value & mask) !== (expected & mask))
+      fail($sformatf("%s: RESP_STATE %b, model %b (mask %b)", what, value[3:0], expected[3:0], mask[3:0]));
+  end
+`endif
+endtask
+
 task automatic session_finish(input string what);
+  logic [31:0] state;
   repeat (200) @(posedge clk);
   collect_records();
+  session_model_counters(what);
+  session_model_resp_state(what, state);
   if (session_rx_fd != 0) $fclose(session_rx_fd);
   note($sformatf("%s checks done", what));
 endtask
@@ -548,8 +632,8 @@ task automatic test_session_same_cycle();
     lpt_tb_frame release_frame = session_frame($sformatf("release%0d", k));
     int base;
     // short by 2: a sell of 5 passes only once the buy fill of 1 is in the position
-    reg_write("risk", "C0_POS_LO", 32'hFFFF_FFFE);
-    reg_write("risk", "C0_POS_HI", 32'hFFFF);
+    reg_write("risk", session_reg("POS_LO"), 32'hFFFF_FFFE);
+    reg_write("risk", session_reg("POS_HI"), 32'hFFFF);
     session_fire(0, id, "open buy");
     session_expect_id(id, 2 * k, 0, "open buy");
     base = orders_seen();
@@ -792,9 +876,10 @@ task automatic test_session_reset_mid();
   for (int p = 0; p < NumPorts; p++) feed_seq[p] = 0;
   setup_trading(0, 0);
   review_send(FutPort, '{futures(0, 1000, 50), futures(1, 1010, 40)});
+  session_use_contract();
   session_configure();
   session_load("session_dr6.txt");
-  reg_write("risk", "C0_LIMIT", 1_000_000);
+  reg_write("risk", session_reg("LIMIT"), 1_000_000);
   for (int k = 0; k < 3; k++) begin
     session_fire(0, id, "buy after the reset");
     session_expect_id(id, k, k, "buy after the reset");
@@ -872,4 +957,301 @@ task automatic test_session_release_race();
   note($sformatf("done and release: done first %0d, release first %0d", done_first, release_first));
   if (done_first == 0 || release_first == 0) fail("the sweep did not cross the cycle of the judgment");
   session_finish("release beside a done");
+endtask
+
+// the done of port 2 that names this frame ID is taken off the verdict broadcast once, as a missing verdict
+int drop_done_id = -1;
+longint drop_done_cycle = -1;
+
+always @(posedge clk) begin : drop_done
+  vbus_t [NumPorts-1:0] value;
+  if (drop_done_id >= 0) begin
+    #(ClockPeriodNs * 0.1);
+    value = dut.vbus;
+    if (value[FutPort].done && value[FutPort].done_id == 4'(drop_done_id)) begin
+      value[FutPort].done = 0;
+      value[FutPort].done_id = '0;
+      value[FutPort].good = 0;
+      force dut.vbus = value;
+      drop_done_id = -1;
+      drop_done_cycle = cycle;
+      @(posedge clk);
+      #(ClockPeriodNs * 0.05);
+      release dut.vbus;
+    end
+  end
+end
+
+// CR-8: a segment whose verdict never comes holds its response capture, and the next segment stops the stream
+task automatic test_review_cr8_stopped_responses();
+  logic [63:0] id;
+  logic [31:0] value;
+  logic [31:0] tail;
+  session_start("session_cr8.txt");
+  session_fire(0, id, "CR-8 buy");
+  session_expect_id(id, 0, 0, "CR-8 buy");
+
+  // the first five bytes of a fill, whose done is taken off the broadcast
+  reg_read("mac", "NEXT_FRAME_ID", value, FutPort);
+`ifdef TB_MODEL
+  if (model_on) lpt_model_drop_done(FutPort, int'(value[3:0]));
+`endif
+  drop_done_id = int'(value[3:0]);
+  session_send("head");
+  if (drop_done_cycle < 0) fail("CR-8: the done of the first segment was not on the broadcast");
+  reg_expect("session", "STATUS", 32'h2, 0, 32'h3);
+  session_model_resp_state("CR-8 capture without a verdict", value);
+  if (value[1:0] !== 2'b11) fail($sformatf("CR-8: RESP_STATE %b without a verdict, expected partial and held", value[3:0]));
+
+  // the session lets go of the segment through a pointer write while disabled
+  tail = frame_seq("tail");
+  reg_write("session", "CONTROL", 0);
+  reg_write("session", "RCV_PTR", tail);
+  reg_write("session", "CONTROL", 1);
+  reg_expect("session", "STATUS", 0, 0, 32'h3);
+  expect_recv(tail, "CR-8 pointer past the first segment");
+
+  // the rest of the fill and the done leave before the stop, and the session halts at their verdict
+  session_send("tail");
+  expect_halt(1, "CR-8 stopped stream");
+  expect_position(2, 0, 0, "CR-8 responses ahead of the stop");
+  expect_free('1, "CR-8 entry released ahead of the stop");
+  expect_recv(tail + frame_payload("tail"), "CR-8 stopped stream");
+  if (session_lost_halts(7, tail, SegInOrder) != 1) fail("CR-8: no single halt event of cause 7");
+  session_model_resp_state("CR-8 stopped stream", value);
+  if (value[3] !== 1'b1) fail($sformatf("CR-8: RESP_STATE %b, expected stopped", value[3:0]));
+  note($sformatf("CR-8: done taken off in cycle %0d, RESP_STATE %b after the stop", drop_done_cycle, value[3:0]));
+  session_model_counters("CR-8 stopped stream");
+  session_fire(0, id, "CR-8 buy while halted", 0);
+
+  // RESP_RESET and a clear let trading resume on the new stream
+  reg_write("decoder", "RESP_RESET", 1, FutPort);
+  session_model_resp_state("CR-8 after RESP_RESET", value);
+  if (value[3:0] !== 4'b0000) fail($sformatf("CR-8: RESP_STATE %b after RESP_RESET", value[3:0]));
+  session_clear_halt();
+  session_fire(0, id, "CR-8 buy after the clear");
+  session_expect_id(id, 1, 0, "CR-8 buy after the clear");
+  session_send("after");
+  expect_position(6, 0, 0, "CR-8 fill of the new stream");
+  expect_free('1, "CR-8 every entry released");
+  expect_halt(0, "CR-8 new stream");
+  expect_recv(session_recv_end, "CR-8 new stream");
+  session_finish("CR-8");
+endtask
+
+// check 2: a trigger swept against the session halt of a segment ahead of the pointer. The decision unit does not
+// fire once it sees the halt, so only a halt that rises between a decision and its request is refused with code 2.
+task automatic test_session_halt_request();
+  logic [63:0] id;
+  int passed = 0;
+  int refused = 0;
+  int quiet = 0;
+  session_start("session_halt_request.txt");
+  for (int k = 0; k < 56; k++) begin
+    lpt_tb_frame ahead = session_frame("ahead");
+    logic [31:0] count_before;
+    logic [31:0] after;
+    logic [31:0] last;
+    int base = orders_seen();
+    reg_read("risk", "REFUSED", count_before);
+    if (k < 16) begin
+      serdes[FutPort].push(ahead);
+      repeat (16 - k) @(posedge clk);
+      send_feed(0, '{cash(CashIdA, 540), filler(40), cash(CashIdA, 500)});
+    end else begin
+      send_feed(0, '{cash(CashIdA, 540), filler(40), cash(CashIdA, 500)});
+      repeat (k - 16) @(posedge clk);
+      serdes[FutPort].push(ahead);
+    end
+    wait_serdes_idle(0);
+    wait_serdes_idle(FutPort);
+    session_rx_record(ahead);
+    repeat (300) @(posedge clk);
+    expect_halt(1, $sformatf("round %0d", k));
+    reg_read("risk", "REFUSED", after);
+    if (orders_seen() == base + 1) begin
+      passed++;
+      id = frame_order_id(last_order());
+      reg_write("risk", "RELEASE", 32'(id[5:0]));
+    end else if (orders_seen() != base) begin
+      fail($sformatf("round %0d: %0d orders", k, orders_seen() - base));
+    end else if (after == count_before + 1) begin
+      refused++;
+      reg_read("risk", "LAST_REFUSE", last);
+      if (last[7:0] != 2) fail($sformatf("round %0d: refusal code %0d, expected 2", k, last[7:0]));
+    end else if (after == count_before) begin
+      quiet++;
+    end else begin
+      fail($sformatf("round %0d: %0d refusals", k, after - count_before));
+    end
+    session_clear_halt();
+    repeat (20) @(posedge clk);
+  end
+  note($sformatf("trigger beside a session halt: %0d passed, %0d refused, %0d not decided", passed, refused, quiet));
+  if (passed == 0 || refused == 0 || quiet == 0) fail("the sweep did not cross the halt between a decision and its request");
+  session_finish("session halt beside a request");
+endtask
+
+// check 2: a trigger swept against the queue-full halt of the 257th response of a segment
+task automatic test_session_full_request();
+  logic [63:0] id;
+  int passed = 0;
+  int refused = 0;
+  int quiet = 0;
+  session_start("session_full_request.txt");
+  reg_write("mac", "MAX_FRAME_LENGTH", 9000, FutPort);
+  for (int k = 0; k < 48; k++) begin
+    lpt_tb_frame flood = session_frame("flood");
+    logic [31:0] count_before;
+    logic [31:0] after;
+    logic [31:0] last;
+    logic [31:0] status;
+    int base = orders_seen();
+    reg_write("session", "CONTROL", 0);
+    reg_write("session", "RCV_PTR", session_recv_start);
+    reg_write("session", "CONTROL", 1);
+    reg_read("risk", "REFUSED", count_before);
+    // the 257th response is captured about 370 cycles after the start of the flood
+    serdes[FutPort].push(flood);
+    wait_frame_start(flood);
+    repeat (320 + k) @(posedge clk);
+    send_feed(0, '{cash(CashIdA, 540), filler(40), cash(CashIdA, 500)});
+    wait_serdes_idle(0);
+    wait_serdes_idle(FutPort);
+    session_rx_record(flood);
+    repeat (500) @(posedge clk);
+    reg_read("risk", "STATUS", status);
+    if (status[3] !== 1'b1) fail($sformatf("round %0d: risk STATUS %h, expected queue_full", k, status));
+    reg_read("risk", "REFUSED", after);
+    if (orders_seen() == base + 1) begin
+      passed++;
+      id = frame_order_id(last_order());
+      reg_write("risk", "RELEASE", 32'(id[5:0]));
+    end else if (orders_seen() != base) begin
+      fail($sformatf("round %0d: %0d orders", k, orders_seen() - base));
+    end else if (after == count_before + 1) begin
+      refused++;
+      reg_read("risk", "LAST_REFUSE", last);
+      if (last[7:0] != 2) fail($sformatf("round %0d: refusal code %0d, expected 2", k, last[7:0]));
+    end else if (after == count_before) begin
+      quiet++;
+    end else begin
+      fail($sformatf("round %0d: %0d refusals", k, after - count_before));
+    end
+    reg_write("risk", "STATUS", 32'h8);
+    reg_expect("risk", "STATUS", 0, 0, 32'h8);
+    repeat (20) @(posedge clk);
+  end
+  note($sformatf("trigger beside a queue-full halt: %0d passed, %0d refused, %0d not decided", passed, refused, quiet));
+  if (passed == 0 || refused == 0 || quiet == 0)
+    fail("the sweep did not cross the queue-full halt between a decision and its request");
+  session_finish("queue-full halt beside a request");
+endtask
+
+// a kill written at a sweep of distances from the judgment of a fill and a done
+task automatic test_session_kill_judgment();
+  logic [63:0] id;
+  session_start("session_kill_judgment.txt");
+  for (int k = 0; k < 40; k++) begin
+    lpt_tb_frame close = session_frame($sformatf("close%0d", k));
+    session_fire(0, id, "buy");
+    session_expect_id(id, k, 0, "buy");
+    serdes[FutPort].push(close);
+    repeat (k) @(posedge clk);
+    reg_write("risk", "CONTROL", 1);
+    wait_serdes_idle(FutPort);
+    session_rx_record(close);
+    repeat (150) @(posedge clk);
+    expect_position(k + 1, 0, 0, $sformatf("round %0d fill beside a kill", k));
+    expect_free('1, $sformatf("round %0d done beside a kill", k));
+    session_fire(0, id, $sformatf("round %0d buy while killed", k), 0);
+    expect_refusal(1, $sformatf("round %0d buy while killed", k));
+    reg_write("risk", "CONTROL", 0);
+    repeat (20) @(posedge clk);
+  end
+  if (count_events(EvKill) != 40) fail($sformatf("%0d kill events, expected 40", count_events(EvKill)));
+`ifdef TB_MODEL
+  // the model knows the cycle of each judgment and of each kill pulse
+  if (model_on) begin
+    longint met = lpt_model_session_counter(cycle - 2, 16);
+    note($sformatf("responses judged in the cycle of a kill pulse: %0d", met));
+    if (met == 0) fail("no kill pulse fell in the cycle of a judgment");
+  end
+`endif
+  session_finish("kill beside a judgment");
+endtask
+
+// the response stream stops at the capture of a segment that the session no longer follows, because a pointer
+// write while disabled dropped it, so the lost pulse halts at once with the committed pointer in its event
+task automatic test_session_lost_unfollowed();
+  logic [63:0] id;
+  logic [31:0] value;
+  logic [31:0] tail;
+  logic [31:0] next;
+  logic [3:0] fid;
+  longint written;
+  int seen = 0;
+  lpt_tb_frame f;
+  session_start("session_lost_unfollowed.txt");
+  session_fire(0, id, "buy");
+
+  // the head of a fill loses its done, and the session is moved past it
+  reg_read("mac", "NEXT_FRAME_ID", value, FutPort);
+`ifdef TB_MODEL
+  if (model_on) lpt_model_drop_done(FutPort, int'(value[3:0]));
+`endif
+  drop_done_id = int'(value[3:0]);
+  session_send("head");
+  if (drop_done_cycle < 0) fail("the done of the head segment was not on the broadcast");
+  tail = frame_seq("tail");
+  next = tail + frame_payload("tail");
+  reg_write("session", "CONTROL", 0);
+  reg_write("session", "RCV_PTR", tail);
+  reg_write("session", "CONTROL", 1);
+
+  // the session lets go of the tail while its payload still arrives
+  reg_read("mac", "NEXT_FRAME_ID", value, FutPort);
+  fid = value[3:0];
+  f = session_frame("tail");
+  serdes[FutPort].push(f);
+  wait_frame_start(f);
+  repeat (20) @(posedge clk);
+  reg_write("session", "CONTROL", 0);
+  reg_write("session", "RCV_PTR", next);
+  written = cycle;
+  wait_serdes_idle(FutPort);
+  session_rx_record(f);
+  if (f.end_cycle() <= written) fail($sformatf("pointer write done in %0d, after the tail ended in %0d", written,
+                                               f.end_cycle()));
+  repeat (150) @(posedge clk);
+
+  expect_halt(1, "stopped stream of a dropped segment");
+  reg_expect("session", "STATUS", 32'h1, 0, 32'h3);
+  expect_recv(next, "stopped stream of a dropped segment");
+  expect_position(2, 0, 0, "responses ahead of the stop");
+  expect_free('1, "entry released ahead of the stop");
+  if (session_lost_halts(7, next, SegDropped) != 1) fail("no single halt event of cause 7 and kind SegDropped");
+  foreach (events_seen[i])
+    if (events_seen[i].code == EvSessionHalt && events_seen[i].source == EvSrcSession &&
+        events_seen[i].data[39:36] == 4'd7) begin
+      seen++;
+      if (events_seen[i].data[35:32] !== fid)
+        fail($sformatf("halt event names frame %0d, the tail was frame %0d", events_seen[i].data[35:32], fid));
+    end
+  if (seen != 1) fail($sformatf("%0d halt events of cause 7", seen));
+  session_model_resp_state("stopped stream of a dropped segment", value);
+  if (value[3] !== 1'b1) fail($sformatf("RESP_STATE %b, expected stopped", value[3:0]));
+  session_model_counters("stopped stream of a dropped segment");
+
+  // RESP_RESET, enable and clear, and the next order trades on the new stream
+  reg_write("decoder", "RESP_RESET", 1, FutPort);
+  reg_write("session", "CONTROL", 1);
+  session_clear_halt();
+  session_fire(0, id, "buy after the clear");
+  session_expect_id(id, 1, 0, "buy after the clear");
+  session_send("after");
+  expect_position(6, 0, 0, "fill of the new stream");
+  expect_free('1, "every entry released");
+  expect_recv(session_recv_end, "new stream");
+  session_finish("lost responses of a dropped segment");
 endtask
