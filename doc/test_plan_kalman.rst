@@ -122,6 +122,13 @@ A vector file holds about 750 updates, and a run makes about 27,800 checks.
 The testbench was seen to fail with 267 errors against vectors from a copy of
 the reference that rounds *e2* instead of taking its floor.
 
+``make kalman-reciprocal`` runs steps 6 to 9 on all 2^32 mantissas, outside
+CI because it takes about three minutes, and fails when a value leaves the
+range of the unit specification or *x* x *r2* is more than 2^32.2 from 2^64
+(2^-31.8 relative). Every value reaches both ends of its range, and the
+largest distance is 4,811,607,135 (2^-31.836 relative) at mantissa
+0x1FEFFD109.
+
 The assertions of the units (fixed update length, one take per cycle, a take
 only from a full ready slot, a normalized reciprocal operand, a level gain
 between 0 and 1) run in every simulation. The testbench has a cycle watchdog.

@@ -28,6 +28,15 @@ test-kalman:
 	echo "kalman: $$passed passed, $$(echo $$failures | wc -w) failed"; \
 	[ -z "$$failures" ] || { echo "failing:$$failures"; exit 1; }
 
+# the reciprocal of steps 6 to 9 on every mantissa against the specified ranges and error, outside CI
+# (about three minutes)
+.PHONY: kalman-reciprocal
+
+kalman-reciprocal:
+	@mkdir -p $(KALMAN_BUILD)
+	gcc -std=c99 -O2 -Wall -Wextra -Werror -o $(KALMAN_BUILD)/reciprocal_all dv/kalman/reciprocal_all.c
+	$(KALMAN_BUILD)/reciprocal_all | tee $(KALMAN_BUILD)/reciprocal_all.log
+
 # the filter alone through synthesis at the slow corner
 KALMAN_SYNTH := $(BUILD)/synth_kalman
 
