@@ -809,15 +809,16 @@ task automatic test_reset_mid_traffic();
 endtask
 
 `include "tb_orders.svh"
-`include "tb_review.svh"
+`include "tb_feed.svh"
 `include "tb_trading.svh"
 `include "tb_session.svh"
 `include "tb_session_regs.svh"
 `include "tb_host.svh"
-`include "tb_findings.svh"
+`include "tb_risk.svh"
 `include "tb_kalman.svh"
-`include "tb_review2.svh"
-`include "tb_review3.svh"
+`include "tb_decision.svh"
+`include "tb_cut_through.svh"
+`include "tb_pcs_mac.svh"
 `include "tb_reset.svh"
 
 task automatic run_test(input string name);

@@ -174,6 +174,23 @@ task automatic expect_ready_value(input logic [63:0] expected, input string what
   kal_expect_counters(what);
 endtask
 
+task automatic expect_free(input logic [63:0] expected, input string what);
+  logic [31:0] low;
+  logic [31:0] high;
+  reg_read("risk", "FREE_LO", low);
+  reg_read("risk", "FREE_HI", high);
+  if ({high, low} !== expected) fail($sformatf("%s: free mask %h, expected %h", what, {high, low}, expected));
+endtask
+
+// order report fields of the last order on port 2
+function automatic bit last_report(output lpt_tb_axis_record r, input string what);
+  if (!find_report(frame_order_id(last_order()), r)) begin
+    fail($sformatf("%s: no report of the last order", what));
+    return 0;
+  end
+  return 1;
+endfunction
+
 // SR-1: no observation while the index or futures channel is faulted, and every open frame is waited for
 task automatic test_review_sr1_observation();
   obs_counts_t base;
@@ -492,205 +509,111 @@ task automatic test_review_sr5_link_loss();
   note("SR-5 link loss checks done");
 endtask
 
-// DR-5: start of day with a bid only, then a crossed book, then a good one
-task automatic test_review_dr5_one_sided();
+// RR-1: a bad port 0 frame whose price is in the observation discards it, wherever its verdict falls
+task automatic review_rr1_round(input int distance, input bit bad, input int bid, inout longint lag,
+                                output int seen_distance);
+  feed_msg_t msgs[$];
+  feed_msg_t fut_msgs[$];
+  lpt_tb_frame cash_frame;
+  lpt_tb_frame fut_frame;
+  longint push;
+  longint target;
+  longint t;
+  longint n;
   obs_counts_t base;
-  logic [31:0] suppressed;
-  logic [31:0] value;
-  int orders;
-  review_start(0);
+  logic [31:0] updates;
+  logic [31:0] updates_after;
+  logic signed [63:0] held;
+  logic signed [63:0] after;
+  string what;
+
+  kal_wait_idle();
+  kal_read_basis(0, held);
+  read_obs_counts(base);
+  reg_read("kalman", "UPDATES", updates);
+
+  // four fillers put the terminate 21 blocks after the price block
+  msgs.push_back(cash(CashIdA, 900));
+  for (int i = 0; i < 4; i++) msgs.push_back(filler(40));
+  fut_msgs.push_back(futures(0, bid, 50));
+  @(posedge clk);
+  send_feed(0, msgs, 0, 0, bad);
+  cash_frame = sent_feed[sent_feed.size() - 1];
+  if (bad) feed_seq[0] -= msgs.size();
+  fut_frame = make_feed_frame(FutPort, fut_msgs);
+  wait_frame_start(cash_frame);
+
+  // futures price block at n - distance
+  n = cash_frame.block_cycle[0] + cash_frame.num_blocks() - 1;
+  target = n - distance - (1 + fut_frame.price_end[0] / 8);
+  while (cycle < target - lag) @(posedge clk);
+  push = cycle;
+  serdes[FutPort].push(fut_frame);
+  sent_feed.push_back(fut_frame);
+  sent_msgs.push_back(fut_msgs);
+  wait_serdes_idle(0);
+  wait_serdes_idle(FutPort);
+  repeat (60) @(posedge clk);
+  lag = fut_frame.block_cycle[0] - push;
+
+  t = fut_frame.byte_cycle(fut_frame.price_end[0]);
+  seen_distance = int'(cash_frame.end_cycle() - t);
+  what = $sformatf("RR-1 %s port 0 frame, terminate at t + %0d", bad ? "bad" : "good", seen_distance);
+  if (cash_frame.byte_cycle(cash_frame.price_end[0]) > t)
+    fail($sformatf("%s: port 0 price in cycle %0d after the futures trigger %0d", what,
+                   cash_frame.byte_cycle(cash_frame.price_end[0]), t));
+
+  kal_wait_idle();
+  kal_expect_basis(0, what);
+  kal_expect_counters(what);
+  kal_read_basis(0, after);
+  reg_read("kalman", "UPDATES", updates_after);
+  if (bad) begin
+    // the decision at t + 18 sees the fault of a verdict applied by then, so the observation is not taken
+    int taken = (seen_distance >= 10) ? 1 : 0;
+    expect_obs_delta(base, taken, taken, 0, 0, what);
+    if (after !== held) fail($sformatf("%s: basis moved from %0d to %0d", what, held, after));
+    if (updates_after != updates) fail($sformatf("%s: %0d updates", what, updates_after - updates));
+  end else begin
+    expect_obs_delta(base, 1, 0, 0, 1, what);
+    if (updates_after != updates + 1) fail($sformatf("%s: %0d updates, expected one", what, updates_after - updates));
+    if (after === held) fail($sformatf("%s: basis stayed at %0d after the update", what, held));
+  end
+  note($sformatf("%s: basis %0d before, %0d after", what, held, after));
+
+  // reload the price and clear the fault for the next round
+  estimator_price(0, SlotA, 500);
+  if (bad) begin
+    expect_fault(0, 0, 1, what);
+    clear_fault(0, 0);
+    expect_fault(0, 0, 0, {what, ", cleared"});
+  end
+endtask
+
+task automatic test_review_rr1_observation_window();
+  longint lag = 1;
+  int seen;
+  bit covered[int];
+  kal_start();
+  reg_write("decoder", "MASK_0", 32'h01, 0);
+  clear_fault(0, 0);
+  kal_params(0, 32'h0001_0000, 32'h0, 32'h0100_0000);
+  kal_init(0, kal_ticks(2), 0, kal_ticks(4), 0, 0);
   reg_write("kalman", "FREEZE", 0);
-  orders = orders_seen();
-  read_obs_counts(base);
-  read_counter("decision", "SUPPRESSED", suppressed);
+  kal_observe(1002);
+  kal_checkpoint(0, "RR-1 first update");
 
-  // first futures message of the day
-  review_send(FutPort, '{futures(0, 1000, 50)});
-  expect_book(1000, 50, 0, 0, "DR-5 bid only");
-  expect_obs_delta(base, 0, 0, 0, 0, "DR-5 bid only");
-  review_send(0, '{cash(CashIdA, 540)});
-  review_send(0, '{cash(CashIdA, 400)});
-  review_send(0, '{cash(CashIdA, 500)});
-  expect_no_order(orders, "DR-5 bid only");
+  // control: the same frame with a good fcs moves the basis
+  review_rr1_round(12, 0, 1001, lag, seen);
+  kal_init(0, kal_ticks(2), 0, kal_ticks(4), 0, 0);
 
-  // the empty ask reads as price zero, so each of the four evaluations above has a buy edge, and the
-  // disabled contracts follow index 0 with zero thresholds, so each cash trigger counts them too
-  read_counter("decision", "SUPPRESSED", value);
-  if (value - suppressed != 4 + 3 * (Cfg.NumContracts - 1))
-    fail($sformatf("DR-5: %0d blocked decisions on a one-sided book, expected %0d", value - suppressed,
-                   4 + 3 * (Cfg.NumContracts - 1)));
-
-  // ask at the bid, then below it
-  review_send(FutPort, '{futures(1, 1000, 40)});
-  expect_obs_delta(base, 0, 0, 0, 0, "DR-5 ask at the bid");
-  review_send(FutPort, '{futures(1, 990, 40)});
-  expect_book(1000, 50, 990, 40, "DR-5 crossed");
-  review_send(0, '{cash(CashIdA, 540)});
-  review_send(0, '{cash(CashIdA, 500)});
-  expect_obs_delta(base, 0, 0, 0, 0, "DR-5 crossed");
-  expect_no_order(orders, "DR-5 crossed");
-
-  // uncrossed: the first observation and the first order
-  review_send(FutPort, '{futures(1, 1010, 40)});
-  expect_obs_delta(base, 1, 0, 0, 1, "DR-5 two-sided");
-  expect_ready_value(observation_value(1000, 1010, 1005), "DR-5 two-sided");
-  review_send(0, '{cash(CashIdA, 540)});
-  expect_one_order(orders, 0, 1011, "DR-5 two-sided");
-  review_send(0, '{cash(CashIdA, 500)});
-
-  // ask emptied by a size of zero
-  orders = orders_seen();
-  read_obs_counts(base);
-  review_send(FutPort, '{futures(1, 1010, 0)});
-  expect_book(1000, 50, 0, 0, "DR-5 ask emptied");
-  expect_obs_delta(base, 0, 0, 0, 0, "DR-5 ask emptied");
-  review_send(0, '{cash(CashIdA, 540)});
-  review_send(0, '{cash(CashIdA, 500)});
-  expect_no_order(orders, "DR-5 ask emptied");
-  collect_records();
-  note("DR-5 one-sided book checks done");
-endtask
-
-// DR-11: allocation from the free mask, the order ID of counter and entry, refusal only when full
-task automatic review_fire(input int entry, input int counter, input string what);
-  int base = orders_seen();
-  lpt_tb_tx_frame f;
-  logic [63:0] id;
-  send_feed(0, '{cash(CashIdA, 540), filler(40), cash(CashIdA, 500)});
-  wait_serdes_idle(0);
-  repeat (50) @(posedge clk);
-  if (orders_seen() != base + 1) begin
-    fail($sformatf("%s: %0d orders, expected one", what, orders_seen() - base));
-    return;
-  end
-  f = last_order();
-  id = frame_order_id(f);
-  if (f.fcs != FcsGood) fail($sformatf("%s: order fcs %s", what, f.fcs.name()));
-  if (id[5:0] != 6'(entry) || id[63:6] != 58'(counter))
-    fail($sformatf("%s: order ID counter %0d entry %0d, expected %0d and %0d", what, id[63:6], id[5:0], counter,
-                   entry));
-endtask
-
-task automatic expect_free(input logic [63:0] expected, input string what);
-  logic [31:0] low;
-  logic [31:0] high;
-  reg_read("risk", "FREE_LO", low);
-  reg_read("risk", "FREE_HI", high);
-  if ({high, low} !== expected) fail($sformatf("%s: free mask %h, expected %h", what, {high, low}, expected));
-endtask
-
-task automatic test_review_dr11_allocation();
-  int counter = 0;
-  int base;
-  logic [31:0] refused;
-  logic [31:0] value;
-  lpt_tb_axis_record r;
-  review_start();
-
-  for (int entry = 0; entry < 6; entry++) review_fire(entry, counter++, "DR-11 first orders");
-  expect_free(~64'h3F, "DR-11 six resting orders");
-
-  // the host releases two middle entries
-  reg_write("risk", "RELEASE", 2);
-  reg_write("risk", "RELEASE", 4);
-  expect_free(~64'h2B, "DR-11 entries 2 and 4 released");
-  reg_expect("risk", "HOST_RELEASED", 2);
-  reg_expect("risk", "C0_OPEN_BUY_LO", 4 * Clip);
-  review_fire(2, counter++, "DR-11 lowest free entry");
-  review_fire(4, counter++, "DR-11 next free entry");
-  for (int entry = 6; entry < 64; entry++) review_fire(entry, counter++, "DR-11 filling the table");
-  expect_free(0, "DR-11 table full");
-  if (!find_report(frame_order_id(last_order()), r)) fail("DR-11: no report of the last order");
-  else if (r.beats[0][21:16] != 6'd63) fail($sformatf("DR-11: report names entry %0d, expected 63", r.beats[0][21:16]));
-
-  // full table: refused with check 10 alone
-  read_counter("risk", "REFUSED", refused);
-  base = orders_seen();
-  send_feed(0, '{cash(CashIdA, 540), filler(40), cash(CashIdA, 500)});
-  wait_serdes_idle(0);
-  repeat (50) @(posedge clk);
-  expect_no_order(base, "DR-11 table full");
-  reg_expect("risk", "REFUSED", refused + 1);
-  reg_read("risk", "LAST_REFUSE", value);
-  if (value[7:0] != 10 || value[17:8] != 10'h200)
-    fail($sformatf("DR-11: refusal code %0d failing checks %b, expected 10 alone", value[7:0], value[17:8]));
-  if (count_events(EvRiskRefuse, EvSrcRisk) != 1)
-    fail($sformatf("DR-11: %0d refusal events", count_events(EvRiskRefuse, EvSrcRisk)));
-
-  // one release in the middle frees exactly that entry
-  reg_write("risk", "RELEASE", 37);
-  expect_free(64'(1) << 37, "DR-11 entry 37 released");
-  review_fire(37, counter++, "DR-11 after a full table");
-  expect_free(0, "DR-11 full again");
-  reg_expect("risk", "ORDER_COUNT_LO", counter);
-  reg_expect("risk", "C0_OPEN_BUY_LO", 64 * Clip);
-  collect_records();
-  note($sformatf("DR-11 allocation checks done, %0d orders", counter));
-endtask
-
-// DR-2: a bad frame that is not a trigger of the order leaves its FCS good and faults its own channel
-task automatic test_review_dr2_other_frame();
-  int base;
-  lpt_tb_frame other;
-  lpt_tb_tx_frame order;
-  lpt_tb_axis_record r;
-  logic [31:0] sent_before;
-  review_start();
-  reg_write("decoder", "MASK_0", 32'h01, 1);
-  clear_fault(1, 0);
-  expect_fault(1, 0, 0, "DR-2 start");
-
-  for (int round = 0; round < 2; round++) begin
-    feed_msg_t msgs[$];
-    string what = (round == 0) ? "DR-2 verdict during the order" : "DR-2 verdict after the order";
-    // port 1 updates index 0 early in a long frame that fails
-    msgs.push_back(cash(CashIdB, 506));
-    for (int i = 0; i < ((round == 0) ? 8 : 30); i++) msgs.push_back(filler(40));
-    send_feed(1, msgs, 0, 0, 1);
-    other = sent_feed[sent_feed.size() - 1];
-    feed_seq[1] -= msgs.size();
-    wait_frame_start(other);
-    repeat (4) @(posedge clk);
-    base = orders_seen();
-    read_counter("order_tx", "SEND_PTR", sent_before);
-    send_feed(0, '{cash(CashIdA, 540)});
-    wait_serdes_idle(0);
-    wait_serdes_idle(1);
-    repeat (80) @(posedge clk);
-    expect_one_order(base, 0, 1011, what);
-    if (orders_seen() == base + 1) begin
-      order = last_order();
-      if (round == 0 && !(other.end_cycle() >= order.start_cycle && other.end_cycle() + 4 + longint'(VerdictDelay) < order.end_cycle))
-        fail($sformatf("%s: port 1 frame ended in cycle %0d, outside the order (%0d to %0d)", what,
-                       other.end_cycle(), order.start_cycle, order.end_cycle));
-      if (round == 1 && other.end_cycle() <= order.end_cycle)
-        fail($sformatf("%s: port 1 frame ended in cycle %0d, before the order ended", what, other.end_cycle()));
+  for (int distance = 8; distance <= 18; distance++)
+    for (int attempt = 0; attempt < 3 && !covered.exists(distance); attempt++) begin
+      review_rr1_round(distance, 1, 998 + distance % 5, lag, seen);
+      covered[seen] = 1;
     end
-    if (!find_report(frame_order_id(last_order()), r)) fail($sformatf("%s: no order report", what));
-    else if (r.beats[0][15] || r.beats[6][52] !== 1'b1 || r.beats[7][52] !== 1'b0 || r.beats[8][52] !== 1'b0)
-      fail($sformatf("%s: report fcs_inverted %0d, triggers %b%b%b, expected port 0 alone", what,
-                     r.beats[0][15], r.beats[8][52], r.beats[7][52], r.beats[6][52]));
-    reg_expect("order_tx", "ORDERS_POISONED", 0);
-    reg_expect("order_tx", "SEND_PTR", sent_before + TcpPayloadLength);
-    expect_fault(1, 0, 1, what);
-    reg_expect("decoder", "CNT_BAD_VERDICTS", round + 1, 1);
-
-    // the faulted channel blocks later fires on index 0
-    base = orders_seen();
-    review_send(0, '{cash(CashIdA, 500)});
-    review_send(0, '{cash(CashIdA, 540)});
-    review_send(0, '{cash(CashIdA, 500)});
-    expect_no_order(base, {what, ", later fire"});
-    estimator_price(1, SlotB, 505);
-    clear_fault(1, 0);
-    expect_fault(1, 0, 0, {what, ", clear"});
-  end
-
-  base = orders_seen();
-  review_send(0, '{cash(CashIdA, 540)});
-  expect_one_order(base, 0, 1011, "DR-2 after the clear");
-  if (count_events(EvBadVerdict, EvSrcDecoder + 1) != 2)
-    fail($sformatf("DR-2: %0d bad-verdict events of port 1", count_events(EvBadVerdict, EvSrcDecoder + 1)));
+  for (int distance = 8; distance <= 18; distance++)
+    if (!covered.exists(distance)) fail($sformatf("RR-1: no round with the terminate at t + %0d", distance));
   collect_records();
-  note("DR-2 other frame checks done");
+  note($sformatf("RR-1 observation window checks done, %0d positions", covered.size()));
 endtask
