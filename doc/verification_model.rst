@@ -298,6 +298,11 @@ The SystemVerilog import of each function uses the types below. ``frame`` and
        int count``, ``output longint cycle``
      - returns 1 and the next host frame report (type 0x05), response record
        (0x03) or segment record (0x04) placed in its queue, in queue order
+   * - ``lpt_model_record_drops``
+     - ``longint now``, ``int`` type
+     - host frame reports (type 0x05), response records (0x03) or segment
+       records (0x04) dropped by a full queue before ``now``, as
+       ``HOST_DROPS``, ``RESP_DROPS`` and ``SEG_DROPS`` count them
    * - ``lpt_model_host_status``
      - ``longint now``
      - ``HOST_STATUS`` (``pending`` in bit 0, ``busy`` in bit 1) as a read
@@ -334,9 +339,11 @@ Predictions that the testbench has not taken when ``lpt_model_reset_at`` is
 called are dropped. A test that resets in traffic therefore takes the records
 that ended before the reset first, while the old model still answers.
 ``reset_model_compare`` also checks that no order predicted to end before the
-reset is left over. The model does not hold the report stream until ready,
-so a record placed during the clearing would be predicted to leave early.
-Only its contents are compared, so this does not show in a test.
+reset is left over. No record starts on the report stream before the ready
+cycle, as ``m_axis_tvalid`` stays low until ``ready``. The interface section
+does not give the first cycle in which a record may start, and the model takes
+the ready cycle itself, so the first beat is on the stream one cycle later. A
+record placed during the clearing waits in its queue and can fill it.
 
 Calling rules
 ~~~~~~~~~~~~~
@@ -346,10 +353,12 @@ which follows from a timing that the specification leaves to the host.
 
 - A write is given with the cycle of its handshake and starts in the next
   cycle, so the previous access must have completed its response first.
-- The event and report queues, the stream output register and
+- The event and record queues, the stream output register and
   ``report_room_o`` follow the event log section cycle by cycle. They depend
-  on ``m_axis_tready``, so a test that holds it low must give it to the model,
-  or the predicted drops and refusals for report room will be wrong.
+  on ``m_axis_tready``, which the testbench gives for every cycle after the
+  model's reset cycle, at the edge that ends it. A cycle for which it is not
+  given counts as ready, and one given after the stream has passed it is an
+  error of the model.
 - Template, field and checksum base registers of the order transmitter are
   not written while an order is queued or being sent.
 - A channel fault is cleared with the count read from the engine. A link that

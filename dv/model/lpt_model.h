@@ -43,6 +43,7 @@ int lpt_model_tx_queue_count(long long now);
 
 /* host frame reports (type 0x05), response records (0x03) and segment records (0x04) */
 int lpt_model_next_record(long long now, int type, long long *beats, int *count, long long *cycle);
+long long lpt_model_record_drops(long long now, int type);
 int lpt_model_host_status(long long now);
 
 /* basis filter */

@@ -546,6 +546,7 @@ int stream_next_event(int64_t now);
 void stream_side_record(int kind, int64_t cycle, const uint64_t *beats, int count);
 const uint64_t *stream_next_side(int64_t now, int kind, int *count, int64_t *cycle);
 int64_t stream_now(void);
+int64_t stream_side_drops(int64_t now, int kind);
 
 /* order session, response stream and response queue */
 void session_reset(void);

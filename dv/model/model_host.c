@@ -291,6 +291,20 @@ int lpt_model_next_record(long long now, int type, long long *beats, int *count,
   return found;
 }
 
+/* host frame reports (0x05), response records (0x03) or segment records (0x04) dropped before cycle `now` */
+long long lpt_model_record_drops(long long now, int type)
+{
+  int kind = side_kind(type);
+  long long drops = 0;
+  model_lock();
+  if (M && kind >= 0) {
+    lpt_model_advance(now);
+    drops = (long long)stream_side_drops(now, kind);
+  }
+  model_unlock();
+  return drops;
+}
+
 /* HOST_STATUS as a read in cycle `now` returns it */
 int lpt_model_host_status(long long now)
 {

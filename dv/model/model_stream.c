@@ -55,6 +55,7 @@ typedef struct {
   int side_queue[NUM_SIDE_QUEUES][SIDE_DEPTH_MAX];
   int side_level[NUM_SIDE_QUEUES];
   int side_readout[NUM_SIDE_QUEUES];
+  int64_t side_drops[NUM_SIDE_QUEUES];
 } stream_t;
 
 static stream_t S;
@@ -131,6 +132,11 @@ void stream_enable_write(int64_t x, int enable)
 
 void stream_tready(int64_t cycle, int tready)
 {
+  if (cycle < S.cycle) {
+    model_error("m_axis_tready of cycle %lld given after the stream passed cycle %lld", (long long)cycle,
+                (long long)S.cycle);
+    return;
+  }
   if (tready)
     return;
   if (S.tready_len == S.tready_cap) {
@@ -201,7 +207,8 @@ static void stream_step(int64_t n)
     memmove(&S.enable_value[0], &S.enable_value[1], sizeof(int) * (size_t)(S.enable_len - 1));
     S.enable_len--;
   }
-  enable = S.enable;
+  /* no record starts before the engine is ready */
+  enable = S.enable && n >= M->ready_cycle;
 
   /* the oldest report is read out of the queue memory before it can start */
   if (S.readout < 0 && S.report_level > 0 && !(S.record == 2))
@@ -289,6 +296,7 @@ static void stream_step(int64_t n)
         S.side_queue[k][S.side_level[k]++] = i;
       } else {
         r->status = 2;
+        S.side_drops[k]++;
       }
     }
   }
@@ -334,4 +342,11 @@ int stream_next_event(int64_t now)
 int64_t stream_now(void)
 {
   return S.cycle;
+}
+
+/* records of queue `kind` (0 host frame, 1 response, 2 segment) dropped by a full queue up to cycle `now` */
+int64_t stream_side_drops(int64_t now, int kind)
+{
+  stream_to(now);
+  return kind >= 0 && kind < NUM_SIDE_QUEUES ? S.side_drops[kind] : 0;
 }

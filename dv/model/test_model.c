@@ -1419,6 +1419,26 @@ static void test_stream(void)
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
+/* the stream starts no record during the clearing, so events of that time fill the queue */
+static void test_stream_ready(void)
+{
+  long long beats[16], cyc;
+  int count, n = 0;
+  now = 10;
+  lpt_model_reset_at(now, 1, 32, 1);
+  for (int i = 0; i < 20; i++)
+    log_event(now + 100 + 4 * i, 0x7D, 8, (uint64_t)i);
+  now += 4096 + 100;
+  lpt_model_advance(now);
+  while (lpt_model_next_event(now, beats, &count, &cyc)) {
+    EXPECT((beats[2] & 0xFFFF) == (uint64_t)n, "event %d of the clearing in order (data %lld)", n, beats[2]);
+    n++;
+  }
+  EXPECT(n == 16 && lpt_model_drops(0) == 4, "16 events of the clearing kept and 4 dropped (%d, %lld)", n,
+         lpt_model_drops(0));
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
 static uint64_t random_seq = 1;
 
 typedef struct {
@@ -1787,6 +1807,7 @@ int main(int argc, char **argv)
   test_int80();
   test_blocks();
   test_stream();
+  test_stream_ready();
   test_end_to_end();
   test_scenarios();
   test_decision_paths();

@@ -252,6 +252,8 @@ module tb;
                                                    output longint at_cycle);
   import "DPI-C" function int lpt_model_next_record(input longint now, input int record_type, output longint beats[16],
                                                     output int count, output longint at_cycle);
+  import "DPI-C" function void lpt_model_axis_tready(input longint cycle, input int tready);
+  import "DPI-C" function longint lpt_model_record_drops(input longint now, input int record_type);
   import "DPI-C" function int lpt_model_errors();
   import "DPI-C" function string lpt_model_last_error();
   bit model_on = 1;
@@ -281,6 +283,13 @@ module tb;
     if (model_on) lpt_model_ready(at_cycle);
 `endif
   endfunction
+
+  // tready of the cycle that this edge ends, once the model of the current reset is running
+  always @(posedge clk) begin
+`ifdef TB_MODEL
+    if (model_on && rst_ni && model_reset_cycle < 0) lpt_model_axis_tready(cycle, int'(tready === 1'b1));
+`endif
+  end
 
   // writes reach the model at their later handshake, before the blocks of the next cycle
   int model_write_cursor;
