@@ -170,6 +170,46 @@ the test or run that would fail on the old behaviour. A bare name is a test of
      - Every decoder access is acknowledged at once. Table writes wait in a
        one-entry buffer for an idle decoder cycle.
      - ``review_cr4_write_bound``
+   * - CR-5
+     - The host's ``RELEASE`` named an order table entry. A release written
+       after a done had closed the order and a new order had taken the
+       entry released the new order's open quantity, and the position
+       limit then let through orders beyond it.
+     - high
+     - The release names the client order ID (``RELEASE_LO``,
+       ``RELEASE_HI``) and acts only when the entry's stored order counter
+       matches. A mismatch changes nothing, is counted in
+       ``RELEASE_MISMATCH`` and sends ``EvReleaseMismatch``.
+     - ``review_cr5_release_reused_entry``
+   * - CR-6
+     - The 16-bit reload epoch wraps. A price row that the feed had not
+       written for 65,535 increments matched the epoch again, its reload
+       was skipped and the index kept the old price.
+     - medium
+     - A fresh flag per price row, set by a feed update, cleared by a plain
+       price write and cleared for the whole lane by an epoch increment,
+       decides the skip. The epoch and tags only read back.
+     - ``review_cr6_epoch_wrap``, ``test-index-est`` test ``epoch_wrap``
+   * - CR-7
+     - A weight write waits for its lane's write buffer, which drains only
+       in a cycle without a read of that index's weights, and the register
+       bus and a kill write behind it wait with it. No bound was stated.
+     - medium
+     - The feed decoder's price spacing leaves a lane at least one cycle
+       without a feed update in every four, which bounds the drain and the
+       entry. The bounds of every estimator command and of a kill behind
+       them are now specified and checked.
+     - ``review_cr7_weight_write_bound``, ``test-index-est`` test
+       ``weight_bound``
+   * - CR-10
+     - The latest path of synthesis ran from the register bus address
+       through the risk gate's write decode into the position registers,
+       with 13 ps to spare.
+     - medium
+     - The risk gate decodes a write in the request's first cycle and acts
+       on the registered decode in the acknowledge cycle, so every write
+       keeps its cycle and the kill bound is unchanged.
+     - ``make synth``, ``review_cr2_kill_bound``
    * - RR-1
      - A port-0 frame with a bad FCS and a corrupted index price ends 12
        cycles after a futures trigger on the same index. Its fault rises

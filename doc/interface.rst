@@ -145,6 +145,42 @@ cycle on several ports lead to one order, the order names the lowest port.
      - from the edge that ends the register's acknowledge cycle, given for
        the AXI4-Lite write handshake in the control section
 
+Host write bounds
+-----------------
+
+A host write whose AW and W handshakes both happen in cycle *h*, with the slave
+idle, has its B response and its effects no later than the cycles below. The
+estimator bounds hold under any traffic that the feed decoders can produce, as
+the index estimator section gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Write
+     - ``bvalid`` from
+     - Effect
+   * - plain register of a unit
+     - *h* + 4
+     - at the edge that ends *h* + 3
+   * - ``CONTROL`` of the risk gate setting ``KILL``
+     - *h* + 4
+     - ``kill_o`` in *h* + 4, ``EvKill`` on event input 11 in *h* + 5
+   * - ``RELEASE_HI`` of the risk gate
+     - *h* + 4
+     - release judged in *h* + 4, ``EvReleaseMismatch`` in *h* + 5
+   * - estimator ``CMD_PRICE``, ``CMD_RECORD``, ``CMD_EPOCH``
+     - *h* + 8 at the latest
+     - at entry, one cycle before the acknowledge
+   * - estimator ``CMD_WEIGHT``
+     - *h* + 10 at the latest
+     - at entry, one cycle before the acknowledge
+
+A write accepted while an earlier access is in progress starts in the cycle
+after that access's B handshake *b*, so its cycles count from max(*h*, *b*)
+in place of *h*. A kill write behind a weight write or a decoder table write
+therefore has its event in max(*h*, *b*) + 5, and the weight write's own bound
+limits *b*.
+
 Register map
 ------------
 

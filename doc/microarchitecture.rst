@@ -205,6 +205,11 @@ may hold a request as long as it needs, for example until a table write finds
 an idle slot. A plain register changes at the edge that ends its ``ack``
 cycle.
 
+Because the request is stable from its first cycle, a target that answers one
+cycle later can decode it in that first cycle and act on the registered decode
+in the ``ack`` cycle. The risk gate does so for every write, so that the
+address decode is not in front of its position and order table updates.
+
 A 64- or 80-bit value is read low word first. The read of the low word latches
 the upper words in a shadow that the following reads return.
 

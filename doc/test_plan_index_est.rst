@@ -124,7 +124,16 @@ started from random register values.
      - reload epoch rule, snapshot reloads of every row under traffic
    * - ``epoch_wrap``
      - default
-     - 65,535 and 65,536 epoch increments after a plain and a feed write
+     - a plain and a feed write, then 65,535 and 65,536 epoch increments
+       with a reload of both rows after each: no reload is skipped, and the
+       accumulators match the reference
+   * - ``weight_bound``
+     - default
+     - feed updates on every constituent of one index in both lanes in the
+       densest pattern the decoder allows (at most three in any four cycles,
+       at random phases), and weight writes, price writes and slot reads
+       presented three cycles after the previous acknowledge: each is
+       acknowledged within the bound of the index estimator section
    * - ``weights``
      - default, large
      - weight writes in either bank under traffic, writes that find no
@@ -169,6 +178,10 @@ Review cases
      - ``dr8`` in the default and large configurations
    * - SR-3
      - ``reload``, with ``epoch_wrap`` for the wrap of the epoch
+   * - CR-6
+     - ``epoch_wrap``
+   * - CR-7
+     - ``weight_bound``
 
 Limits
 ~~~~~~

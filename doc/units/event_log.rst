@@ -104,7 +104,7 @@ Event inputs
    * - 10
      - order session
    * - 11
-     - risk gate alerts (kill, response queue full)
+     - risk gate alerts (kill, release mismatch, response queue full)
 
 Events
 ^^^^^^

@@ -61,7 +61,7 @@ Tables
      - constituent flag, price row, memberships 0 to 3
    * - price
      - ``NumIndices`` x ``NumConstituents``, by price row
-     - 32-bit signed price in ticks, 16-bit reload tag
+     - 32-bit signed price in ticks, 16-bit reload tag, fresh flag
    * - weight of index *k*
      - ``NumConstituents``, by member row
      - bank A and bank B weight, signed Q16.16
@@ -97,8 +97,8 @@ tables in the order of their entry cycles.
    * - *e* + 2
      - price row and weight rows read
    * - *e* + 3
-     - price row written, reload decided, epoch incremented, weight merged,
-       read-back values taken
+     - price row and fresh flag written, reload decided, epoch incremented
+       and fresh flags cleared, weight merged, read-back values taken
    * - *e* + 4, *e* + 5
      - products formed in two stages
    * - *e* + 6
@@ -123,8 +123,8 @@ trigger in cycle *t* enters in *t* + 10 and is seen by the decision unit in
 If the record is not a constituent, the update changes nothing and raises no
 output. Otherwise, with *p_old* the price of its price row:
 
-- the price row takes the new price ``slot_i.price`` and its tag takes the
-  lane's current epoch;
+- the price row takes the new price ``slot_i.price``, its tag takes the
+  lane's current epoch and its fresh flag is set;
 - for every valid membership *j* in index *k*, and for each bank *b*, the
   product (``slot_i.price`` - *p_old*) x weight(*j*, *b*) is added to
   accumulator (*k*, *b*). The price change is a 33-bit signed value, the
@@ -178,7 +178,8 @@ fields and the staging registers are read in cycle *q*.
      - price write of the slot's price row, like a feed update
    * - ``CMD_PRICE`` with ``reload``
      - ``STG_SLOT``, ``STG_VALUE``
-     - price write skipped if the feed has written the row in this epoch
+     - price write skipped if the feed has written the row since the lane's
+       last epoch increment
    * - ``CMD_WEIGHT``
      - ``STG_SLOT``, ``STG_VALUE``
      - weight write of bank ``bank`` for the slot's membership in ``index``
@@ -197,13 +198,16 @@ Price write
   and changes the accumulators in the same way, but raises no
   ``index_upd_o`` or ``lane_trig_o``. A record that is not a constituent
   changes nothing. The row's tag is set to the epoch minus one (modulo
-  2^16), so the row counts as not written by the feed in this epoch.
+  2^16) and its fresh flag is cleared, so the row counts as not written by the
+  feed in this epoch.
 
 Reload price write
-  The tag and the epoch are compared in cycle *e* + 3. If the record is a
-  constituent and they are equal, the feed has written the row in the current
-  epoch, and the operation changes nothing and increments ``SKIPS<l>``. Otherwise it writes the price and
-  updates the accumulators like a price write, and leaves the tag unchanged.
+  The row's fresh flag is read in cycle *e* + 3. If the record is a
+  constituent and the flag is set, the feed has written the row since the
+  lane's last epoch increment, and the operation changes nothing and
+  increments ``SKIPS<l>``. Otherwise it writes the price and updates the
+  accumulators like a price write, and leaves the tag and the flag
+  unchanged.
 
 Weight write
   The operation finds the record's valid membership *j* in index
@@ -229,8 +233,9 @@ Slot read
   price row is read whether or not the record is a constituent.
 
 Epoch increment
-  The lane's 16-bit epoch increments (and wraps) at the end of cycle *e* + 3.
-  Operations that enter in *e* + 1 or later see the new epoch.
+  The lane's 16-bit epoch increments (and wraps) at the end of cycle *e* + 3,
+  and every fresh flag of the lane is cleared at the same edge. Operations
+  that enter in *e* + 1 or later see the new epoch and the cleared flags.
 
 Two commands work on the whole estimator. Each waits until no earlier host
 operation of either lane is between stages 1 and 6, which is the first cycle
@@ -278,6 +283,40 @@ record table in their own entry cycle, which has no feed update, and price rows
 are written through the second port of the price table, so neither needs a
 buffer.
 
+Command bounds
+^^^^^^^^^^^^^^
+
+The feed decoder keeps the price fields of consecutive messages at least 11
+bytes apart and sends each record a fixed number of valid beats after its price
+beat, so a lane receives at most three feed updates in any four consecutive
+cycles. Every fourth cycle at the latest is free for a host operation, or for
+the write buffer to drain. The register interface presents a request at least
+three cycles after the acknowledge of the one before. Under any feed traffic
+with these properties, a command first presented in cycle *q* is acknowledged
+no later than the cycle below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Acknowledged by
+   * - ``CMD_PRICE``, ``CMD_RECORD``, ``CMD_EPOCH``
+     - *q* + 5
+   * - ``CMD_WEIGHT``
+     - *q* + 7
+   * - ``CMD_READ``
+     - *q* + 9
+   * - ``CMD_SWAP``
+     - *q* + 4
+   * - ``CMD_ACC``
+     - *q* + 7
+
+A weight write waits longest when the weight write before it entered four
+cycles ahead of *q* and its buffer drains in the last free cycle of the next
+four, or when the command before it took the only free cycle in which the
+buffer could have drained. Feed updates in every cycle, which the decoder
+cannot produce, hold every lane operation.
+
 Safe order of table changes
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -302,23 +341,25 @@ Reload epoch
 
 After a sequence gap the host reloads prices without overwriting newer feed
 prices. It increments the epoch of the lane with ``CMD_EPOCH`` and then sends a
-reload price write for every row. Every feed update after the increment tags
-its row with the new epoch, so a reload of that row is skipped. The decision is
+reload price write for every row. Every feed update after the increment sets
+the fresh flag of its row, so a reload of that row is skipped. The decision is
 taken in cycle *e* + 3 of the reload, so a feed update that enters in the same
 or any earlier cycle than the reload is always seen.
 
-The epoch is 16 bits and wraps after 65,536 increments. A row whose tag was
-written exactly 65,536 increments ago matches again, and a reload of it is
-skipped although the feed has not written it. A row written by a plain price
-write matches after 65,535 increments. Software must therefore rewrite, with a
-feed update or a plain price write, every row that it may reload before the
-epoch has been incremented 65,535 times since the row's last write.
+The fresh flags are registers beside the price table, one per price row, and
+an increment clears all of a lane's flags in one cycle. A set flag therefore
+means exactly that the feed has written the row since the lane's last
+increment, whatever the number of increments, and a reload of a row that the
+feed has not written since is never skipped. The 16-bit epoch and the row tags
+wrap at 65,536 and only serve to read back (``EPOCH<l>``, ``RD_TAG``). They take
+no part in the decision.
 
 Reset and initialization
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
 Reset sets both accumulators of every index to zero, makes bank A active, sets
-both epochs to 0 and clears the counters, flags and staging registers. After
+both epochs to 0 and clears the fresh flags, counters, flags and staging
+registers. After
 reset the unit writes every slot record to zero, every price row to price 0
 with tag 0xFFFF and every weight row to zero, in max(4,096, ``NumIndices`` x
 ``NumConstituents``) cycles, and then sets ``init_done_o`` and

@@ -81,7 +81,8 @@ Ports
    * - ``alert_o``
      - out
      - ``event_t``
-     - kill and response queue events, source 8, on event log input 11
+     - kill, release mismatch and response queue events, source 8, on event
+       log input 11
    * - ``reg_req_i``, ``reg_rsp_o``
      - in, out
      - ``reg_req_t``, ``reg_rsp_t``
@@ -225,7 +226,7 @@ order passes and are cleared by these events:
    * - ``release_i`` naming the entry (poisoned or purged order)
      - cleared, remaining quantity released
      - cleared
-   * - ``RELEASE`` command naming the entry
+   * - ``RELEASE_HI`` command naming the entry's order ID
      - cleared, remaining quantity released
      - unchanged
    * - done, cancel or reject response matching the entry
@@ -237,14 +238,52 @@ transmitter's ``release_i`` and ``sent_i`` always name the order that they
 belong to, even when the host has already released its quantity.
 
 ``sent_i`` or ``release_i`` with ``valid`` set in cycle *x* is applied in cycle
-*x* + 1, and so is the ``RELEASE`` command acknowledged in cycle *x*. The
+*x* + 1, and so is the ``RELEASE_HI`` write acknowledged in cycle *x*. The
 changes take effect at the edge that ends cycle *x* + 1, where a released
 remaining quantity is taken from the open quantity of the entry's contract and
-side. A release (``release_i`` or ``RELEASE``) of an entry that is not open in
+side. A release (``release_i`` or the host's) of an entry that is not open in
 cycle *x* + 1 releases nothing and is counted in ``STRAY_RELEASES``, and
 ``release_i`` still clears the entry's in-transmitter flag. A release of the
 same entry from both sources in one cycle is applied once, as ``release_i``.
 The ``contract``, ``side`` and ``qty`` fields of ``release_i`` are not used.
+
+Host release
+^^^^^^^^^^^^
+
+The host releases an order by its client order ID, the 64-bit ``order_id`` of
+the order report, which holds the order counter in bits 63:6 and the entry in
+bits 5:0. A write to ``RELEASE_LO`` stages ID bits 31:0. A write to
+``RELEASE_HI``, acknowledged in cycle *x*, names the ID {``RELEASE_HI`` write
+data, staged low word}, which is judged in cycle *x* + 1 against the entry's
+stored order counter of that cycle (the counter of the entry's newest
+allocation, zero when the entry has never been allocated since reset). An
+entry allocated at the edge that ends cycle *x* therefore already carries the
+new order's counter. The first case that applies decides:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case in cycle *x* + 1
+     - Action
+     - Counted in
+   * - the stored counter differs from ID bits 63:6
+     - nothing changes, and ``EvReleaseMismatch`` is sent
+     - ``RELEASE_MISMATCH``
+   * - ``release_i`` names the same entry
+     - applied once, as ``release_i``
+     - as ``release_i``
+   * - the entry is not open
+     - nothing changes
+     - ``STRAY_RELEASES``
+   * - otherwise
+     - open flag cleared, remaining quantity released
+     - ``HOST_RELEASED``
+
+A release written after its order has closed and its entry has been taken by a
+new order therefore leaves the new order alone. ``EvReleaseMismatch``
+(code 0x33, source 8) is on ``alert_o`` in cycle *x* + 2 exactly, with ``data``
+the ID's bits 47:0. A host release whose ID matches is the only one that a
+response judged in cycle *x* + 1 sees as a release.
 
 A freed entry is free for checks in cycle *x* + 2 and later (requests of cycle
 *x* + 1 and later), and the released quantity is out of the limit check from
@@ -347,7 +386,9 @@ queue-full halt (``STATUS.queue_full``) at the edge that ends its capture cycle
 *c*. Each lost response adds one to ``RESP_LOST``. When the halt rises,
 ``alert_o`` carries ``EvRespQueueFull`` (``data`` bits 3:0 the lost
 response's ``frame_id``, bits 10:8 its ``kind``, other bits zero) in cycle
-*c* + 2, or in cycle *c* + 3 when a kill event takes cycle *c* + 2. The halt
+*c* + 2, or in cycle *c* + 3 when a kill or release mismatch event takes cycle
+*c* + 2. Host writes are acknowledged at least four cycles apart, so those two
+events never take consecutive cycles. The halt
 stays set until the host writes 1 to ``STATUS.queue_full``, which clears it at
 the edge that ends the acknowledge cycle unless a response is lost in that
 cycle. Responses already in the queue are applied as usual while the halt is
@@ -404,7 +445,9 @@ write-only registers return zero, and the write strobes are ignored. Counters
 are 32 bits and wrap, and each counts its events one cycle after they happen.
 Responses are counted in ``RESP_APPLIED``, ``RESP_DROPPED`` and
 ``RESP_IGNORED`` (outcomes 3 to 5) at the edge that ends cycle *u* + 1, and
-lost responses in ``RESP_LOST`` at the edge that ends cycle *c* + 1.
+lost responses in ``RESP_LOST`` at the edge that ends cycle *c* + 1, and
+host releases in ``HOST_RELEASED``, ``STRAY_RELEASES`` and
+``RELEASE_MISMATCH`` at the edge that ends cycle *x* + 2.
 ``RESP_LEVEL`` reads the number of responses in the queue.
 
 .. csv-table:: Risk gate registers
