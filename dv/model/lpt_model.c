@@ -303,6 +303,9 @@ static long long locked_lpt_model_counter(int id)
   case 4: return M->port[0].count_frames_good + M->port[1].count_frames_good + M->port[2].count_frames_good;
   case 5: return M->port[0].count_frames_bad + M->port[1].count_frames_bad + M->port[2].count_frames_bad;
   case 6: return M->lookup_misses[0] + M->lookup_misses[1];
+  case 7: return M->host_released;
+  case 8: return M->stray_releases;
+  case 9: return M->release_mismatch;
   default: return 0;
   }
 }

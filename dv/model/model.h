@@ -60,6 +60,8 @@ typedef unsigned __int128 u128;
 #define EV_TABLE_ERROR 0x21
 #define EV_RISK_REFUSE 0x30
 #define EV_KILL 0x31
+#define EV_RESP_QUEUE_FULL 0x32
+#define EV_RELEASE_MISMATCH 0x33
 #define EV_ORDER_POISONED 0x40
 
 #define EV_SRC_PCS 0
@@ -424,6 +426,10 @@ typedef struct {
   uint64_t open_buy[MAX_CONTRACTS];
   uint64_t open_sell[MAX_CONTRACTS];
   uint64_t order_counter;
+  uint32_t release_stage;
+  int64_t host_released;
+  int64_t stray_releases;
+  int64_t release_mismatch;
   int64_t passed;
   int64_t refused;
 

@@ -69,6 +69,18 @@ static int constituent_list[NUM_CASH][NUM_SLOTS];
 static int constituent_len[NUM_CASH];
 static int constituent_dirty[NUM_CASH];
 
+/* a price row is fresh from a feed update until a plain price write or an epoch increment of its lane */
+static uint8_t fresh[NUM_CASH][MAX_INDICES * MAX_CONSTITUENTS];
+
+/* host releases and release_i of the cycle, so that one of each on an entry counts once */
+static int64_t tx_release_at[NUM_ENTRIES];
+static int64_t host_release_at[NUM_ENTRIES];
+static int host_release_counted[NUM_ENTRIES];
+
+/* an entry released in cycle x still counts, with its quantity, for the checks of cycle x */
+static int64_t released_at[NUM_ENTRIES];
+static uint64_t released_qty[NUM_ENTRIES];
+
 void back_reset(void)
 {
   memset(faults, 0, sizeof faults);
@@ -94,6 +106,9 @@ void back_reset(void)
   memset(field_enable, 0, sizeof field_enable);
   memset(instrument, 0, sizeof instrument);
   send_ptr_write_cycle = -1;
+  for (int e = 0; e < NUM_ENTRIES; e++)
+    tx_release_at[e] = host_release_at[e] = released_at[e] = -1;
+  memset(fresh, 0, sizeof fresh);
   host_reset();
   kal_reset();
   session_reset();
@@ -123,6 +138,21 @@ void log_event(int64_t cycle, int code, int source, uint64_t data)
   if (cycle + 1 < stream_now())
     model_error("event %02x of cycle %lld logged after the stream passed cycle %lld", code,
                 (long long)cycle, (long long)stream_now());
+  /* input 11 carries one alert a cycle, and a queue-full alert yields to a kill or release mismatch */
+  if (source == EV_SRC_RISK_ALERT)
+    for (int i = M->events_len - 1; i >= 0 && i >= M->events_len - 64; i--) {
+      report_t *o = &M->events[i];
+      if (o->status || o->cycle != cycle || (o->beats[0] >> 8 & 0xF) != EV_SRC_RISK_ALERT)
+        continue;
+      if (code == EV_RESP_QUEUE_FULL) {
+        cycle++;
+      } else if ((o->beats[0] >> 16 & 0xFF) == EV_RESP_QUEUE_FULL) {
+        ts = tod_at(++o->cycle);
+        o->beats[0] = (o->beats[0] & 0xFFFFFFFFull) | (uint64_t)ts.ns << 32;
+        o->beats[1] = ts.sec & 0xFFFFFFFFFFFFull;
+      }
+      break;
+    }
   ts = tod_at(cycle);
   r = &M->events[M->events_len++];
   memset(r, 0, sizeof *r);
@@ -256,14 +286,17 @@ static void lane_apply(lane_op_t *op, int64_t v)
     i128 delta;
     if (!r->constituent)
       break;
-    if (op->reload && M->tag[l][r->price_row] == M->epoch[l])
+    if (op->reload && fresh[l][r->price_row])
       break;
     delta = (i128)op->value - (i128)M->price[l][r->price_row];
     M->price[l][r->price_row] = op->value;
-    if (op->is_feed)
+    if (op->is_feed) {
       M->tag[l][r->price_row] = M->epoch[l];
-    else if (!op->reload)
+      fresh[l][r->price_row] = 1;
+    } else if (!op->reload) {
       M->tag[l][r->price_row] = (uint16_t)(M->epoch[l] - 1);
+      fresh[l][r->price_row] = 0;
+    }
     for (int j = 0; j < 4; j++) {
       int k;
       if (!r->member_valid[j])
@@ -309,6 +342,7 @@ static void lane_apply(lane_op_t *op, int64_t v)
     break;
   case 3: /* epoch */
     M->epoch[l]++;
+    memset(fresh[l], 0, sizeof fresh[l]);
     break;
   default:
     break;
@@ -545,7 +579,15 @@ static void risk_request(order_req_t *req, int64_t q)
   int c = req->contract;
   int64_t x = q + 1;
   int room;
+  uint64_t held = 0;
+  i128 held_qty = 0;
   bucket_to(x);
+  for (int e = 0; e < NUM_ENTRIES; e++)
+    if (released_at[e] == x) {
+      held |= 1ull << e;
+      if (M->entry_contract[e] == c && M->entry_side[e] == req->side)
+        held_qty += released_qty[e];
+    }
   /* an order that starts in cycle x is taken as still queued in x */
   room = tx_queue_count(x) + (tx_ready_o == x ? 1 : 0) <= 3;
 #define CHECK(code, cond)               \
@@ -569,11 +611,13 @@ static void risk_request(order_req_t *req, int64_t q)
     CHECK(7, dist <= 2 * (i128)M->collar);
   }
   if (req->side == 0)
-    CHECK(8, (i128)M->position[c] + M->open_buy[c] + req->qty <= (i128)M->limit[c] && !resp_overfill(c, 0, x));
+    CHECK(8, (i128)M->position[c] + M->open_buy[c] + held_qty + req->qty <= (i128)M->limit[c] &&
+                 !resp_overfill(c, 0, x));
   else
-    CHECK(8, -(i128)M->position[c] + M->open_sell[c] + req->qty <= (i128)M->limit[c] && !resp_overfill(c, 1, x));
+    CHECK(8, -(i128)M->position[c] + M->open_sell[c] + held_qty + req->qty <= (i128)M->limit[c] &&
+                 !resp_overfill(c, 1, x));
   CHECK(9, M->tokens >= 1);
-  CHECK(10, ~(M->entry_open | M->entry_intx) != 0);
+  CHECK(10, ~(M->entry_open | M->entry_intx | held) != 0);
 #undef CHECK
   if (fail) {
     M->refused++;
@@ -585,7 +629,7 @@ static void risk_request(order_req_t *req, int64_t q)
   {
     int entry = 0;
     order_t *o;
-    while ((M->entry_open | M->entry_intx) >> entry & 1)
+    while ((M->entry_open | M->entry_intx | held) >> entry & 1)
       entry++;
     M->entry_open |= 1ull << entry;
     M->entry_intx |= 1ull << entry;
@@ -646,20 +690,60 @@ static void risk_request(order_req_t *req, int64_t q)
   }
 }
 
-/* release of an order table entry, effective for checks from cycle x + 1; release_i also ends
-   the order's time in the transmitter */
-static void release_entry(int entry, int from_tx)
+/* release of an order table entry applied in cycle x, effective for checks from cycle x + 1; release_i also
+   ends the order's time in the transmitter */
+static void release_entry(int entry, int from_tx, int64_t x)
 {
   if (from_tx)
     M->entry_intx &= ~(1ull << entry);
   if (!(M->entry_open >> entry & 1))
     return;
+  released_at[entry] = x;
+  released_qty[entry] = M->entry_qty[entry];
   M->entry_open &= ~(1ull << entry);
   if (M->entry_side[entry] == 0)
     M->open_buy[M->entry_contract[entry]] -= M->entry_qty[entry];
   else
     M->open_sell[M->entry_contract[entry]] -= M->entry_qty[entry];
   M->entry_qty[entry] = 0;
+}
+
+/* a host release judged in cycle x names an order by its ID; a release_i of the same entry in x wins */
+static void host_release(uint64_t id, int64_t x)
+{
+  int entry = (int)(id & 0x3F);
+  if (M->entry_counter[entry] != id >> 6) {
+    M->release_mismatch++;
+    log_event(x + 1, EV_RELEASE_MISMATCH, EV_SRC_RISK_ALERT, id);
+    return;
+  }
+  host_release_at[entry] = x;
+  host_release_counted[entry] = 0;
+  if (tx_release_at[entry] == x)
+    return;
+  if (!(M->entry_open >> entry & 1)) {
+    M->stray_releases++;
+    host_release_counted[entry] = 2;
+    return;
+  }
+  release_entry(entry, 0, x);
+  M->host_released++;
+  host_release_counted[entry] = 1;
+}
+
+static void tx_release(int entry, int64_t x)
+{
+  tx_release_at[entry] = x;
+  if (host_release_at[entry] == x) {
+    if (host_release_counted[entry] == 1) {
+      /* the quantity left once, and it counts as release_i's */
+      M->host_released--;
+    } else if (host_release_counted[entry] == 2) {
+      M->stray_releases--;
+    }
+    host_release_counted[entry] = 0;
+  }
+  release_entry(entry, 1, x);
 }
 
 /* order frame */
@@ -1232,8 +1316,10 @@ static void reg_risk(int off, uint32_t d, int64_t x)
     M->tokens = v < M->bucket_depth ? v : M->bucket_depth;
   } else if (off == REG(RISK_STATUS)) {
     resp_host_write(x - 1, off, d);
-  } else if (off == REG(RISK_RELEASE)) {
-    release_entry((int)FIELD(RISK_RELEASE, ENTRY, d), 0);
+  } else if (off == REG(RISK_RELEASE_LO)) {
+    M->release_stage = d;
+  } else if (off == REG(RISK_RELEASE_HI)) {
+    host_release((uint64_t)d << 32 | M->release_stage, x);
   }
 }
 
@@ -1534,7 +1620,10 @@ void back_event(event_t *ev)
     free(ev->ptr);
     break;
   case EVT_RELEASE:
-    release_entry(ev->a, ev->b);
+    if (ev->b)
+      tx_release(ev->a, x);
+    else
+      release_entry(ev->a, ev->b, x);
     break;
   case EVT_SENT:
     M->entry_intx &= ~(1ull << ev->a);

@@ -779,6 +779,25 @@ static void test_decision_paths(void)
   run(20);
   EXPECT(M->price[0][0] == 77, "reload writes a row not written in the new epoch");
 
+  /* a feed write 65,536 increments back and a plain write 65,535 back are both reloaded */
+  t = send_cash(91, 0, 0, 0, NULL);
+  cash_seq++;
+  run(80);
+  for (int i = 0; i < 65536; i++)
+    host(A(ESTIMATOR, 0, CMD_EPOCH), 0);
+  host(A(ESTIMATOR, 0, STG_VALUE), 66);
+  host(A(ESTIMATOR, 0, CMD_PRICE), 1u << 1);
+  run(20);
+  EXPECT(M->price[0][0] == 66, "reload after a full wrap of the epoch writes the row (%d)", M->price[0][0]);
+  host(A(ESTIMATOR, 0, STG_VALUE), 70);
+  host(A(ESTIMATOR, 0, CMD_PRICE), 0);
+  for (int i = 0; i < 65535; i++)
+    host(A(ESTIMATOR, 0, CMD_EPOCH), 0);
+  host(A(ESTIMATOR, 0, STG_VALUE), 71);
+  host(A(ESTIMATOR, 0, CMD_PRICE), 1u << 1);
+  run(20);
+  EXPECT(M->price[0][0] == 71, "reload 65,535 increments after a plain write writes the row (%d)", M->price[0][0]);
+
   /* a futures gap faults the channel and empties its books */
   fut_seq += 10;
   {
@@ -1234,8 +1253,11 @@ static void test_random_engine(void)
       fut_seq = M->port[2].chan[0].committed;
       /* every order has left, so the host frees the table */
       for (int e = 0; e < NUM_ENTRIES; e++)
-        if ((M->entry_open | M->entry_intx) >> e & 1)
-          host(A(RISK, 0, RELEASE), (uint32_t)e);
+        if ((M->entry_open | M->entry_intx) >> e & 1) {
+          uint64_t id = M->entry_counter[e] << 6 | (uint64_t)e;
+          host(A(RISK, 0, RELEASE_LO), (uint32_t)id);
+          host(A(RISK, 0, RELEASE_HI), (uint32_t)(id >> 32));
+        }
     }
     while (take_order(&tx, &pad, &inverted, order, &length)) {
       int good = crc32_update(0xFFFFFFFFu, order, (size_t)length) == 0xDEBB20E3u;
@@ -1318,6 +1340,31 @@ static void test_kill_purge(void)
   EXPECT(M->open_buy[0] == 5, "purged orders give their quantity back (open %llu)",
          (unsigned long long)M->open_buy[0]);
   EXPECT(__builtin_popcountll((M->entry_open | M->entry_intx)) == 1, "one entry stays busy");
+
+  /* host release by client order ID: an older use of the entry, the live order, then the live order again */
+  {
+    int e = __builtin_ctzll(M->entry_open | M->entry_intx);
+    uint64_t id = M->entry_counter[e] << 6 | (uint64_t)e;
+    uint64_t open = M->open_buy[0];
+    uint64_t stale = id + (1u << 6);
+    int events = M->events_len;
+    host(A(RISK, 0, RELEASE_LO), (uint32_t)stale);
+    host(A(RISK, 0, RELEASE_HI), (uint32_t)(stale >> 32));
+    run(10);
+    EXPECT(M->open_buy[0] == open && (M->entry_open >> e & 1), "a mismatching release changes nothing");
+    EXPECT(lpt_model_counter(9) == 1 && lpt_model_counter(7) == 0, "mismatch counted (%lld)", lpt_model_counter(9));
+    EXPECT(M->events_len == events + 1 && (M->events[events].beats[0] >> 16 & 0xFF) == 0x33 &&
+               M->events[events].beats[2] == (stale & 0xFFFFFFFFFFFFull),
+           "mismatch event with the ID's low 48 bits");
+    host(A(RISK, 0, RELEASE_LO), (uint32_t)id);
+    host(A(RISK, 0, RELEASE_HI), (uint32_t)(id >> 32));
+    run(10);
+    EXPECT(M->open_buy[0] == open - 5 && !(M->entry_open >> e & 1) && lpt_model_counter(7) == 1,
+           "the live ID releases its order");
+    host(A(RISK, 0, RELEASE_HI), (uint32_t)(id >> 32));
+    run(10);
+    EXPECT(lpt_model_counter(8) == 1 && lpt_model_counter(7) == 1, "a second release is stray");
+  }
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
