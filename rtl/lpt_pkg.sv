@@ -422,6 +422,7 @@ package lpt_pkg;
   localparam logic [7:0] EvRiskRefuse = 8'h30;
   localparam logic [7:0] EvKill = 8'h31;
   localparam logic [7:0] EvRespQueueFull = 8'h32;
+  localparam logic [7:0] EvReleaseMismatch = 8'h33;
   localparam logic [7:0] EvOrderPoisoned = 8'h40;
   localparam logic [7:0] EvSegment = 8'h50;
   localparam logic [7:0] EvSessionHalt = 8'h51;

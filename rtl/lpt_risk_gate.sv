@@ -39,9 +39,10 @@ module lpt_risk_gate
   localparam int unsigned TokenW = 16;
   localparam int unsigned LevelW = 9;
   localparam int unsigned NumChecks = 10;
-  localparam int unsigned NumCounts = 10;
+  localparam int unsigned NumCounts = 11;
   localparam int unsigned CollarW = PriceW + 4;
   localparam int unsigned ExcessW = PosW + 3;
+  localparam int unsigned EventDataW = 48;
 
   // check order, which is also the priority of the reported code
   localparam int unsigned ChkKill = 0;
@@ -66,7 +67,9 @@ module lpt_risk_gate
 
   // host commands in the acknowledge cycle
   logic host_release;
+  logic [OrderIdW-1:0] host_release_id;
   logic [EntryW-1:0] host_release_entry;
+  logic [CounterW-1:0] host_release_counter;
   logic tokens_write;
   logic [TokenW-1:0] tokens_value;
   logic interval_write;
@@ -226,10 +229,24 @@ module lpt_risk_gate
   logic [EntryW-1:0] sent_entry_q;
   logic host_release_q;
   logic [EntryW-1:0] host_release_entry_q;
+  logic host_match_q;
+  logic [EventDataW-1:0] host_release_data_q;
+  logic host_match;
+  logic host_named;
+  logic mismatch;
   logic tx_release;
   logic host_release_ok;
   logic stray_tx;
   logic stray_host;
+
+  assign host_release_entry = host_release_id[EntryW-1:0];
+  assign host_release_counter = host_release_id[OrderIdW-1:EntryW];
+
+  // the entry's counter as it will stand in the next cycle, with this
+  // cycle's allocation taken last because pass is late
+  assign host_match = (pass && (alloc_entry == host_release_entry))
+                    ? (order_count_q == host_release_counter)
+                    : (entry_counter_q[host_release_entry] == host_release_counter);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -239,6 +256,8 @@ module lpt_risk_gate
       sent_entry_q <= '0;
       host_release_q <= 1'b0;
       host_release_entry_q <= '0;
+      host_match_q <= 1'b0;
+      host_release_data_q <= '0;
     end else begin
       tx_release_q <= release_i.valid;
       tx_release_entry_q <= release_i.entry;
@@ -246,14 +265,18 @@ module lpt_risk_gate
       sent_entry_q <= sent_i.order.entry;
       host_release_q <= host_release;
       host_release_entry_q <= host_release_entry;
+      host_match_q <= host_match;
+      host_release_data_q <= host_release_id[EventDataW-1:0];
     end
   end
 
+  assign host_named = host_release_q && host_match_q;
+  assign mismatch = host_release_q && !host_match_q;
   assign tx_release = tx_release_q && open_q[tx_release_entry_q];
   assign stray_tx = tx_release_q && !open_q[tx_release_entry_q];
-  assign host_release_ok = host_release_q && open_q[host_release_entry_q]
+  assign host_release_ok = host_named && open_q[host_release_entry_q]
                         && !(tx_release_q && (tx_release_entry_q == host_release_entry_q));
-  assign stray_host = host_release_q && !open_q[host_release_entry_q]
+  assign stray_host = host_named && !open_q[host_release_entry_q]
                    && !(tx_release_q && (tx_release_entry_q == host_release_entry_q));
 
   // responses
@@ -273,7 +296,7 @@ module lpt_risk_gate
     if (tx_release_q) begin
       release_named[tx_release_entry_q] = 1'b1;
     end
-    if (host_release_q) begin
+    if (host_named) begin
       release_named[host_release_entry_q] = 1'b1;
     end
   end
@@ -327,7 +350,7 @@ module lpt_risk_gate
       open_clear[tx_release_entry_q]  = 1'b1;
       in_tx_clear[tx_release_entry_q] = 1'b1;
     end
-    if (host_release_q) begin
+    if (host_named) begin
       open_clear[host_release_entry_q] = 1'b1;
     end
     if (resp_close) begin
@@ -506,7 +529,8 @@ module lpt_risk_gate
 
   assign event_o = event_q;
 
-  // kill in w + 2 exactly, a queue-full event behind it waits one cycle
+  // kill and mismatch events at fixed offsets, a queue-full event behind
+  // either waits one cycle
   logic   kill_pulse_q;
   logic   full_event_wait_q;
   logic   full_event;
@@ -521,12 +545,17 @@ module lpt_risk_gate
       alert_q <= '0;
     end else begin
       kill_pulse_q <= kill_set;
-      full_event_wait_q <= full_event && kill_pulse_q;
+      full_event_wait_q <= full_event && (kill_pulse_q || mismatch);
       alert_q <= '0;
       if (kill_pulse_q) begin
         alert_q.valid  <= 1'b1;
         alert_q.code   <= EvKill;
         alert_q.source <= 8'(EvSrcRisk);
+      end else if (mismatch) begin
+        alert_q.valid  <= 1'b1;
+        alert_q.code   <= EvReleaseMismatch;
+        alert_q.source <= 8'(EvSrcRisk);
+        alert_q.data   <= host_release_data_q;
       end else if (full_event) begin
         alert_q.valid  <= 1'b1;
         alert_q.code   <= EvRespQueueFull;
@@ -544,6 +573,7 @@ module lpt_risk_gate
   logic [NumCounts-1:0] count_events;
 
   assign count_events = {
+    mismatch,
     resp_ignored,
     resp_dropped,
     resp_applied,
@@ -588,7 +618,7 @@ module lpt_risk_gate
       .tokens_value_o     (tokens_value),
       .interval_write_o   (interval_write),
       .release_o          (host_release),
-      .release_entry_o    (host_release_entry),
+      .release_id_o       (host_release_id),
       .position_write_o   (position_write),
       .position_contract_o(position_contract),
       .position_value_o   (position_value),
@@ -643,6 +673,23 @@ module lpt_risk_gate
   assert property (@(posedge clk) disable iff (!rst_ni)
     (resp_fill || resp_close) |-> open_q[resp_entry] && !alloc_mask[resp_entry])
   else $error("response applied to an entry that is not open");
+  a_mismatch_no_change :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    mismatch && !(tx_release_q && (tx_release_entry_q == host_release_entry_q))
+    && !(resp_close && (resp_entry == host_release_entry_q))
+    |-> !open_clear[host_release_entry_q])
+  else $error("release of an older order ID changed the entry");
+  a_mismatch_event :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    mismatch |=> alert_o.valid && (alert_o.code == EvReleaseMismatch))
+  else $error("mismatch event not in the cycle after the release was judged");
+  a_no_host_event_clash :
+  assert property (@(posedge clk) disable iff (!rst_ni) !(kill_pulse_q && mismatch))
+  else $error("kill and release mismatch events in one cycle");
+  a_release_matches :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    host_release_ok |-> entry_counter_q[host_release_entry_q] == $past(host_release_counter))
+  else $error("host release of an entry whose order counter differs");
   a_remaining_kept :
   assert property (@(posedge clk) disable iff (!rst_ni)
     resp_fill |-> resp_remaining <= entry_qty_q[resp_entry])

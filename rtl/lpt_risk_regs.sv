@@ -10,7 +10,7 @@ module lpt_risk_regs
     localparam int unsigned OpenW = 40,
     localparam int unsigned TokenW = 16,
     localparam int unsigned LevelW = 9,
-    localparam int unsigned NumCounts = 10
+    localparam int unsigned NumCounts = 11
 ) (
     input  logic                                          clk,
     input  logic                                          rst_ni,
@@ -42,7 +42,7 @@ module lpt_risk_regs
     output logic [      TokenW-1:0]                       tokens_value_o,
     output logic                                          interval_write_o,
     output logic                                          release_o,
-    output logic [      EntryW-1:0]                       release_entry_o,
+    output logic [    OrderIdW-1:0]                       release_id_o,
     output logic                                          position_write_o,
     output logic [   ContractW-1:0]                       position_contract_o,
     output logic [        PosW-1:0]                       position_value_o,
@@ -60,6 +60,7 @@ module lpt_risk_regs
   localparam int unsigned CntRespApplied = 7;
   localparam int unsigned CntRespDropped = 8;
   localparam int unsigned CntRespIgnored = 9;
+  localparam int unsigned CntMismatch = 10;
 
   localparam int unsigned StatusQueueFull = 3;
 
@@ -72,9 +73,10 @@ module lpt_risk_regs
     WordTokens = 5'd5,
     WordFreeLo = 5'd6,
     WordFreeHi = 5'd7,
-    WordRelease = 5'd8,
+    WordReleaseLo = 5'd8,
     WordCountLo = 5'd9,
     WordCountHi = 5'd10,
+    WordReleaseHi = 5'd11,
     WordPassed = 5'd12,
     WordRefused = 5'd13,
     WordReleased = 5'd14,
@@ -86,7 +88,8 @@ module lpt_risk_regs
     WordRespLost = 5'd20,
     WordRespApplied = 5'd21,
     WordRespDropped = 5'd22,
-    WordRespIgnored = 5'd23
+    WordRespIgnored = 5'd23,
+    WordMismatch = 5'd24
   } global_word_e;
 
   typedef enum logic [2:0] {
@@ -119,6 +122,7 @@ module lpt_risk_regs
   logic [31:0] applied_count_q;
   logic [31:0] dropped_count_q;
   logic [31:0] ignored_count_q;
+  logic [31:0] mismatch_count_q;
   logic [17:0] last_refuse_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -133,6 +137,7 @@ module lpt_risk_regs
       applied_count_q <= '0;
       dropped_count_q <= '0;
       ignored_count_q <= '0;
+      mismatch_count_q <= '0;
       last_refuse_q <= '0;
     end else begin
       count_q <= count_i;
@@ -145,6 +150,7 @@ module lpt_risk_regs
       applied_count_q <= applied_count_q + 32'(count_q[CntRespApplied]);
       dropped_count_q <= dropped_count_q + 32'(count_q[CntRespDropped]);
       ignored_count_q <= ignored_count_q + 32'(count_q[CntRespIgnored]);
+      mismatch_count_q <= mismatch_count_q + 32'(count_q[CntMismatch]);
       if (refuse_i) begin
         last_refuse_q <= refusal_i;
       end
@@ -154,7 +160,6 @@ module lpt_risk_regs
   // register access
   rsp_t rsp_q;
   logic reg_answer;
-  logic reg_write;
   logic reg_read;
   logic in_global;
   logic in_contract;
@@ -168,7 +173,6 @@ module lpt_risk_regs
   logic [31:0] shadow_q;
 
   assign reg_answer = reg_req_i.valid && !rsp_q.ack;
-  assign reg_write = reg_req_i.valid && rsp_q.ack && reg_req_i.write && !rsp_q.err;
   assign reg_read = reg_answer && !reg_req_i.write;
   assign in_global = (reg_req_i.addr[13:8] == 6'h00) && (reg_req_i.addr[7] == 1'b0);
   assign global_word = global_word_e'(reg_req_i.addr[6:2]);
@@ -200,7 +204,7 @@ module lpt_risk_regs
           shadow_value = free_i[63:32];
         end
         WordFreeHi, WordCountHi: reg_rdata = shadow_q;
-        WordRelease: reg_rdata = '0;
+        WordReleaseLo, WordReleaseHi: reg_rdata = '0;
         WordCountLo: begin
           reg_rdata = order_count_i[31:0];
           shadow_load = 1'b1;
@@ -218,6 +222,7 @@ module lpt_risk_regs
         WordRespApplied: reg_rdata = applied_count_q;
         WordRespDropped: reg_rdata = dropped_count_q;
         WordRespIgnored: reg_rdata = ignored_count_q;
+        WordMismatch: reg_rdata = mismatch_count_q;
         default: reg_hit = 1'b0;
       endcase
     end else if (in_contract) begin
@@ -261,23 +266,77 @@ module lpt_risk_regs
 
   assign reg_rsp_o = rsp_q;
 
-  // register writes in the acknowledge cycle
-  logic global_write;
-  logic contract_write;
+  // write decode in the request's first cycle, acted on in the acknowledge cycle
+  typedef struct packed {
+    logic control;
+    logic max_size;
+    logic collar;
+    logic interval;
+    logic depth;
+    logic tokens;
+    logic release_lo;
+    logic release_hi;
+    logic status;
+    logic limit;
+    logic pos_lo;
+    logic pos_hi;
+  } write_sel_t;
 
-  assign global_write = reg_write && in_global;
-  assign contract_write = reg_write && in_contract;
-  assign release_o = global_write && (global_word == WordRelease);
-  assign release_entry_o = reg_req_i.wdata[EntryW-1:0];
-  assign tokens_write_o = global_write && (global_word == WordTokens);
-  assign tokens_value_o = reg_req_i.wdata[TokenW-1:0];
-  assign interval_write_o = global_write && (global_word == WordInterval);
-  assign kill_set_o = global_write && (global_word == WordControl) && reg_req_i.wdata[0] && !kill_q;
-  assign queue_full_clear_o = global_write && (global_word == WordStatus)
-                           && reg_req_i.wdata[StatusQueueFull];
-  assign position_write_o = contract_write && (contract_word == WordPosHi);
-  assign position_contract_o = reg_contract;
-  assign position_value_o = {reg_req_i.wdata[PosW-33:0], pos_staging_q};
+  logic decode_write;
+  write_sel_t write_sel;
+  write_sel_t write_sel_q;
+  logic [ContractW-1:0] write_contract_q;
+  logic [31:0] write_data_q;
+
+  assign decode_write = reg_answer && reg_req_i.write && reg_hit;
+
+  always_comb begin
+    write_sel = '0;
+    if (decode_write && in_global) begin
+      write_sel.control = (global_word == WordControl);
+      write_sel.max_size = (global_word == WordMaxSize);
+      write_sel.collar = (global_word == WordCollar);
+      write_sel.interval = (global_word == WordInterval);
+      write_sel.depth = (global_word == WordDepth);
+      write_sel.tokens = (global_word == WordTokens);
+      write_sel.release_lo = (global_word == WordReleaseLo);
+      write_sel.release_hi = (global_word == WordReleaseHi);
+      write_sel.status = (global_word == WordStatus);
+    end
+    if (decode_write && in_contract) begin
+      write_sel.limit  = (contract_word == WordLimit);
+      write_sel.pos_lo = (contract_word == WordPosLo);
+      write_sel.pos_hi = (contract_word == WordPosHi);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_sel_q <= '0;
+    end else begin
+      write_sel_q <= write_sel;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decode_write) begin
+      write_contract_q <= reg_contract;
+      write_data_q <= reg_req_i.wdata;
+    end
+  end
+
+  logic [31:0] release_lo_q;
+
+  assign release_o = write_sel_q.release_hi;
+  assign release_id_o = {write_data_q, release_lo_q};
+  assign tokens_write_o = write_sel_q.tokens;
+  assign tokens_value_o = write_data_q[TokenW-1:0];
+  assign interval_write_o = write_sel_q.interval;
+  assign kill_set_o = write_sel_q.control && write_data_q[0] && !kill_q;
+  assign queue_full_clear_o = write_sel_q.status && write_data_q[StatusQueueFull];
+  assign position_write_o = write_sel_q.pos_hi;
+  assign position_contract_o = write_contract_q;
+  assign position_value_o = {write_data_q[PosW-33:0], pos_staging_q};
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -289,26 +348,32 @@ module lpt_risk_regs
       depth_q <= '0;
       limit_q <= '0;
       pos_staging_q <= '0;
+      release_lo_q <= '0;
     end else begin
-      if (global_write) begin
-        unique case (global_word)
-          WordControl: begin
-            kill_q <= reg_req_i.wdata[0];
-            halt_q <= reg_req_i.wdata[1];
-          end
-          WordMaxSize: max_size_q <= reg_req_i.wdata;
-          WordCollar: collar_q <= reg_req_i.wdata;
-          WordInterval: interval_q <= reg_req_i.wdata;
-          WordDepth: depth_q <= reg_req_i.wdata[TokenW-1:0];
-          default: ;
-        endcase
+      if (write_sel_q.control) begin
+        kill_q <= write_data_q[0];
+        halt_q <= write_data_q[1];
       end
-      if (contract_write) begin
-        unique case (contract_word)
-          WordLimit: limit_q[reg_contract] <= reg_req_i.wdata;
-          WordPosLo: pos_staging_q <= reg_req_i.wdata;
-          default:   ;
-        endcase
+      if (write_sel_q.max_size) begin
+        max_size_q <= write_data_q;
+      end
+      if (write_sel_q.collar) begin
+        collar_q <= write_data_q;
+      end
+      if (write_sel_q.interval) begin
+        interval_q <= write_data_q;
+      end
+      if (write_sel_q.depth) begin
+        depth_q <= write_data_q[TokenW-1:0];
+      end
+      if (write_sel_q.release_lo) begin
+        release_lo_q <= write_data_q;
+      end
+      if (write_sel_q.limit) begin
+        limit_q[write_contract_q] <= write_data_q;
+      end
+      if (write_sel_q.pos_lo) begin
+        pos_staging_q <= write_data_q;
       end
     end
   end
@@ -333,5 +398,16 @@ module lpt_risk_regs
   a_ack_with_request :
   assert property (@(posedge clk) disable iff (!rst_ni) rsp_q.ack |-> reg_req_i.valid)
   else $error("acknowledge without a request");
+  a_write_in_ack :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (write_sel_q != '0) |-> rsp_q.ack && !rsp_q.err && reg_req_i.write)
+  else $error("write decode acted on outside its acknowledge cycle");
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(write_sel_q))
+  else $error("write decoded to two registers");
+  a_write_data_held :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (write_sel_q != '0) |-> (write_data_q == reg_req_i.wdata))
+  else $error("write data changed before the acknowledge");
 
 endmodule
