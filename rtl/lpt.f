@@ -27,6 +27,7 @@ rtl/lpt_feed_decoder.sv
 rtl/lpt_inst_lookup.sv
 rtl/lpt_est_mul.sv
 rtl/lpt_est_acc.sv
+rtl/lpt_est_fresh.sv
 rtl/lpt_est_lane.sv
 rtl/lpt_est_host.sv
 rtl/lpt_index_est.sv

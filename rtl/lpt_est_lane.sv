@@ -341,11 +341,32 @@ module lpt_est_lane
   logic reload_skip;
   logic price_apply;
   logic [TagW-1:0] new_tag;
+  logic fresh;
+  logic fresh_write;
+  logic epoch_step;
+
+  // the reload decision takes the row's fresh flag, and the tag only reads
+  // back, so a wrapped epoch never skips a reload
+  lpt_est_fresh #(
+      .NumRows(NumPriceRows)
+  ) u_fresh (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .read_row_i   (s2_price_row),
+      .fresh_o      (fresh),
+      .write_i      (fresh_write),
+      .write_row_i  (s3_price_row),
+      .write_value_i(s3_carry_q.kind == OpFeed),
+      .clear_i      (epoch_step)
+  );
+
+  assign fresh_write = price_we && ((s3_carry_q.kind == OpFeed) || (s3_carry_q.kind == OpPrice));
+  assign epoch_step = s3_valid_q && (s3_carry_q.kind == OpEpoch);
 
   assign price_kind = s3_reads_q && ((s3_carry_q.kind == OpFeed) ||
       (s3_carry_q.kind == OpPrice) || (s3_carry_q.kind == OpReload));
   assign constituent = s3_record_q.constituent;
-  assign reload_skip = (s3_carry_q.kind == OpReload) && (old_word.tag == epoch_q);
+  assign reload_skip = (s3_carry_q.kind == OpReload) && fresh;
   assign price_apply = price_kind && constituent && !reload_skip;
 
   always_comb begin
@@ -420,7 +441,7 @@ module lpt_est_lane
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       epoch_q <= '0;
-    end else if (s3_valid_q && (s3_carry_q.kind == OpEpoch)) begin
+    end else if (epoch_step) begin
       epoch_q <= epoch_q + 1'b1;
     end
   end

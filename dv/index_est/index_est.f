@@ -12,6 +12,7 @@ rtl/macros/fakeregfile_64x64.sv
 rtl/lpt_inst_lookup.sv
 rtl/lpt_est_mul.sv
 rtl/lpt_est_acc.sv
+rtl/lpt_est_fresh.sv
 rtl/lpt_est_lane.sv
 rtl/lpt_est_host.sv
 rtl/lpt_index_est.sv
