@@ -171,6 +171,7 @@ typedef struct {
 typedef struct {
   int32_t price;
   uint16_t tag;
+  int fresh; /* written by the feed since the lane's last epoch increment */
 } price_row_t;
 
 static int num_indices = 4;
@@ -193,6 +194,7 @@ void ref_est_reset(int indices, int constituents) {
     for (int r = 0; r < MAX_INDICES * MAX_CONSTITUENTS; r++) {
       prices[l][r].price = 0;
       prices[l][r].tag = 0xffff;
+      prices[l][r].fresh = 0;
     }
   }
 }
@@ -245,6 +247,7 @@ int ref_feed(int lane, int slot, int price) {
   if (!rec->constituent) return 0;
   int touched = apply_price(lane, rec, price);
   prices[lane][rec->price_row].tag = epochs[lane];
+  prices[lane][rec->price_row].fresh = 1;
   return touched;
 }
 
@@ -254,12 +257,13 @@ int ref_price(int lane, int slot, int price, int reload) {
   if (!rec->constituent) return 0;
   price_row_t *row = &prices[lane][rec->price_row];
   if (reload) {
-    if (row->tag == epochs[lane]) return 1;
+    if (row->fresh) return 1;
     apply_price(lane, rec, price);
     return 0;
   }
   apply_price(lane, rec, price);
   row->tag = (uint16_t)(epochs[lane] - 1);
+  row->fresh = 0;
   return 0;
 }
 
@@ -281,7 +285,10 @@ int ref_weight(int lane, int slot, int index, int bank, int value) {
   return 1;
 }
 
-void ref_epoch(int lane) { epochs[lane]++; }
+void ref_epoch(int lane) {
+  epochs[lane]++;
+  for (int r = 0; r < MAX_INDICES * MAX_CONSTITUENTS; r++) prices[lane][r].fresh = 0;
+}
 
 int ref_get_epoch(int lane) { return epochs[lane]; }
 

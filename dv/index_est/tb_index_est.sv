@@ -382,11 +382,34 @@ module tb;
     endcase
   endtask
 
+  // acknowledge bounds of the command bounds section, checked while bound_check is set
+  bit bound_check = 0;
+  int bound_worst[string];
+
+  function automatic int command_bound(logic [13:0] addr);
+    case (addr)
+      EsCmdWeight: return 7;
+      EsCmdRead: return 9;
+      EsCmdSwap: return 4;
+      EsCmdAcc: return 7;
+      default: return 5;
+    endcase
+  endfunction
+
   task automatic est_transaction(reg_req_t req, reg_rsp_t rsp, longint request);
     op_t op;
     int lane;
     longint entry;
     if (!req.write) return;
+    if (bound_check && req.addr >= EsCmdPrice && req.addr <= EsCmdAcc) begin
+      string name = $sformatf("0x%03h", req.addr);
+      int taken = int'(cycle - request);
+      if (!bound_worst.exists(name) || taken > bound_worst[name]) bound_worst[name] = taken;
+      if (taken > command_bound(req.addr)) begin
+        fail($sformatf("command %s acknowledged %0d cycles after its request, bound %0d", name,
+                       taken, command_bound(req.addr)));
+      end
+    end
     case (req.addr)
       EsStatus: begin
         if (req.wdata[8]) exp_weight_miss[0] = 0;

@@ -958,16 +958,96 @@
     est_price(0, written.slot, random_price(), 1);
     est_price(0, fed.slot, random_price(), 1);
     wait_cycles(12);
-    if (exp_skips[0] != skips + 1) fail("after 65,535 increments only the plain write should match");
+    if (exp_skips[0] != skips) fail("a reload after 65,535 increments was skipped");
+    trig_queue[0].push_back(make_record(0, fed.id, random_price()));
+    wait_quiet();
+    est_price(0, written.slot, random_price(), 0);
     reg_write(TgtEst, EsCmdEpoch, 0);
     wait_cycles(12);
     skips = exp_skips[0];
     est_price(0, fed.slot, random_price(), 1);
     wait_cycles(12);
-    if (exp_skips[0] != skips + 1) fail("after 65,536 increments the fed row should match");
+    if (exp_skips[0] != skips) fail("a reload of a row fed before the increment was skipped");
+    for (int i = 0; i < 65535; i++) reg_write(TgtEst, EsCmdEpoch, 0);
+    trig_queue[0].push_back(make_record(0, fed.id, random_price()));
+    wait_quiet();
+    wait_cycles(12);
+    skips = exp_skips[0];
+    est_price(0, written.slot, random_price(), 1);
+    est_price(0, fed.slot, random_price(), 1);
+    wait_cycles(12);
+    if (exp_skips[0] != skips + 1) fail("only the row fed after the last increment should be skipped");
     slot_read(0, fed.slot);
     slot_read(0, written.slot);
     check_counters();
+  endtask
+
+  // feed runs of one to three records and one free cycle, the densest the
+  // decoder's price spacing allows, until the stop flag is set
+  bit dense_stop = 0;
+
+  task automatic dense_feed(int lane, entry_t hot_entries[$]);
+    while (!dense_stop) begin
+      if (trig_queue[lane].size() < 8) begin
+        int run = ($urandom_range(3) == 0) ? int'($urandom_range(1, 2)) : 3;
+        for (int i = 0; i < run; i++) begin
+          entry_t entry = hot_entries[$urandom_range(hot_entries.size() - 1)];
+          trig_queue[lane].push_back(make_record(lane, entry.id, random_price()));
+        end
+        trig_queue[lane].push_back('0);
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic spaced_write(logic [13:0] addr, logic [31:0] wdata);
+    wait_cycles(1);
+    reg_write(TgtEst, addr, wdata);
+  endtask
+
+  task automatic test_weight_bound();
+    entry_t hot_entries[Lanes][$];
+    wait_ready();
+    build(per_lane_default(), 0);
+    for (int l = 0; l < Lanes; l++) begin
+      foreach (constituents[l][i]) begin
+        if (in_index(l, constituents[l][i].slot, 0)) hot_entries[l].push_back(constituents[l][i]);
+      end
+      if (hot_entries[l].size() == 0) fail($sformatf("lane %0d has no constituent of index 0", l));
+    end
+    dense_stop = 0;
+    fork
+      dense_feed(0, hot_entries[0]);
+      dense_feed(1, hot_entries[1]);
+    join_none
+    wait_cycles(40);
+    bound_check = 1;
+    for (int i = 0; i < 400; i++) begin
+      int l = int'($urandom_range(1));
+      entry_t entry = hot_entries[l][$urandom_range(hot_entries[l].size() - 1)];
+      int choice = int'($urandom_range(9));
+      spaced_write(EsStgSlot, entry.slot);
+      if (choice < 6) begin
+        spaced_write(EsStgValue, random_weight());
+        spaced_write(EsCmdWeight, {25'h0, 3'd0, 2'b0, 1'($urandom), 1'(l)});
+        if ($urandom_range(1)) begin
+          spaced_write(EsCmdWeight, {25'h0, 3'd0, 2'b0, 1'($urandom), 1'(l)});
+        end
+      end else if (choice < 8) begin
+        spaced_write(EsStgValue, random_price());
+        spaced_write(EsCmdPrice, {30'h0, 1'($urandom), 1'(l)});
+      end else if (choice < 9) begin
+        spaced_write(EsCmdRead, l);
+      end else begin
+        spaced_write(EsCmdSwap, 1);
+      end
+    end
+    bound_check = 0;
+    dense_stop = 1;
+    wait_quiet();
+    foreach (bound_worst[name]) $display("FIGURE command_ack_worst %s %0d", name, bound_worst[name]);
+    check_counters();
+    acc_read_all();
   endtask
 
   task automatic run_test(string name);
@@ -987,6 +1067,7 @@
       "reset": test_reset();
       "random": test_random();
       "epoch_wrap": test_epoch_wrap();
+      "weight_bound": test_weight_bound();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
