@@ -287,9 +287,10 @@ Command bounds
 ^^^^^^^^^^^^^^
 
 The feed decoder keeps the price fields of consecutive messages at least 11
-bytes apart and sends each record a fixed number of valid beats after its price
-beat, so a lane receives at most three feed updates in any four consecutive
-cycles. Every fourth cycle at the latest is free for a host operation, or for
+bytes apart, so no four consecutive payload beats each end a price. It sends a
+record two cycles after the valid beat that follows its price beat, and the
+lookup adds a fixed latency, so a lane receives at most three feed updates in
+any four consecutive cycles. Every fourth cycle at the latest is free for a host operation, or for
 the write buffer to drain. The register interface presents a request at least
 three cycles after the acknowledge of the one before. Under any feed traffic
 with these properties, a command first presented in cycle *q* is acknowledged
