@@ -688,7 +688,9 @@ module lpt_risk_gate
   else $error("kill and release mismatch events in one cycle");
   a_release_matches :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    host_release_ok |-> entry_counter_q[host_release_entry_q] == $past(host_release_counter))
+    host_release_ok |-> entry_counter_q[host_release_entry_q] == $past(
+      host_release_counter
+  ))
   else $error("host release of an entry whose order counter differs");
   a_remaining_kept :
   assert property (@(posedge clk) disable iff (!rst_ni)
