@@ -47,6 +47,22 @@ function automatic logic [63:0] frame_order_id(input lpt_tb_tx_frame f);
   return id;
 endfunction
 
+// host release of a client order ID, staged low word first
+task automatic release_order(input logic [63:0] id);
+  reg_write("risk", "RELEASE_LO", id[31:0]);
+  reg_write("risk", "RELEASE_HI", id[63:32]);
+endtask
+
+// order ID of the newest order sent from an entry
+function automatic logic [63:0] entry_order_id(input int entry);
+  for (int i = tx_decoder[FutPort].frames.size() - 1; i >= 0; i--) begin
+    logic [63:0] id = frame_order_id(tx_decoder[FutPort].frames[i]);
+    if (id[5:0] == 6'(entry)) return id;
+  end
+  fail($sformatf("no order sent from entry %0d", entry));
+  return '1;
+endfunction
+
 function automatic int frame_price(input lpt_tb_tx_frame f);
   logic [31:0] price = '0;
   for (int b = 0; b < 4; b++) if (f.data.size() > OffPrice + b) price[8*b+:8] = f.data[OffPrice + b];

@@ -596,7 +596,12 @@ endtask
 task automatic release_entries();
   foreach (tx_decoder[FutPort].frames[i]) begin
     lpt_tb_tx_frame f = tx_decoder[FutPort].frames[i];
-    if (f.data.size() > OffOrderId && f.fcs == FcsGood) reg_write("risk", "RELEASE", f.data[OffOrderId] & 8'h3F);
+    logic [63:0] id = '0;
+    for (int b = 0; b < 8; b++) if (f.data.size() > OffOrderId + b) id[8*b+:8] = f.data[OffOrderId + b];
+    if (f.data.size() > OffOrderId + 7 && f.fcs == FcsGood) begin
+      reg_write("risk", "RELEASE_LO", id[31:0]);
+      reg_write("risk", "RELEASE_HI", id[63:32]);
+    end
   end
 endtask
 

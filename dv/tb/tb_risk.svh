@@ -15,6 +15,8 @@ function automatic int find_event(input logic [7:0] code, input int from = 0);
   return -1;
 endfunction
 
+localparam logic [7:0] ReleaseMismatchCode = 8'h33;
+
 // DR-11: allocation from the free mask, the order ID of counter and entry, refusal only when full
 task automatic review_fire(input int entry, input int counter, input string what);
   int base = orders_seen();
@@ -47,8 +49,8 @@ task automatic test_review_dr11_allocation();
   expect_free(~64'h3F, "DR-11 six resting orders");
 
   // the host releases two middle entries
-  reg_write("risk", "RELEASE", 2);
-  reg_write("risk", "RELEASE", 4);
+  release_order(entry_order_id(2));
+  release_order(entry_order_id(4));
   expect_free(~64'h2B, "DR-11 entries 2 and 4 released");
   reg_expect("risk", "HOST_RELEASED", 2);
   reg_expect("risk", "C0_OPEN_BUY_LO", 4 * Clip);
@@ -74,7 +76,7 @@ task automatic test_review_dr11_allocation();
     fail($sformatf("DR-11: %0d refusal events", count_events(EvRiskRefuse, EvSrcRisk)));
 
   // one release in the middle frees exactly that entry
-  reg_write("risk", "RELEASE", 37);
+  release_order(entry_order_id(37));
   expect_free(64'(1) << 37, "DR-11 entry 37 released");
   review_fire(37, counter++, "DR-11 after a full table");
   expect_free(0, "DR-11 full again");
@@ -227,4 +229,71 @@ task automatic test_review_cr4_write_bound();
   reg_expect("decoder", "CNT_RECORDS", 4 * 44, 0);
   $display("FIGURE kill_latency_behind_table_write test review_cr4_write_bound cycles_from_handshake %0d bound 6",
            kill_cycle - kill_handshake);
+endtask
+
+// release counters against their expected values and the model
+task automatic expect_release_counts(input int host, input int stray, input int mismatch, input string what);
+  string names[3] = '{"HOST_RELEASED", "STRAY_RELEASES", "RELEASE_MISMATCH"};
+  int expected[3];
+  logic [31:0] value;
+  expected = '{host, stray, mismatch};
+  foreach (names[i]) begin
+    reg_read("risk", names[i], value);
+    if (value != 32'(expected[i])) fail($sformatf("%s: %s %0d, expected %0d", what, names[i], value, expected[i]));
+`ifdef TB_MODEL
+    if (value != 32'(lpt_model_counter(7 + i)))
+      fail($sformatf("%s: %s %0d, model %0d", what, names[i], value, lpt_model_counter(7 + i)));
+`endif
+  end
+endtask
+
+// CR-5: a release of a closed order whose entry a new order has taken leaves the new order alone
+task automatic test_review_cr5_release_reused_entry();
+  logic [63:0] old_id;
+  logic [63:0] new_id;
+  logic [63:0] id;
+  int k;
+  session_start("session_unknown_stale.txt", 2 * Clip);
+
+  // order 0 closes by its done, order 1 takes entry 0 again
+  session_fire(0, old_id, "CR-5 first buy");
+  session_expect_id(old_id, 0, 0, "CR-5 first buy");
+  session_send("done0");
+  expect_position(0, 0, 0, "CR-5 after the done");
+  expect_free('1, "CR-5 after the done");
+  session_fire(0, new_id, "CR-5 second buy");
+  session_expect_id(new_id, 1, 0, "CR-5 second buy");
+  expect_position(0, Clip, 0, "CR-5 second buy open");
+
+  // the old ID is released: nothing changes, the mismatch is counted and logged
+  release_order(old_id);
+  repeat (10) @(posedge clk);
+  expect_position(0, Clip, 0, "CR-5 stale release");
+  expect_free(~64'h1, "CR-5 stale release");
+  expect_release_counts(0, 0, 1, "CR-5 stale release");
+  k = find_event(ReleaseMismatchCode);
+  if (k < 0) fail("CR-5: no release mismatch event");
+  else if (events_seen[k].source != EvSrcRisk || events_seen[k].input_number != 11 ||
+           events_seen[k].data != old_id[47:0])
+    fail($sformatf("CR-5: mismatch event input %0d source %0d data %h, expected 11, %0d and %h",
+                   events_seen[k].input_number, events_seen[k].source, events_seen[k].data, EvSrcRisk, old_id[47:0]));
+
+  // the limit of two clips still counts the open order: one more buy passes, the next is refused
+  session_fire(0, id, "CR-5 buy up to the limit");
+  session_expect_id(id, 2, 1, "CR-5 buy up to the limit");
+  session_fire(0, id, "CR-5 buy over the limit", 0);
+  expect_refusal(8, "CR-5 buy over the limit");
+  expect_position(0, 2 * Clip, 0, "CR-5 at the limit");
+
+  // the live ID releases its order once, a second release of it is stray
+  release_order(new_id);
+  repeat (10) @(posedge clk);
+  expect_position(0, Clip, 0, "CR-5 live release");
+  expect_release_counts(1, 0, 1, "CR-5 live release");
+  release_order(new_id);
+  repeat (10) @(posedge clk);
+  expect_release_counts(1, 1, 1, "CR-5 repeated release");
+  if (count_events(ReleaseMismatchCode) != 1)
+    fail($sformatf("CR-5: %0d mismatch events, expected one", count_events(ReleaseMismatchCode)));
+  session_finish("CR-5");
 endtask

@@ -820,6 +820,8 @@ endtask
 `include "tb_cut_through.svh"
 `include "tb_pcs_mac.svh"
 `include "tb_reset.svh"
+`include "tb_estimator.svh"
+`include "tb_stream.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -884,6 +886,10 @@ task automatic run_test(input string name);
     "review_cr2_kill_bound": test_review_cr2_kill_bound();
     "review_cr3_cut_message": test_review_cr3_cut_message();
     "review_cr4_write_bound": test_review_cr4_write_bound();
+    "review_cr5_release_reused_entry": test_review_cr5_release_reused_entry();
+    "review_cr6_epoch_wrap": test_review_cr6_epoch_wrap();
+    "review_cr7_weight_write_bound": test_review_cr7_weight_write_bound();
+    "review_cr9_stream_backpressure": test_review_cr9_stream_backpressure();
     "kalman_cold_start": test_kalman_cold_start();
     "kalman_step": test_kalman_step();
     "kalman_quiet_interval": test_kalman_quiet_interval();

@@ -822,7 +822,7 @@ task automatic test_trading_risk_limits();
   end
 
   // a host release frees the entry, and the next order takes it
-  reg_write("risk", "RELEASE", 17);
+  release_order(entry_order_id(17));
   if (entry_side[17] == 0) open_buy -= entry_qty[17];
   else open_sell -= entry_qty[17];
   repeat (10) @(posedge clk);
