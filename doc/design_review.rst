@@ -210,6 +210,17 @@ the test or run that would fail on the old behaviour. A bare name is a test of
        on the registered decode in the acknowledge cycle, so every write
        keeps its cycle and the kill bound is unchanged.
      - ``make synth``, ``review_cr2_kill_bound``
+   * - CR-9
+     - The testbench did not give ``m_axis_tready`` to the C model, and the
+       model let a record start during the clearing. Drops and refusals for
+       report room behind a stalled stream were not predicted, so the tests
+       that compare records kept ``tready`` high and no test reached a
+       record dropped while ``tready`` was low.
+     - medium
+     - The testbench gives ``tready`` of every cycle to the model, whose
+       queues, drop counts and report room follow it, and the model starts
+       no record before ``ready``.
+     - ``review_cr9_stream_backpressure``, ``make model-test``
    * - RR-1
      - A port-0 frame with a bad FCS and a corrupted index price ends 12
        cycles after a futures trigger on the same index. Its fault rises
