@@ -116,7 +116,12 @@ so a judgment of cycle *u* is run at *u* + 1 ahead of that cycle's releases,
 and the totals change at *u* + 2. The order table keeps the open and
 in-transmitter flags of each entry, with its remaining quantity and order
 counter, and the transmitter's report clears the in-transmitter flag one
-cycle after it is on the report input. The open quantity check of the model
+cycle after it is on the report input. An entry released in cycle *x*
+(``release_i`` or the host's) is kept busy, with its quantity, for the checks
+of cycle *x*, since the event of cycle *x* runs before them. A host release
+compares the ID's counter with the entry's and counts a mismatch, a stray
+release or a release, and a ``release_i`` of the same entry in the same cycle
+takes the count. The open quantity check of the model
 counts the quantity whose totals change at the next edge.
 
 Arithmetic
@@ -270,6 +275,12 @@ The SystemVerilog import of each function uses the types below. ``frame`` and
    * - ``lpt_model_index_value``
      - ``int index``, ``int bank``, ``int word``
      - accumulator bits 63:0 (``word`` 0) or 79:64 (``word`` 1)
+   * - ``lpt_model_counter``
+     - ``int id``
+     - orders passed (0) and refused (1), index checks (2), decoder records
+       (3), good (4) and bad (5) frames, lookup misses (6), and
+       ``HOST_RELEASED`` (7), ``STRAY_RELEASES`` (8) and ``RELEASE_MISMATCH``
+       (9) as totals so far
    * - ``lpt_model_kalman_basis``
      - ``longint now``, ``int contract``
      - snapshot of a contract as decisions of cycle ``now`` use it
@@ -409,7 +420,8 @@ model against hand-worked cases before it is trusted.
        receive PCS field table, and every error-block condition
    * - stream
      - twenty events in two cycles with the stream held: sixteen placed by
-       input number, four dropped
+       input number, four dropped; twenty events during the clearing with
+       ``tready`` high: sixteen kept until ready, four dropped
    * - end to end
      - block lock, configuration through register writes and scrambled
        blocks, a futures book, a cash trigger, the order at *t* + 29 with its
@@ -420,8 +432,9 @@ model against hand-worked cases before it is trusted.
        clear, a gap blocking its own packet, a refusal event
    * - decision paths
      - arbitration of two contracts, cooldown, bank B weight write and swap,
-       reload epoch, futures gap emptying the book before the packet's own
-       record, kill
+       reload epoch, a reload after 65,536 increments of a row the feed wrote
+       and after 65,535 of a row a plain write wrote, futures gap emptying
+       the book before the packet's own record, kill
    * - decoder cases
      - overlap, duplicate, malformed causes 1, 3 and 4 with their event
        cycles, a frame cut by a Start word, a gap event cycle
@@ -438,7 +451,9 @@ model against hand-worked cases before it is trusted.
        checksums) and by the port's frame spacing
    * - kill
      - a kill with three orders queued behind a frame on the wire: one order
-       sent, the others purged with their quantity released
+       sent, the others purged with their quantity released, then host
+       releases of the busy entry by an older ID (mismatch and its event), by
+       its own ID and by its own ID again (stray)
    * - host frames
      - a 256-byte unpatched frame at *h* + 5 on an idle port with its bytes,
        FCS and report, a length write refused while busy, an order requested
