@@ -125,7 +125,12 @@ so a judgment of cycle *u* is run at *u* + 1 ahead of that cycle's releases,
 and the totals change at *u* + 2. The order table keeps the open and
 in-transmitter flags of each entry, with its remaining quantity and order
 counter, and the transmitter's report clears the in-transmitter flag one
-cycle after it is on the report input. The open quantity check of the model
+cycle after it is on the report input. An entry released in cycle *x*
+(``release_i`` or the host's) is kept busy, with its quantity, for the checks
+of cycle *x*, since the event of cycle *x* runs before them. A host release
+compares the ID's counter with the entry's and counts a mismatch, a stray
+release or a release, and a ``release_i`` of the same entry in the same cycle
+takes the count. The open quantity check of the model
 counts the quantity whose totals change at the next edge.
 
 Arithmetic
@@ -279,6 +284,12 @@ The SystemVerilog import of each function uses the types below. ``frame`` and
    * - ``lpt_model_index_value``
      - ``int index``, ``int bank``, ``int word``
      - accumulator bits 63:0 (``word`` 0) or 79:64 (``word`` 1)
+   * - ``lpt_model_counter``
+     - ``int id``
+     - orders passed (0) and refused (1), index checks (2), decoder records
+       (3), good (4) and bad (5) frames, lookup misses (6), and
+       ``HOST_RELEASED`` (7), ``STRAY_RELEASES`` (8) and ``RELEASE_MISMATCH``
+       (9) as totals so far
    * - ``lpt_model_kalman_basis``
      - ``longint now``, ``int contract``
      - snapshot of a contract as decisions of cycle ``now`` use it
@@ -307,6 +318,11 @@ The SystemVerilog import of each function uses the types below. ``frame`` and
        int count``, ``output longint cycle``
      - returns 1 and the next host frame report (type 0x05), response record
        (0x03) or segment record (0x04) placed in its queue, in queue order
+   * - ``lpt_model_record_drops``
+     - ``longint now``, ``int`` type
+     - host frame reports (type 0x05), response records (0x03) or segment
+       records (0x04) dropped by a full queue before ``now``, as
+       ``HOST_DROPS``, ``RESP_DROPS`` and ``SEG_DROPS`` count them
    * - ``lpt_model_host_status``
      - ``longint now``
      - ``HOST_STATUS`` (``pending`` in bit 0, ``busy`` in bit 1) as a read
@@ -359,9 +375,11 @@ Predictions that the testbench has not taken when ``lpt_model_reset_at`` is
 called are dropped. A test that resets in traffic therefore takes the records
 that ended before the reset first, while the old model still answers.
 ``reset_model_compare`` also checks that no order predicted to end before the
-reset is left over. The model does not hold the report stream until ready,
-so a record placed during the clearing would be predicted to leave early.
-Only its contents are compared, so this does not show in a test.
+reset is left over. No record starts on the report stream before the ready
+cycle, as ``m_axis_tvalid`` stays low until ``ready``. The interface section
+does not give the first cycle in which a record may start, and the model takes
+the ready cycle itself, so the first beat is on the stream one cycle later. A
+record placed during the clearing waits in its queue and can fill it.
 
 Calling rules
 ~~~~~~~~~~~~~
@@ -371,10 +389,12 @@ which follows from a timing that the specification leaves to the host.
 
 - A write is given with the cycle of its handshake and starts in the next
   cycle, so the previous access must have completed its response first.
-- The event and report queues, the stream output register and
+- The event and record queues, the stream output register and
   ``report_room_o`` follow the event log section cycle by cycle. They depend
-  on ``m_axis_tready``, so a test that holds it low must give it to the model,
-  or the predicted drops and refusals for report room will be wrong.
+  on ``m_axis_tready``, which the testbench gives for every cycle after the
+  model's reset cycle, at the edge that ends it. A cycle for which it is not
+  given counts as ready, and one given after the stream has passed it is an
+  error of the model.
 - Template, field and checksum base registers of the order transmitter are
   not written while an order is queued or being sent.
 - A channel fault is cleared with the count read from the engine. A link that
@@ -429,7 +449,8 @@ model against hand-worked cases before it is trusted.
        receive PCS field table, and every error-block condition
    * - stream
      - twenty events in two cycles with the stream held: sixteen placed by
-       input number, four dropped
+       input number, four dropped; twenty events during the clearing with
+       ``tready`` high: sixteen kept until ready, four dropped
    * - end to end
      - block lock, configuration through register writes and scrambled
        blocks, a futures book, a cash trigger, the order at *t* + 29 with its
@@ -440,8 +461,9 @@ model against hand-worked cases before it is trusted.
        clear, a gap blocking its own packet, a refusal event
    * - decision paths
      - arbitration of two contracts, cooldown, bank B weight write and swap,
-       reload epoch, futures gap emptying the book before the packet's own
-       record, kill
+       reload epoch, a reload after 65,536 increments of a row the feed wrote
+       and after 65,535 of a row a plain write wrote, futures gap emptying
+       the book before the packet's own record, kill
    * - decoder cases
      - overlap, duplicate, malformed causes 1, 3 and 4 with their event
        cycles, a frame cut by a Start word, a gap event cycle
@@ -458,7 +480,9 @@ model against hand-worked cases before it is trusted.
        checksums) and by the port's frame spacing
    * - kill
      - a kill with three orders queued behind a frame on the wire: one order
-       sent, the others purged with their quantity released
+       sent, the others purged with their quantity released, then host
+       releases of the busy entry by an older ID (mismatch and its event), by
+       its own ID and by its own ID again (stray)
    * - host frames
      - a 256-byte unpatched frame at *h* + 5 on an idle port with its bytes,
        FCS and report, a length write refused while busy, an order requested
