@@ -214,7 +214,7 @@ task automatic release_order_entries();
   foreach (tx_decoder[FutPort].frames[i]) begin
     lpt_tb_tx_frame f = tx_decoder[FutPort].frames[i];
     if (!is_host_frame(f) && f.data.size() > OffOrderId && f.fcs == FcsGood)
-      reg_write("risk", "RELEASE", f.data[OffOrderId] & 8'h3F);
+      release_order(frame_order_id(f));
   end
 endtask
 

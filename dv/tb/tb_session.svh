@@ -658,7 +658,7 @@ task automatic test_session_same_cycle();
       passed++;
       id = frame_order_id(last_order());
     end
-    reg_write("risk", "RELEASE", 32'(id[5:0]));
+    release_order(id);
     repeat (20) @(posedge clk);
   end
   note($sformatf("sell beside a fill: %0d passed, %0d refused", passed, refused));
@@ -942,7 +942,7 @@ task automatic test_session_release_race();
     reg_read("risk", "STRAY_RELEASES", stray);
     serdes[FutPort].push(done_frame);
     repeat (k) @(posedge clk);
-    reg_write("risk", "RELEASE", 0);
+    release_order(id);
     wait_serdes_idle(FutPort);
     session_rx_record(done_frame);
     repeat (150) @(posedge clk);
@@ -1072,7 +1072,7 @@ task automatic test_session_halt_request();
     if (orders_seen() == base + 1) begin
       passed++;
       id = frame_order_id(last_order());
-      reg_write("risk", "RELEASE", 32'(id[5:0]));
+      release_order(id);
     end else if (orders_seen() != base) begin
       fail($sformatf("round %0d: %0d orders", k, orders_seen() - base));
     end else if (after == count_before + 1) begin
@@ -1126,7 +1126,7 @@ task automatic test_session_full_request();
     if (orders_seen() == base + 1) begin
       passed++;
       id = frame_order_id(last_order());
-      reg_write("risk", "RELEASE", 32'(id[5:0]));
+      release_order(id);
     end else if (orders_seen() != base) begin
       fail($sformatf("round %0d: %0d orders", k, orders_seen() - base));
     end else if (after == count_before + 1) begin
