@@ -523,12 +523,28 @@ module lpt_kalman
   else $error("observation of a contract that is not built");
   for (genvar c = 0; c < MaxContracts; c++) begin : gen_basis_checks
     logic own_write;
+    logic own_write_q;
+    logic [FixW-1:0] basis_past_q;
 
     assign own_write = (update_write && busy_contract_q == ContractW'(c))
                     || (init && cmd_contract == ContractW'(c));
 
+    // the write flag and the old snapshot are registered beside the snapshot
+    // itself, so the check does not depend on when a simulator samples them
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        own_write_q <= 1'b1;
+      end else begin
+        own_write_q <= own_write;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      basis_past_q <= basis_o[c];
+    end
+
     a_basis_on_own_write :
-    assert property (@(posedge clk) disable iff (!rst_ni) !own_write |=> $stable(basis_o[c]))
+    assert property (@(posedge clk) disable iff (!rst_ni) !own_write_q |-> basis_o[c] == basis_past_q)
     else $error("snapshot of contract %0d changed without its own write", c);
   end
   a_one_take :
