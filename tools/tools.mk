@@ -26,3 +26,10 @@ synth_units_run = $(SYNTHESIS) --top $(2) $(foreach lib,$(3),--lib $(lib)) $(for
 TB_SIM = $(SIMULATOR) sim
 TB_TOP_FLAG = --top
 TB_SIM_RANDOM = $(SIMULATOR) sim --seed $(1) --two-state=random:$(1) --two-state-module lpt_top
+
+# top-level tests in one batch a build: $(call TB_SIM_BATCH,jobs,seconds a row,rows,results) followed by the build's options
+TB_SIM_BATCH = SIMULATOR=$(SIMULATOR) tools/sim_batch.sh $(1) $(2) $(3) $(4) -- --top tb
+# the options of a batch row that starts every register of the engine from random values
+TB_ROW_RANDOM = --seed $(1) --two-state=random:$(1) --two-state-module lpt_top
+# the reference model, compiled once into a library that each run loads
+TB_SIM_LIB = -sv_lib $(basename $(1))
