@@ -1,17 +1,24 @@
 # Top-level testbench targets. TB_SIM is the simulator command from the tools
 # include, which compiles and runs the sources, options and plusargs given to
 # it and exits non-zero on an error. TB_TOP_FLAG names the top module.
+# TB_SIM_BATCH runs every test of a build from one call, TB_JOBS at a time,
+# and gives each its own log and exit status.
 
 TB_SIM ?= $(error TB_SIM is not set, include the tools make file)
-# $(call TB_SIM_RANDOM,seed): the simulator command with every register of the engine started from random values
-TB_SIM_RANDOM ?=
+TB_SIM_BATCH ?= $(error TB_SIM_BATCH is not set, include the tools make file)
+# $(call TB_ROW_RANDOM,seed): the options of a run with every register of the engine started from random values
+TB_ROW_RANDOM ?= $(error TB_ROW_RANDOM is not set, include the tools make file)
 TB_TOP_FLAG ?= $(error TB_TOP_FLAG is not set, include the tools make file)
+TB_JOBS ?= 3
+TB_ROW_SECONDS ?= 3600
+# random: every run of the list starts from random register values
+TB_START ?=
 TB_BUILD ?= build/tb
 TB_TESTS ?= dv/tests/tests.txt
 TB_DEFINES ?=
 TB_RTL_FILES ?= -f rtl/lpt.f $(wildcard rtl/macros/*.sv)
 MODEL_BUILD ?= $(TB_BUILD)/model
-TB_MODEL_FILES ?= $(MODEL_SIM_FILES)
+TB_MODEL_FILES ?= $(if $(MODEL_LIB),$(call TB_SIM_LIB,$(MODEL_LIB)))
 TB_FILES := $(TB_RTL_FILES) -f dv/tb.f $(TB_MODEL_FILES) $(if $(TB_MODEL_FILES),+define+TB_MODEL)
 TB_ONLY ?=
 TB_SEED ?=
@@ -22,25 +29,33 @@ tb-list:
 	@grep -v '^#' $(TB_TESTS)
 
 # every test of the list, one log each, with a summary line at the end
-tb-test: tb-selftest $(if $(TB_MODEL_FILES),model-regs)
+tb-test: tb-selftest $(if $(TB_MODEL_FILES),$(MODEL_LIB))
 	@mkdir -p $(TB_BUILD)
-	@passed=0; failed=0; failures=""; \
+	@rm -f $(TB_BUILD)/rows.txt; \
 	while read -r name seed cycles start; do \
 	  case "$$name" in ''|\#*) continue ;; esac; \
 	  if [ -n "$(TB_ONLY)" ] && ! echo " $(TB_ONLY) " | grep -q " $$name "; then continue; fi; \
 	  if [ -n "$(TB_SEED)" ]; then seed=$(TB_SEED); fi; \
-	  log=$(TB_BUILD)/$$name.$$seed.log; \
-	  if [ "$$start" = random ]; then sim="$(call TB_SIM_RANDOM,$$seed)"; log=$(TB_BUILD)/$$name.$$seed.random.log; \
-	  else sim="$(TB_SIM)"; fi; \
-	  if [ -z "$$sim" ]; then echo "no random-start simulator command" > $$log; fi; \
-	  if [ -n "$$sim" ] && $$sim $(TB_TOP_FLAG) tb $(TB_DEFINES) $(TB_FILES) +test=$$name +seed=$$seed +cycles=$$cycles \
-	       +pcap=$(TB_BUILD)/$$name.$$seed.pcap > $$log 2>&1 \
-	     && grep -q "^TEST $$name PASSED" $$log; then \
+	  if [ -n "$(TB_START)" ]; then start=$(TB_START); fi; \
+	  log=$(TB_BUILD)/$$name.$$seed.log; options=""; \
+	  if [ "$$start" = random ]; then log=$(TB_BUILD)/$$name.$$seed.random.log; options="$(call TB_ROW_RANDOM,$$seed)"; fi; \
+	  if [ -f $(TB_BUILD)/rows.txt ] && grep -q "^$$log " $(TB_BUILD)/rows.txt; then continue; fi; \
+	  echo "$$log +test=$$name +seed=$$seed +cycles=$$cycles +pcap=$(TB_BUILD)/$$name.$$seed.pcap $$options" \
+	    >> $(TB_BUILD)/rows.txt; \
+	done < $(TB_TESTS); \
+	[ -s $(TB_BUILD)/rows.txt ] || { echo "tb: no test of $(TB_TESTS) selected"; exit 1; }
+	@$(call TB_SIM_BATCH,$(TB_JOBS),$(TB_ROW_SECONDS),$(TB_BUILD)/rows.txt,$(TB_BUILD)/batch) \
+	  $(TB_DEFINES) $(TB_FILES) > $(TB_BUILD)/status.txt || { cat $(TB_BUILD)/status.txt; exit 1; }
+	@passed=0; failed=0; failures=""; \
+	while read -r log test rest; do \
+	  name=$${test#+test=}; \
+	  status=$$(awk -v path=$$log '$$1 == path { print $$2 }' $(TB_BUILD)/status.txt); \
+	  if [ "$$status" = 0 ] && grep -q "^TEST $$name PASSED" $$log; then \
 	    passed=$$((passed + 1)); echo "PASS $$name"; \
 	  else \
 	    failed=$$((failed + 1)); failures="$$failures $$name"; echo "FAIL $$name ($$log)"; \
 	  fi; \
-	done < $(TB_TESTS); \
+	done < $(TB_BUILD)/rows.txt; \
 	echo "tb: $$passed passed, $$failed failed"; \
 	[ -z "$$failures" ] || { echo "failing:$$failures"; exit 1; }
 
