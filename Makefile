@@ -14,12 +14,54 @@ MACRO_MODELS := $(wildcard rtl/macros/*.sv)
 include tools/tools.mk
 include syn/asap7.mk
 
-.PHONY: all ci lint elab test test-builds doc regs help synth sweep
+.PHONY: all ci lint elab test test-builds tb-test-random doc regs help synth sweep
 
 all: ci
 
-ci: lint doc test elab mutants coverage
-	$(MAKE) --no-print-directory -j3 formal
+# Independent steps run side by side, each with its own log under $(BUILD)/ci
+# and one PASS or FAIL line. A step that fails does not stop the others.
+CI_JOBS ?= 10
+CI_LOGS = $(BUILD)/ci
+CI_STEPS := lint doc elab unit tb tb-random builds coverage mutants formal
+CI_TARGETS_lint := lint
+CI_TARGETS_doc := doc
+CI_TARGETS_elab := elab
+CI_TARGETS_unit := model-test test-feed-decoder test-index-est test-order-tx test-kalman
+CI_TARGETS_tb := tb-test tb-pcap-check kalman-accuracy
+CI_TARGETS_tb-random := tb-test-random
+CI_TARGETS_builds := test-builds
+CI_TARGETS_coverage := coverage
+CI_TARGETS_mutants := mutants
+CI_TARGETS_formal := formal
+CI_FLAGS_formal := -j3
+CI_FLAGS_builds = -j$(words $(TB_VARIANTS)) -O
+CI_TB_JOBS ?= 4
+CI_COV_JOBS ?= 6
+
+ci:
+	@rm -rf $(CI_LOGS)
+	mkdir -p $(CI_LOGS)
+	$(MAKE) --no-print-directory $(MODEL_LIB)
+	start=$$(date +%s)
+	$(MAKE) --no-print-directory -k -j$(CI_JOBS) $(addprefix ci-,$(CI_STEPS)) || true
+	passed=0; failed=0; failures=""
+	for step in $(CI_STEPS); do
+	  if grep -q '^PASS ' $(CI_LOGS)/$$step.status 2>/dev/null; then passed=$$((passed + 1))
+	  else failed=$$((failed + 1)); failures="$$failures $$step"; fi
+	done
+	cat $(addprefix $(CI_LOGS)/,$(addsuffix .status,$(CI_STEPS))) 2>/dev/null || true
+	echo "ci: $$passed passed, $$failed failed in $$(( $$(date +%s) - start )) s"
+	[ -z "$$failures" ] || { echo "failing:$$failures"; exit 1; }
+
+ci-%:
+	@start=$$(date +%s)
+	$(MAKE) --no-print-directory $(CI_FLAGS_$*) TB_JOBS=$(CI_TB_JOBS) COV_JOBS=$(CI_COV_JOBS) $(CI_TARGETS_$*) \
+	  > $(CI_LOGS)/$*.log 2>&1 && status=0 || status=$$?
+	seconds=$$(( $$(date +%s) - start ))
+	if [ $$status -eq 0 ]; then line="PASS $* ($$seconds s)"; else line="FAIL $* ($$seconds s, $(CI_LOGS)/$*.log)"; fi
+	echo "$$line" > $(CI_LOGS)/$*.status
+	echo "$$line"
+	[ $$status -eq 0 ]
 
 help:
 	@echo "targets: ci lint doc test elab mutants coverage formal sweep synth regs"
@@ -65,22 +107,31 @@ sw/lpt_regs.h: sw/gen_regs.py $(wildcard doc/regs/*.csv)
 	python3 sw/gen_regs.py doc/regs $@
 
 # every self-checking test on fixed seeds
-test: model-test test-feed-decoder test-index-est test-order-tx test-kalman tb-test tb-pcap-check kalman-accuracy test-builds
+test: model-test test-feed-decoder test-index-est test-order-tx test-kalman tb-test tb-pcap-check kalman-accuracy test-builds tb-test-random
 
-# the top level again in the reduced build, the largest index build and the corners of the build ranges
+# the whole top-level list again with every register of the engine started from random values
+tb-test-random:
+	$(MAKE) --no-print-directory tb-test TB_START=random TB_BUILD=$(BUILD)/tb_random
+
+# The top level again in the reduced build, the largest index build and the
+# corners of the build ranges, side by side under make -j.
 BUILD_CORNERS ?= 1x32x1 8x1024x8 8x32x8 1x1024x1
-test-builds:
-	$(MAKE) --no-print-directory tb-test TB_ONLY="orders_directed orders_random reset_mid_traffic reset_model_compare" \
-	  TB_DEFINES="+define+TB_REDUCED" TB_BUILD=$(BUILD)/tb_reduced
-	$(MAKE) --no-print-directory tb-test TB_ONLY="orders_directed orders_random" \
-	  TB_DEFINES="+define+TB_NUM_INDICES=8 +define+TB_NUM_CONSTITUENTS=1024 +define+TB_NUM_CONTRACTS=1" \
-	  TB_BUILD=$(BUILD)/tb_large
-	for corner in $(BUILD_CORNERS); do
-	  read -r indices constituents contracts <<< "$${corner//x/ }"
-	  $(MAKE) --no-print-directory tb-test TB_ONLY="orders_directed orders_random" \
-	    TB_DEFINES="+define+TB_NUM_INDICES=$$indices +define+TB_NUM_CONSTITUENTS=$$constituents +define+TB_NUM_CONTRACTS=$$contracts" \
-	    TB_BUILD=$(BUILD)/tb_corner_$$corner
-	done
+TB_VARIANTS := reduced large $(addprefix corner_,$(BUILD_CORNERS))
+TB_VARIANT_JOBS ?= 2
+TB_ONLY_reduced := orders_directed orders_random reset_mid_traffic reset_model_compare
+TB_DEFINES_reduced := +define+TB_REDUCED
+TB_ONLY_large := orders_directed orders_random
+TB_DEFINES_large := +define+TB_NUM_INDICES=8 +define+TB_NUM_CONSTITUENTS=1024 +define+TB_NUM_CONTRACTS=1
+
+test-builds: $(addprefix tb-build-,$(TB_VARIANTS))
+
+tb-build-%: $(if $(TB_MODEL_FILES),$(MODEL_LIB))
+	$(MAKE) --no-print-directory tb-test TB_BUILD=$(BUILD)/tb_$* TB_JOBS=$(TB_VARIANT_JOBS) \
+	  TB_ONLY="$(or $(TB_ONLY_$*),orders_directed orders_random)" \
+	  TB_DEFINES="$(or $(TB_DEFINES_$*),$(call corner_defines,$(subst x, ,$(patsubst corner_%,%,$*))))"
+
+corner_defines = +define+TB_NUM_INDICES=$(word 1,$(1)) +define+TB_NUM_CONSTITUENTS=$(word 2,$(1)) \
+  +define+TB_NUM_CONTRACTS=$(word 3,$(1))
 
 # documents build without a docutils warning, and the register header is in step
 doc:
