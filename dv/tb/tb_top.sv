@@ -106,6 +106,9 @@ module tb;
     .irq_o           (irq)
   );
 
+  // cover points of the test plan
+  lpt_tb_cover u_cover ();
+
   // host side
   lpt_tb_axil_master u_axil (
     .clk    (clk),
@@ -176,9 +179,10 @@ module tb;
 
   longint unsigned slips_seen[NumPorts];
 
+  // counted from the second edge, as the reset checks below
   always @(posedge clk) begin
     for (int p = 0; p < NumPorts; p++)
-      if (rx_slip[p] === 1'b1) begin
+      if (cycle > 0 && rx_slip[p] === 1'b1) begin
         slip_seen[p] = 1;
         slips_seen[p]++;
       end
@@ -203,8 +207,10 @@ module tb;
     end
   end
 
-  // pins during and right after reset
-  always @(posedge clk) begin
+  // Pins during and right after reset, from the second edge on. From random
+  // register values the internal reset can start low, and the registers then
+  // take their reset values only at the first edge.
+  always @(posedge clk) if (cycle > 0) begin
     if (!rst_ni || edges_since_reset < 3) begin
       if (awready === 1'b1 || wready === 1'b1 || arready === 1'b1)
         fail($sformatf("axi-lite ready high %0d edges after reset at cycle %0d", edges_since_reset, cycle));
@@ -712,6 +718,9 @@ module tb;
   endfunction
 
   `include "tb_tests.svh"
+`ifdef TB_COVERAGE
+  `include "tb_coverage.svh"
+`endif
 
   initial begin
     string pcap_path;
@@ -724,7 +733,11 @@ module tb;
     u_axis.seed(seed * 5 + 2);
     note($sformatf("test %s seed %0d build %0d indices %0d constituents %0d contracts", test_name, seed,
                    Cfg.NumIndices, Cfg.NumConstituents, Cfg.NumContracts));
+`ifdef TB_COVERAGE
+    run_coverage_test(test_name);
+`else
     run_test(test_name);
+`endif
     finish_test();
   end
 

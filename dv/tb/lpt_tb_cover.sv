@@ -1,0 +1,157 @@
+// Cover points of the top-level test plan, on the pins and the nets of lpt_top.
+// They are read by hierarchical name from tb, so that the design needs no
+// change, and a run counts them whichever test it runs.
+module lpt_tb_cover;
+  import lpt_pkg::*;
+
+  logic clk;
+  logic rst_n;
+  assign clk = tb.clk;
+  assign rst_n = tb.dut.rst_n;
+
+  // host interface
+  logic write_done, read_done;
+  assign write_done = tb.bvalid && tb.bready;
+  assign read_done = tb.rvalid && tb.rready;
+
+  reset_to_ready: cover property (@(posedge clk) !tb.dut.ready ##1 tb.dut.ready);
+  access_while_clearing: cover property (@(posedge clk) rst_n && !tb.dut.ready && ((tb.awvalid && tb.awready) || (tb.arvalid && tb.arready)));
+  unit_access_held: cover property (@(posedge clk) rst_n && !tb.dut.ready && tb.arvalid && !tb.arready ##1 tb.arvalid && !tb.arready);
+
+  covergroup host_response_cg @(posedge clk);
+    write_response: coverpoint tb.bresp iff (write_done) {
+      bins okay = {2'b00};
+      bins slave_error = {2'b10};
+      bins decode_error = {2'b11};
+    }
+    read_response: coverpoint tb.rresp iff (read_done) {
+      bins okay = {2'b00};
+      bins slave_error = {2'b10};
+      bins decode_error = {2'b11};
+    }
+  endgroup
+
+  covergroup host_region_cg @(posedge clk);
+    read_region: coverpoint tb.araddr[19:16] iff (tb.arvalid && tb.arready) {
+      bins region[] = {[0:14]};
+    }
+    read_instance: coverpoint tb.araddr[15:14] iff (tb.arvalid && tb.arready) {
+      bins number[] = {[0:2]};
+    }
+    write_region: coverpoint tb.awaddr[19:16] iff (tb.awvalid && tb.awready) {
+      bins region[] = {[0:14]};
+    }
+  endgroup
+
+  host_response_cg host_response = new();
+  host_region_cg host_region = new();
+
+  address_before_data: cover property (@(posedge clk) rst_n && tb.awvalid && !tb.wvalid);
+  data_before_address: cover property (@(posedge clk) rst_n && tb.wvalid && !tb.awvalid);
+  address_with_data: cover property (@(posedge clk) rst_n && tb.awvalid && tb.wvalid && tb.awready && tb.wready);
+
+  // time of day
+  time_set: cover property (@(posedge clk) tb.dut.u_time.set_pending_q);
+  time_increment: cover property (@(posedge clk) tb.dut.u_time.incr_pending_q);
+  time_offset: cover property (@(posedge clk) tb.dut.u_time.offset_now);
+  time_carry: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.tod.sec == $past(tb.dut.tod.sec) + 48'd1);
+  time_borrow: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.tod.sec < $past(tb.dut.tod.sec));
+
+  // receive lanes
+  logic [NumPorts-1:0] in_frame;
+  logic [NumPorts-1:0] lock_lost;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      if (!rst_n) in_frame[p] <= 1'b0;
+      else if (tb.dut.mac_beat[p].valid && tb.dut.mac_beat[p].eof) in_frame[p] <= 1'b0;
+      else if (tb.dut.mac_beat[p].valid && tb.dut.mac_beat[p].sof) in_frame[p] <= 1'b1;
+      if (!rst_n) lock_lost[p] <= 1'b0;
+      else if ($fell(tb.dut.pcs_status[p].block_lock)) lock_lost[p] <= 1'b1;
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_port
+    slip: cover property (@(posedge clk) disable iff (!rst_n) tb.rx_slip[p]);
+    lock: cover property (@(posedge clk) disable iff (!rst_n) $rose(tb.dut.pcs_status[p].block_lock));
+    lock_loss: cover property (@(posedge clk) disable iff (!rst_n) $fell(tb.dut.pcs_status[p].block_lock));
+    relock: cover property (@(posedge clk) disable iff (!rst_n) lock_lost[p] && $rose(tb.dut.pcs_status[p].block_lock));
+    hi_ber_set: cover property (@(posedge clk) disable iff (!rst_n) $rose(tb.dut.pcs_status[p].hi_ber));
+    hi_ber_clear: cover property (@(posedge clk) disable iff (!rst_n) $fell(tb.dut.pcs_status[p].hi_ber));
+    bubble_in_frame: cover property (@(posedge clk) disable iff (!rst_n) in_frame[p] && !tb.rx_valid[p]);
+    trigger: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.trig[p].valid);
+  end
+
+  // the cash ports' receive causes, which the lock loss test drives on port 0
+  cause_link: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.gen_rx[0].u_rx_mac.early_causes[5]);
+  cause_code: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.gen_rx[0].u_rx_mac.early_causes[1]);
+  cause_no_terminate: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.gen_rx[0].u_rx_mac.early_causes[6]);
+
+  covergroup frame_end_cg @(posedge clk);
+    last_bytes: coverpoint tb.dut.mac_beat[0].keep iff (tb.dut.mac_beat[0].valid && tb.dut.mac_beat[0].eof) {
+      bins one = {8'h01};
+      bins two = {8'h03};
+      bins three = {8'h07};
+      bins four = {8'h0F};
+      bins five = {8'h1F};
+      bins six = {8'h3F};
+      bins seven = {8'h7F};
+      bins eight = {8'hFF};
+    }
+    payload_start: coverpoint tb.dut.pbeat[0].pay_start iff (tb.dut.pbeat[0].valid && tb.dut.pbeat[0].pay_first) {
+      bins lane[] = {[0:7]};
+    }
+  endgroup
+
+  frame_end_cg frame_end = new();
+
+  // events, interrupt and reset
+  logic [NumEventSources-1:0] header_drop, sequence_gap, refused, poisoned;
+
+  always_comb
+    for (int s = 0; s < NumEventSources; s++) begin
+      header_drop[s] = tb.dut.events[s].valid && tb.dut.events[s].code == EvHdrDrop;
+      sequence_gap[s] = tb.dut.events[s].valid && tb.dut.events[s].code == EvSeqGap;
+      refused[s] = tb.dut.events[s].valid && tb.dut.events[s].code == EvRiskRefuse;
+      poisoned[s] = tb.dut.events[s].valid && tb.dut.events[s].code == EvOrderPoisoned;
+    end
+
+  header_drop_event: cover property (@(posedge clk) disable iff (!rst_n) |header_drop);
+  event_queue_full: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.u_event_log.u_event_queue.event_free == '0);
+  interrupt: cover property (@(posedge clk) disable iff (!rst_n) $rose(tb.irq));
+  reset_in_frame: cover property (@(posedge clk) tb.rst_ni && |in_frame ##1 !tb.rst_ni);
+
+  // trading
+  logic [MaxContracts-1:0] disarmed;
+
+  always_ff @(posedge clk)
+    for (int c = 0; c < MaxContracts; c++)
+      if (!rst_n) disarmed[c] <= 1'b0;
+      else if (!tb.dut.u_decision.armed_buy_q[c]) disarmed[c] <= 1'b1;
+
+  covergroup order_cg @(posedge clk);
+    side: coverpoint tb.dut.order_req.side iff (tb.dut.order_req.valid) {
+      bins buy = {SideBuy};
+      bins sell = {SideSell};
+    }
+  endgroup
+
+  order_cg order_side = new();
+
+  one_sided_book: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.order_req.valid &&
+                  ((tb.dut.order_req.book.bid_sz == '0) != (tb.dut.order_req.book.ask_sz == '0)));
+  crossed_book: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.order_req.valid && tb.dut.order_req.book.bid_sz != '0 &&
+                  tb.dut.order_req.book.ask_sz != '0 && tb.dut.order_req.book.bid_px >= tb.dut.order_req.book.ask_px);
+  rearm: cover property (@(posedge clk) disable iff (!rst_n) disarmed[0] && $rose(tb.dut.u_decision.armed_buy_q[0]));
+  both_venues: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.slot[0].valid && tb.dut.slot[1].valid);
+  gap_inhibit: cover property (@(posedge clk) disable iff (!rst_n) |sequence_gap && (|tb.dut.inhibit[0]));
+  update_at_swap: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.u_index_est.swap &&
+                  (tb.dut.slot[0].valid || tb.dut.slot[1].valid));
+  orders_queued: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.u_order_tx.queue_count > 1);
+  refusal: cover property (@(posedge clk) disable iff (!rst_n) |refused);
+  poisoned_release: cover property (@(posedge clk) disable iff (!rst_n) |poisoned);
+  full_rate: cover property (@(posedge clk) disable iff (!rst_n) (tb.dut.mac_beat[0].valid && tb.dut.mac_beat[1].valid) [* 64]);
+  bad_fcs_with_pad: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.order_rpt.order.req.valid &&
+                  tb.dut.order_rpt.fcs_inverted && tb.dut.order_rpt.pad_beats != '0);
+
+endmodule
