@@ -1,0 +1,31 @@
+// Tests of the Verilator coverage build. Verilator inlines every task into
+// the calling process, and the whole list makes one coroutine that the C++
+// compiler cannot finish, so this build dispatches only the tests below.
+task automatic run_coverage_test(input string name);
+  case (name)
+    "reset_only": test_reset_only();
+    "reg_reset": test_reg_reset();
+    "reg_access": test_reg_access();
+    "bad_address": test_bad_address();
+    "time": test_time();
+    "pcs_lock": test_pcs_lock();
+    "hi_ber": test_hi_ber();
+    "lock_loss_mid_frame": test_lock_loss_mid_frame();
+    "crc_lengths": test_crc_lengths();
+    "parser_layouts": run_case(case_dir("parser_layouts.txt"));
+    "feed_align_bubbles": run_case(case_dir("feed_align.txt"), 100);
+    "event_queue_full": test_event_queue_full();
+    "reset_mid_traffic": test_reset_mid_traffic();
+    "orders_random": test_orders_random();
+    "orders_dense": test_orders_dense();
+    "orders_gap": test_orders_gap();
+    "orders_swap": test_orders_swap();
+    "throughput": test_throughput();
+    "session_random": test_session_random();
+    "orders_host_random": test_orders_host_random();
+    "kalman_random": test_kalman_random();
+    "kalman_dense": test_kalman_dense();
+    "reset_model_compare": test_reset_model_compare();
+    default: fail($sformatf("test %s is not in the coverage build", name));
+  endcase
+endtask
