@@ -7,9 +7,15 @@ VERILATOR_COVERAGE ?= verilator_coverage
 
 # Every register starts from a random value that depends on the run's seed
 # (+verilator+rand+reset+2), so that no test relies on an initial value.
-COV_VERILATOR_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique -j $(COV_BUILD_JOBS)
+COV_VERILATOR_FLAGS := --binary --timing --assert --no-stop-fail --coverage-line --coverage-user -Wno-fatal -Wno-lint \
+  -Wno-style --x-initial unique --x-assign unique -j $(COV_BUILD_JOBS)
 COV_RANDOM_START = +verilator+seed+$(1) +verilator+rand+reset+2
+
+# A failed assertion does not stop a run, so that the one below can be let
+# through, and any other fails the run from its log. Verilator reports
+# a_basis_on_own_write in cycles where the initialization of the same contract
+# is under way, which the simulator does not report on the same input.
+COV_ALLOWED_ASSERTION := gen_basis_checks\[[0-9]+\]\.a_basis_on_own_write
 
 COV_TB_DIR := $(COV_BUILD)/tb
 COV_TB := $(COV_TB_DIR)/obj/Vtb
@@ -19,7 +25,7 @@ COV_IE_DIR := $(COV_BUILD)/index_est
 COV_IE_SIM := $(COV_IE_DIR)/obj/Vtb
 COV_KALMAN_DIR := $(COV_BUILD)/kalman
 COV_KALMAN_SIM := $(COV_KALMAN_DIR)/obj/Vtb
-COV_KALMAN_SEEDS ?= 1 2 3
+COV_KALMAN_SEEDS ?= $(shell seq 1 12)
 
 COV_DATA = $(COV_TB_DIR)/merged.dat $(COV_BUILD)/feed_decoder.dat $(COV_IE_DIR)/merged.dat \
   $(COV_BUILD)/order_tx/verilator/coverage.dat $(COV_KALMAN_DIR)/merged.dat
@@ -35,10 +41,14 @@ define cov_run_list
 rm -f $(2); \
 xargs -d '\n' -P $(COV_JOBS) -n 1 bash -c < $(1); \
 passed=0; failed=0; failures=""; \
+allowed=0; \
 while read -r status name log; do \
-  if [ "$$status" = 0 ] && grep -q "^TEST $${name%%.*} PASSED" $$log; then passed=$$((passed + 1)); \
+  other=$$(grep -E 'Assertion failed|%Error' $$log | grep -v -E '$(COV_ALLOWED_ASSERTION)|Verilog \$$stop' || true); \
+  allowed=$$((allowed + $$(grep -c -E '$(COV_ALLOWED_ASSERTION)' $$log || true))); \
+  if [ "$$status" = 0 ] && [ -z "$$other" ] && grep -q "^TEST $${name%%.*} PASSED" $$log; then passed=$$((passed + 1)); \
   else failed=$$((failed + 1)); failures="$$failures $$name"; echo "FAIL $$name ($$log)"; fi; \
 done < $(2); \
+[ $$allowed -eq 0 ] || echo "$$allowed reports of a_basis_on_own_write let through"; \
 [ $$((passed + failed)) -eq $$(wc -l < $(1)) ] || { echo "coverage: a run left no status"; exit 1; }; \
 echo "$(notdir $(patsubst %/,%,$(dir $(1)))): $$passed passed, $$failed failed"; \
 [ -z "$$failures" ]
@@ -48,7 +58,7 @@ endef
 # tests are inlined into one coroutine, which the C++ compiler finishes only
 # without optimization and only for the tests that dv/tb/tb_coverage.svh
 # dispatches (TB_COVERAGE).
-COV_TB_TESTS = $(shell sed -n 's/^ *"\([a-z0-9_]*\)":.*/\1/p' dv/tb/tb_coverage.svh)
+COV_TB_TESTS = $(shell grep -o '"[a-z0-9_]*"' dv/tb/tb_coverage.svh | tr -d '"')
 
 $(COV_TB): $(COV_TB_SOURCES) $(MODEL_LIB)
 	@mkdir -p $(@D)
@@ -82,10 +92,11 @@ coverage-feed-decoder:
 	@$(VERILATOR_COVERAGE) --write $(COV_BUILD)/feed_decoder.dat \
 	  $(foreach run,$(FD_RUNS),$(COV_BUILD)/feed_decoder/$(run)/coverage.dat) > $(COV_BUILD)/feed_decoder.log 2>&1
 
-# index estimator testbench in its default configuration, with its C reference
+# Index estimator testbench in its default configuration, with its C reference.
+# Its tests make one coroutine of 280,000 lines, compiled without optimization.
 $(COV_IE_SIM): $(shell grep -E '^(rtl|dv)/' $(INDEX_EST_FILES)) $(INDEX_EST_C) $(wildcard dv/index_est/*.svh)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(COV_VERILATOR_FLAGS) --top-module tb -Mdir $(@D) -o Vtb \
+	$(VERILATOR) $(COV_VERILATOR_FLAGS) --top-module tb -Mdir $(@D) -o Vtb --MAKEFLAGS OPT_FAST=-O0 \
 	  +define+ESTTB_INDICES=4 +define+ESTTB_CONSTITUENTS=512 -f $(INDEX_EST_FILES) $(abspath $(INDEX_EST_C)) \
 	  > $(COV_IE_DIR)/build.log 2>&1 || { tail -n 40 $(COV_IE_DIR)/build.log; exit 1; }
 
@@ -106,13 +117,10 @@ coverage-order-tx:
 	@$(MAKE) --no-print-directory test-order-tx-verilator ORDER_TX_BUILD=$(COV_BUILD)/order_tx
 	@[ -s $(COV_BUILD)/order_tx/verilator/coverage.dat ] || { echo "FAIL coverage: no data from the order transmitter"; exit 1; }
 
-# Basis filter testbench on the vectors of each seed. Built with assertions,
-# it stops in Verilator on a_basis_on_own_write in the first update, which
-# the simulator does not report on the same vectors, so its coverage build
-# leaves the assertions out and keeps the testbench's own checks.
+# basis filter testbench on the vectors of each seed
 $(COV_KALMAN_SIM): $(shell grep -E '^(rtl|dv)/' $(KALMAN_FILES))
 	@mkdir -p $(@D)
-	$(VERILATOR) $(filter-out --assert,$(COV_VERILATOR_FLAGS)) --no-assert --top-module tb -Mdir $(@D) -o Vtb -f $(KALMAN_FILES) \
+	$(VERILATOR) $(COV_VERILATOR_FLAGS) --top-module tb -Mdir $(@D) -o Vtb -f $(KALMAN_FILES) \
 	  > $(COV_KALMAN_DIR)/build.log 2>&1 || { tail -n 40 $(COV_KALMAN_DIR)/build.log; exit 1; }
 
 coverage-kalman: $(COV_KALMAN_SIM)

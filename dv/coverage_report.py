@@ -95,15 +95,17 @@ def read_code_points(path):
 
 
 def read_user_points(path):
-    """Cover properties and covergroup bins, as {name: count} summed over the runs."""
+    """Cover properties and covergroup bins, as {name: [count, file]} summed over the runs."""
     points = {}
     for fields, count in read_points(path):
         if fields.get("t") in ("line", "branch", "toggle", "expr"):
             continue
-        name = ".".join(part for part in (fields.get("h", ""), fields.get("o", "")) if part)
-        if fields.get("page", "").startswith("v_covergroup"):
-            name = ".".join(part for part in (fields.get("page", ""), fields.get("o", "")) if part)
-        points[name] = points.get(name, 0) + count
+        if fields.get("t") == "covergroup":
+            name = fields.get("h", "")
+        else:
+            name = ".".join(part for part in (fields.get("h", ""), fields.get("o", "")) if part)
+        entry = points.setdefault(name, [0, fields.get("f", "")])
+        entry[0] += count
     return points
 
 
@@ -190,13 +192,12 @@ def main():
 
     print()
     points = read_user_points(args.dat)
-    plan_points = {name: count for name, count in points.items() if "u_cover" in name}
-    if not plan_points:
+    if not any(source.endswith("lpt_tb_cover.sv") for _, source in points.values()):
         failures.append("no cover point of the test plan in the coverage data")
     print(f"{'cover point':64} {'count':>10}")
     missed = 0
     used_waivers = set()
-    for name, count in sorted(points.items()):
+    for name, (count, _) in sorted(points.items()):
         note = ""
         if count == 0:
             missed += 1

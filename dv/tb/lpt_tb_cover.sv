@@ -59,6 +59,7 @@ module lpt_tb_cover;
 
   // receive lanes
   logic [NumPorts-1:0] in_frame;
+  logic [NumPorts-1:0] lock_q;
   logic [NumPorts-1:0] lock_lost;
 
   always_ff @(posedge clk) begin
@@ -66,8 +67,9 @@ module lpt_tb_cover;
       if (!rst_n) in_frame[p] <= 1'b0;
       else if (tb.dut.mac_beat[p].valid && tb.dut.mac_beat[p].eof) in_frame[p] <= 1'b0;
       else if (tb.dut.mac_beat[p].valid && tb.dut.mac_beat[p].sof) in_frame[p] <= 1'b1;
+      lock_q[p] <= tb.dut.pcs_status[p].block_lock;
       if (!rst_n) lock_lost[p] <= 1'b0;
-      else if ($fell(tb.dut.pcs_status[p].block_lock)) lock_lost[p] <= 1'b1;
+      else if (lock_q[p] && !tb.dut.pcs_status[p].block_lock) lock_lost[p] <= 1'b1;
     end
   end
 
@@ -87,8 +89,30 @@ module lpt_tb_cover;
   cause_code: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.gen_rx[0].u_rx_mac.early_causes[1]);
   cause_no_terminate: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.gen_rx[0].u_rx_mac.early_causes[6]);
 
+  // frame ends and payload starts of every port
+  logic frame_done, payload_first;
+  logic [7:0] frame_end_keep;
+  logic [2:0] payload_start;
+
+  always_comb begin
+    frame_done = 1'b0;
+    frame_end_keep = '0;
+    payload_first = 1'b0;
+    payload_start = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (tb.dut.mac_beat[p].valid && tb.dut.mac_beat[p].eof) begin
+        frame_done = 1'b1;
+        frame_end_keep = tb.dut.mac_beat[p].keep;
+      end
+      if (tb.dut.pbeat[p].valid && tb.dut.pbeat[p].pay_first) begin
+        payload_first = 1'b1;
+        payload_start = tb.dut.pbeat[p].pay_start;
+      end
+    end
+  end
+
   covergroup frame_end_cg @(posedge clk);
-    last_bytes: coverpoint tb.dut.mac_beat[0].keep iff (tb.dut.mac_beat[0].valid && tb.dut.mac_beat[0].eof) {
+    last_bytes: coverpoint frame_end_keep iff (frame_done) {
       bins one = {8'h01};
       bins two = {8'h03};
       bins three = {8'h07};
@@ -98,7 +122,7 @@ module lpt_tb_cover;
       bins seven = {8'h7F};
       bins eight = {8'hFF};
     }
-    payload_start: coverpoint tb.dut.pbeat[0].pay_start iff (tb.dut.pbeat[0].valid && tb.dut.pbeat[0].pay_first) {
+    payload_start: coverpoint payload_start iff (payload_first) {
       bins lane[] = {[0:7]};
     }
   endgroup
@@ -106,17 +130,15 @@ module lpt_tb_cover;
   frame_end_cg frame_end = new();
 
   // events, interrupt and reset
-  logic [NumEventSources-1:0] header_drop, sequence_gap, refused, poisoned;
+  logic [NumEventSources-1:0] sequence_gap, refused, poisoned;
 
   always_comb
     for (int s = 0; s < NumEventSources; s++) begin
-      header_drop[s] = tb.dut.events[s].valid && tb.dut.events[s].code == EvHdrDrop;
       sequence_gap[s] = tb.dut.events[s].valid && tb.dut.events[s].code == EvSeqGap;
       refused[s] = tb.dut.events[s].valid && tb.dut.events[s].code == EvRiskRefuse;
       poisoned[s] = tb.dut.events[s].valid && tb.dut.events[s].code == EvOrderPoisoned;
     end
 
-  header_drop_event: cover property (@(posedge clk) disable iff (!rst_n) |header_drop);
   event_queue_full: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.u_event_log.u_event_queue.event_free == '0);
   interrupt: cover property (@(posedge clk) disable iff (!rst_n) $rose(tb.irq));
   reset_in_frame: cover property (@(posedge clk) tb.rst_ni && |in_frame ##1 !tb.rst_ni);

@@ -4,6 +4,9 @@
 task automatic run_coverage_test(input string name);
   case (name)
     "reset_only": test_reset_only();
+    "first_access": test_first_access();
+    "back_to_back": test_back_to_back();
+    "stamps": test_stamps();
     "reg_reset": test_reg_reset();
     "reg_access": test_reg_access();
     "bad_address": test_bad_address();
@@ -16,16 +19,27 @@ task automatic run_coverage_test(input string name);
     "feed_align_bubbles": run_case(case_dir("feed_align.txt"), 100);
     "event_queue_full": test_event_queue_full();
     "reset_mid_traffic": test_reset_mid_traffic();
+    "orders_directed": test_orders_directed();
     "orders_random": test_orders_random();
+    "orders_same_cycle": test_orders_same_cycle();
+    "orders_poison": test_orders_poison();
     "orders_dense": test_orders_dense();
     "orders_gap": test_orders_gap();
     "orders_swap": test_orders_swap();
     "throughput": test_throughput();
+    "review_dr5_one_sided": test_review_dr5_one_sided();
+    "session_bad_frames": test_session_bad_frames();
     "session_random": test_session_random();
     "orders_host_random": test_orders_host_random();
+    "kalman_max_innovation": test_kalman_max_innovation();
+    "kalman_all_contracts": test_kalman_all_contracts();
     "kalman_random": test_kalman_random();
     "kalman_dense": test_kalman_dense();
     "reset_model_compare": test_reset_model_compare();
+    "trading_risk_limits", "trading_book": begin
+      bit known;
+      run_trading_test(name, known);
+    end
     default: fail($sformatf("test %s is not in the coverage build", name));
   endcase
 endtask
