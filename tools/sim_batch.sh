@@ -41,9 +41,15 @@ while read -r log _; do
   fi
   [ "$status" = 0 ] || echo "sim_batch: row ended with $record" >> "$log"
 
-  # a row's own files are kept apart, under files/ when below this folder and root/ otherwise
-  [ ! -d "$results/out/rows/$row/files" ] || cp -a "$results/out/rows/$row/files/." .
-  [ ! -d "$results/out/rows/$row/root" ] || cp -a "$results/out/rows/$row/root/." /
+  # A row's own files are kept apart, under files/ when below this folder and
+  # root/ otherwise. Only the files are copied, because copying the folders
+  # would also give their modes to the folders they land in, such as /tmp.
+  for kept in files root; do
+    source="$results/out/rows/$row/$kept"
+    target=$PWD
+    [ "$kept" = files ] || target=/
+    [ ! -d "$source" ] || (cd "$source" && find . -type f -exec cp --parents {} "$target" \;)
+  done
   echo "$log $status"
   row=$((row + 1))
 done < "$rows"
