@@ -35,6 +35,10 @@ CI_TARGETS_mutants := mutants
 CI_TARGETS_formal := formal
 CI_FLAGS_formal := -j3
 CI_FLAGS_builds = -j$(words $(TB_VARIANTS)) -O
+CI_FLAGS_unit := -O
+CI_FLAGS_coverage := -O
+# the filter accuracy check runs its tests again in the same folder, so the step keeps its order
+CI_FLAGS_tb := -j1
 CI_TB_JOBS ?= 4
 CI_COV_JOBS ?= 6
 

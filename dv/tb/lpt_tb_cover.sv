@@ -15,8 +15,10 @@ module lpt_tb_cover;
   assign read_done = tb.rvalid && tb.rready;
 
   reset_to_ready: cover property (@(posedge clk) !tb.dut.ready ##1 tb.dut.ready);
-  access_while_clearing: cover property (@(posedge clk) rst_n && !tb.dut.ready && ((tb.awvalid && tb.awready) || (tb.arvalid && tb.arready)));
-  unit_access_held: cover property (@(posedge clk) rst_n && !tb.dut.ready && tb.arvalid && !tb.arready ##1 tb.arvalid && !tb.arready);
+  access_while_clearing: cover property (@(posedge clk) rst_n && !tb.dut.ready &&
+                                         ((tb.awvalid && tb.awready) || (tb.arvalid && tb.arready)));
+  unit_access_held: cover property (@(posedge clk) rst_n && !tb.dut.ready && tb.arvalid && !tb.arready ##1
+                                    tb.arvalid && !tb.arready);
 
   covergroup host_response_cg @(posedge clk);
     write_response: coverpoint tb.bresp iff (write_done) {
@@ -77,7 +79,8 @@ module lpt_tb_cover;
     slip: cover property (@(posedge clk) disable iff (!rst_n) tb.rx_slip[p]);
     lock: cover property (@(posedge clk) disable iff (!rst_n) $rose(tb.dut.pcs_status[p].block_lock));
     lock_loss: cover property (@(posedge clk) disable iff (!rst_n) $fell(tb.dut.pcs_status[p].block_lock));
-    relock: cover property (@(posedge clk) disable iff (!rst_n) lock_lost[p] && $rose(tb.dut.pcs_status[p].block_lock));
+    relock: cover property (@(posedge clk) disable iff (!rst_n)
+                            lock_lost[p] && $rose(tb.dut.pcs_status[p].block_lock));
     hi_ber_set: cover property (@(posedge clk) disable iff (!rst_n) $rose(tb.dut.pcs_status[p].hi_ber));
     hi_ber_clear: cover property (@(posedge clk) disable iff (!rst_n) $fell(tb.dut.pcs_status[p].hi_ber));
     bubble_in_frame: cover property (@(posedge clk) disable iff (!rst_n) in_frame[p] && !tb.rx_valid[p]);
@@ -139,7 +142,8 @@ module lpt_tb_cover;
       poisoned[s] = tb.dut.events[s].valid && tb.dut.events[s].code == EvOrderPoisoned;
     end
 
-  event_queue_full: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.u_event_log.u_event_queue.event_free == '0);
+  event_queue_full: cover property (@(posedge clk) disable iff (!rst_n)
+                                    tb.dut.u_event_log.u_event_queue.event_free == '0);
   interrupt: cover property (@(posedge clk) disable iff (!rst_n) $rose(tb.irq));
   reset_in_frame: cover property (@(posedge clk) tb.rst_ni && |in_frame ##1 !tb.rst_ni);
 
@@ -162,7 +166,8 @@ module lpt_tb_cover;
 
   one_sided_book: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.order_req.valid &&
                   ((tb.dut.order_req.book.bid_sz == '0) != (tb.dut.order_req.book.ask_sz == '0)));
-  crossed_book: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.order_req.valid && tb.dut.order_req.book.bid_sz != '0 &&
+  crossed_book: cover property (@(posedge clk) disable iff (!rst_n)
+                  tb.dut.order_req.valid && tb.dut.order_req.book.bid_sz != '0 &&
                   tb.dut.order_req.book.ask_sz != '0 && tb.dut.order_req.book.bid_px >= tb.dut.order_req.book.ask_px);
   rearm: cover property (@(posedge clk) disable iff (!rst_n) disarmed[0] && $rose(tb.dut.u_decision.armed_buy_q[0]));
   both_venues: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.slot[0].valid && tb.dut.slot[1].valid);
@@ -172,7 +177,8 @@ module lpt_tb_cover;
   orders_queued: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.u_order_tx.queue_count > 1);
   refusal: cover property (@(posedge clk) disable iff (!rst_n) |refused);
   poisoned_release: cover property (@(posedge clk) disable iff (!rst_n) |poisoned);
-  full_rate: cover property (@(posedge clk) disable iff (!rst_n) (tb.dut.mac_beat[0].valid && tb.dut.mac_beat[1].valid) [* 64]);
+  full_rate: cover property (@(posedge clk) disable iff (!rst_n)
+                             (tb.dut.mac_beat[0].valid && tb.dut.mac_beat[1].valid) [* 64]);
   bad_fcs_with_pad: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.order_rpt.order.req.valid &&
                   tb.dut.order_rpt.fcs_inverted && tb.dut.order_rpt.pad_beats != '0);
 
