@@ -9,10 +9,10 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # (+verilator+rand+reset+2), so that no test relies on an initial value.
 COV_VERILATOR_FLAGS := --binary --timing --assert --no-stop-fail --coverage-line --coverage-user -Wno-fatal -Wno-lint \
   -Wno-style --x-initial unique --x-assign unique -j $(COV_BUILD_JOBS)
-COV_RANDOM_START = +verilator+seed+$(1) +verilator+rand+reset+2
+COV_RANDOM_START = +verilator+seed+$(1) +verilator+rand+reset+2 +verilator+error+limit+100000
 
-# A failed assertion does not stop a run, so that the one below can be let
-# through, and any other fails the run from its log. Verilator reports
+# A failed assertion or $error does not stop a run, so that the report below
+# can be let through, and any other fails the run from its log. Verilator reports
 # a_basis_on_own_write in cycles where the initialization of the same contract
 # is under way, which the simulator does not report on the same input.
 COV_ALLOWED_ASSERTION := gen_basis_checks\[[0-9]+\]\.a_basis_on_own_write
