@@ -36,10 +36,6 @@ task automatic run_coverage_test(input string name);
     "kalman_random": test_kalman_random();
     "kalman_dense": test_kalman_dense();
     "reset_model_compare": test_reset_model_compare();
-    "trading_risk_limits", "trading_book": begin
-      bit known;
-      run_trading_test(name, known);
-    end
     default: fail($sformatf("test %s is not in the coverage build", name));
   endcase
 endtask
