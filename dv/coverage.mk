@@ -140,7 +140,6 @@ coverage-kalman: $(COV_KALMAN_SIM)
 coverage-report:
 	@for data in $(COV_DATA); do [ -s $$data ] || { echo "coverage: $$data is missing"; exit 1; }; done
 	@$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $(COV_DATA) > $(COV_BUILD)/merge.log 2>&1
-	@$(VERILATOR_COVERAGE) --write-info $(COV_BUILD)/merged.info $(COV_BUILD)/merged.dat >> $(COV_BUILD)/merge.log 2>&1
 	@grep -E '^rtl/' rtl/lpt.f > $(COV_BUILD)/files.txt
-	@python3 dv/coverage_report.py --info $(COV_BUILD)/merged.info --dat $(COV_BUILD)/merged.dat \
+	@python3 dv/coverage_report.py --dat $(COV_BUILD)/merged.dat \
 	  --files $(COV_BUILD)/files.txt --exclusions $(COV_EXCLUSIONS) --min $(COV_MIN) | tee $(COV_BUILD)/report.txt

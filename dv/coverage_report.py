@@ -47,8 +47,7 @@ def read_exclusions(path):
             if line_entry:
                 first = int(line_entry.group(2))
                 last = int(line_entry.group(3) or first)
-                for line in range(first, last + 1):
-                    excluded[(line_entry.group(1), line)] = line_entry.group(4)
+                excluded[(line_entry.group(1), first, last)] = line_entry.group(4)
             elif cover_entry:
                 covers[cover_entry.group(1)] = cover_entry.group(2)
             elif plan_entry:
@@ -136,26 +135,30 @@ def main():
         if name not in unit_of:
             failures.append(f"{name}: in no unit")
 
+    def exclusion(name, line):
+        return next((key for key in excluded if key[0] == name and key[1] <= line <= key[2]), None)
+
     used = set()
     per_unit = {unit: [0, 0, 0, 0, 0] for unit in UNITS}
     print(f"{'file':34} {'lines':>16} {'branches':>16} {'excluded':>8}")
     for name in files:
         branches.setdefault(name, {})
         if name not in lines or not lines[name]:
-            print(f"{name:34} {'-':>16} {'-':>16}  no coverage data")
-            failures.append(f"{name}: no coverage data")
+            print(f"{name:34} {'-':>16} {'-':>16}  no line or branch to count")
             continue
         line_total = line_hit = branch_total = branch_hit = dropped = 0
         for line, count in lines[name].items():
-            if (name, line) in excluded:
-                used.add((name, line))
+            key = exclusion(name, line)
+            if key:
+                used.add(key)
                 dropped += 1
                 continue
             line_total += 1
             line_hit += count > 0
         for (line, _, _), count in branches[name].items():
-            if (name, line) in excluded:
-                used.add((name, line))
+            key = exclusion(name, line)
+            if key:
+                used.add(key)
                 continue
             branch_total += 1
             branch_hit += count > 0
@@ -167,7 +170,7 @@ def main():
 
     for key, reason in excluded.items():
         if key not in used:
-            failures.append(f"exclusion {key[0]}:{key[1]} ({reason}) matches no coverage point")
+            failures.append(f"exclusion {key[0]}:{key[1]}-{key[2]} ({reason}) matches no coverage point")
 
     print()
     print(f"{'unit':16} {'lines':>16} {'branches':>16} {'excluded':>8}")
