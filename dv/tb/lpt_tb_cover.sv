@@ -164,11 +164,11 @@ module lpt_tb_cover;
 
   order_cg order_side = new();
 
-  one_sided_book: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.order_req.valid &&
-                  ((tb.dut.order_req.book.bid_sz == '0) != (tb.dut.order_req.book.ask_sz == '0)));
+  one_sided_book: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.book_upd[0] &&
+                  ((tb.dut.book[0].bid_sz == '0) != (tb.dut.book[0].ask_sz == '0)));
   crossed_book: cover property (@(posedge clk) disable iff (!rst_n)
-                  tb.dut.order_req.valid && tb.dut.order_req.book.bid_sz != '0 &&
-                  tb.dut.order_req.book.ask_sz != '0 && tb.dut.order_req.book.bid_px >= tb.dut.order_req.book.ask_px);
+                  tb.dut.book_upd[0] && tb.dut.book[0].bid_sz != '0 && tb.dut.book[0].ask_sz != '0 &&
+                  tb.dut.book[0].bid_px >= tb.dut.book[0].ask_px);
   rearm: cover property (@(posedge clk) disable iff (!rst_n) disarmed[0] && $rose(tb.dut.u_decision.armed_buy_q[0]));
   both_venues: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.slot[0].valid && tb.dut.slot[1].valid);
   gap_inhibit: cover property (@(posedge clk) disable iff (!rst_n) |sequence_gap && (|tb.dut.inhibit[0]));
