@@ -11,11 +11,8 @@ COV_VERILATOR_FLAGS := --binary --timing --assert --no-stop-fail --coverage-line
   -Wno-style --x-initial unique --x-assign unique -j $(COV_BUILD_JOBS)
 COV_RANDOM_START = +verilator+seed+$(1) +verilator+rand+reset+2 +verilator+error+limit+100000
 
-# A failed assertion or $error does not stop a run, so that the report below
-# can be let through, and any other fails the run from its log. Verilator reports
-# a_basis_on_own_write in cycles where the initialization of the same contract
-# is under way, which the simulator does not report on the same input.
-COV_ALLOWED_ASSERTION := gen_basis_checks\[[0-9]+\]\.a_basis_on_own_write
+# A failed assertion or $error does not stop a run, so that every report of a
+# run is in its log, and any report fails the run.
 
 COV_TB_DIR := $(COV_BUILD)/tb
 COV_TB := $(COV_TB_DIR)/obj/Vtb
@@ -41,14 +38,11 @@ define cov_run_list
 rm -f $(2); \
 xargs -d '\n' -P $(COV_JOBS) -n 1 bash -c < $(1); \
 passed=0; failed=0; failures=""; \
-allowed=0; \
 while read -r status name log; do \
-  other=$$(grep -E 'Assertion failed|%Error' $$log | grep -v -E '$(COV_ALLOWED_ASSERTION)|Verilog \$$stop' || true); \
-  allowed=$$((allowed + $$(grep -c -E '$(COV_ALLOWED_ASSERTION)' $$log || true))); \
+  other=$$(grep -E 'Assertion failed|%Error' $$log | grep -v -E 'Verilog \$$stop' || true); \
   if [ "$$status" = 0 ] && [ -z "$$other" ] && grep -q "^TEST $${name%%.*} PASSED" $$log; then passed=$$((passed + 1)); \
   else failed=$$((failed + 1)); failures="$$failures $$name"; echo "FAIL $$name ($$log)"; fi; \
 done < $(2); \
-[ $$allowed -eq 0 ] || echo "$$allowed reports of a_basis_on_own_write let through"; \
 [ $$((passed + failed)) -eq $$(wc -l < $(1)) ] || { echo "coverage: a run left no status"; exit 1; }; \
 echo "$(notdir $(patsubst %/,%,$(dir $(1)))): $$passed passed, $$failed failed"; \
 [ -z "$$failures" ]
