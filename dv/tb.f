@@ -3,3 +3,9 @@ dv/tb/lpt_tb_pkg.sv
 dv/tb/lpt_tb_axil_master.sv
 dv/tb/lpt_tb_axis_monitor.sv
 dv/tb/tb_top.sv
+dv/formal/lpt_inst_lookup_props.sv
+dv/formal/lpt_risk_gate_props.sv
+dv/formal/lpt_order_tx_props.sv
+dv/formal/lpt_inst_lookup_bind.sv
+dv/formal/lpt_risk_gate_bind.sv
+dv/formal/lpt_order_tx_bind.sv

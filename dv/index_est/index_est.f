@@ -15,4 +15,6 @@ rtl/lpt_est_acc.sv
 rtl/lpt_est_lane.sv
 rtl/lpt_est_host.sv
 rtl/lpt_index_est.sv
+dv/formal/lpt_inst_lookup_props.sv
+dv/formal/lpt_inst_lookup_bind.sv
 dv/index_est/tb_index_est.sv

@@ -8,4 +8,6 @@ rtl/lpt_tx_pcs.sv
 rtl/lpt_order_tx.sv
 +incdir+dv/order_tx
 dv/order_tx/order_tx_ref_pkg.sv
+dv/formal/lpt_order_tx_props.sv
+dv/formal/lpt_order_tx_bind.sv
 dv/order_tx/tb_order_tx.sv
