@@ -731,6 +731,11 @@ def main():
                         help="append this many control lines to an existing table")
     parser.add_argument("--add-data", type=int, default=0,
                         help="append this many data lines to an existing table")
+    parser.add_argument("--count", type=int, default=2 * COUNT_PER_CLASS,
+                        help="rows of a new table, half of them control lines")
+    parser.add_argument("--exclude", metavar="TABLE",
+                        help="leave out the lines that already have a row in this table")
+    parser.add_argument("--prefix", default="m", help="letter of the row ids of a new table")
     parser.add_argument("--list", action="store_true", help="print every candidate line and stop")
     parser.add_argument("--new-since", metavar="REV",
                         help="draw only from lines added or changed since this revision")
@@ -764,8 +769,11 @@ def main():
     elif adding:
         sys.exit(f"{args.table} does not exist, so there is nothing to add to")
     quota = {"control": args.add_control, "data": args.add_data} if adding else \
-        {"control": COUNT_PER_CLASS, "data": COUNT_PER_CLASS}
+        {"control": args.count // 2, "data": args.count - args.count // 2}
     taken = {(row["file"], int(row["line"])) for row in existing}
+    if args.exclude:
+        with open(args.exclude) as handle:
+            taken |= {(row["file"], int(row["line"])) for row in csv.DictReader(handle)}
     taken |= {(path, line) for path, line, _ in REMOVED.values()}
 
     order = shuffled(pool, args.seed)
@@ -775,11 +783,12 @@ def main():
 
     chosen.sort(key=lambda row: (row["file"], row["line"]))
     rows = list(existing)
-    next_id = max(int(name[1:]) for name in [row["id"] for row in existing] + list(REMOVED) + ["m0"]) + 1
+    retired = list(REMOVED) if args.prefix == "m" else []
+    next_id = max(int(name[1:]) for name in [row["id"] for row in existing] + retired + ["m0"]) + 1
     for row in chosen:
         module = row["module"]
         rows.append({
-            "id": f"m{next_id:02d}",
+            "id": f"{args.prefix}{next_id:02d}",
             "unit": row["unit"],
             "file": row["file"],
             "line": row["line"],
