@@ -6,6 +6,10 @@ dv/tb/tb_top.sv
 dv/formal/lpt_inst_lookup_props.sv
 dv/formal/lpt_risk_gate_props.sv
 dv/formal/lpt_order_tx_props.sv
+dv/formal/lpt_resp_queue_props.sv
+dv/formal/lpt_risk_resp_props.sv
 dv/formal/lpt_inst_lookup_bind.sv
 dv/formal/lpt_risk_gate_bind.sv
 dv/formal/lpt_order_tx_bind.sv
+dv/formal/lpt_resp_queue_bind.sv
+dv/formal/lpt_risk_resp_bind.sv

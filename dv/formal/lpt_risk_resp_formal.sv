@@ -1,0 +1,100 @@
+module lpt_risk_resp_formal
+  import lpt_pkg::*;
+(
+    input logic                                  clk,
+    input logic                                  rst_ni,
+    input resp_t                                 resp_i,
+    input vbus_t                                 vbus_i,
+    input vsb_t                                  vsb_i,
+    input logic  [NumOrderEntries-1:0]                open_i,
+    input logic  [NumOrderEntries-1:0][ContractW-1:0] entry_contract_i,
+    input logic  [NumOrderEntries-1:0]                entry_sell_i,
+    input logic  [NumOrderEntries-1:0][    SizeW-1:0] entry_qty_i,
+    input logic  [NumOrderEntries-1:0][OrderIdW-EntryW-1:0] entry_counter_i
+);
+
+  resp_rec_t resp_rec_o;
+  logic [EntryW-1:0] entry_o;
+  logic [SizeW-1:0] remaining_o;
+  logic fill_o;
+  logic close_o;
+  logic applied_o;
+  logic dropped_o;
+  logic ignored_o;
+  logic total_valid_o;
+  logic total_fill_o;
+  logic total_overfill_o;
+  logic [ContractW-1:0] total_contract_o;
+  logic total_sell_o;
+  logic [SizeW-1:0] total_open_o;
+  logic [SizeW-1:0] total_size_o;
+  logic lost_o;
+  logic [8:0] level_o;
+
+  lpt_risk_resp u_dut (
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .resp_i          (resp_i),
+      .vbus_i          (vbus_i),
+      .vsb_i           (vsb_i),
+      .open_i          (open_i),
+      .entry_contract_i(entry_contract_i),
+      .entry_sell_i    (entry_sell_i),
+      .entry_qty_i     (entry_qty_i),
+      .entry_counter_i (entry_counter_i),
+      .resp_rec_o      (resp_rec_o),
+      .entry_o         (entry_o),
+      .remaining_o     (remaining_o),
+      .fill_o          (fill_o),
+      .close_o         (close_o),
+      .applied_o       (applied_o),
+      .dropped_o       (dropped_o),
+      .ignored_o       (ignored_o),
+      .total_valid_o   (total_valid_o),
+      .total_fill_o    (total_fill_o),
+      .total_overfill_o(total_overfill_o),
+      .total_contract_o(total_contract_o),
+      .total_sell_o    (total_sell_o),
+      .total_open_o    (total_open_o),
+      .total_size_o    (total_size_o),
+      .lost_o          (lost_o),
+      .level_o         (level_o)
+  );
+
+  // the queue's head, connected by the proof script after the queue is cut out
+  resp_t head;
+  logic head_bad;
+  logic applied_good;
+  logic record_good;
+
+  lpt_risk_resp_props u_props (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .resp_head     (head),
+      .resp_head_bad (head_bad),
+      .applied_o     (applied_o),
+      .resp_rec_o    (resp_rec_o),
+      .applied_good_o(applied_good),
+      .record_good_o (record_good)
+  );
+
+  logic first_cycle = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_cycle <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_cycle) begin
+      assume (!rst_ni);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      a_applied_good : assert (applied_good);
+      a_record_good : assert (record_good);
+    end
+  end
+
+endmodule
