@@ -7,6 +7,7 @@ import hashlib
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -29,7 +30,7 @@ def source_digest(root, path):
 
 def prepare(side, source, row, mutate):
     """Copy the packages and the module, without the assertions, which the reader does not take."""
-    os.makedirs(side)
+    os.makedirs(side, exist_ok=True)
     for package in packages():
         shutil.copy(package, side)
     with open(source) as handle:
@@ -51,42 +52,65 @@ def prepare(side, source, row, mutate):
         handle.write(text)
 
 
-def prove(row, defines, folder, jobs, timeout):
+def prove(row, defines, folder, jobs, timeout, context):
     source = row["file"]
     module = os.path.basename(source)[:-3]
     with open(source) as handle:
         body = handle.read()
-    if re.search(r"^\s*lpt_\w+\s*(#|\w+\s*\()", body, re.M):
+    top = context.get("top", module)
+    sources = [source]
+    if "list" in context:
+        with open(context["list"]) as handle:
+            sources = [path for path in handle.read().split()
+                       if path.startswith("rtl/") and not path.endswith("_pkg.sv")]
+        if source not in sources:
+            sys.exit(f"{row['id']}: {source} is not in {context['list']}")
+    elif re.search(r"^\s*lpt_\w+\s*(#|\w+\s*\()", body, re.M):
         sys.exit(f"{row['id']}: {module} instantiates other modules, which this proof does not read")
     if os.path.exists(folder):
         shutil.rmtree(folder)
     os.makedirs(folder)
     for side, mutate in (("gold", False), ("gate", True)):
-        prepare(os.path.join(folder, side), source, row, mutate)
+        for path in sources:
+            prepare(os.path.join(folder, side), path, row, mutate and path == source)
 
     flags = " ".join(f"-D {define}" for define in defines)
-    files = " ".join([os.path.basename(package) for package in packages()] + [f"{module}.sv"])
+    files = [os.path.basename(package) for package in packages()] + \
+        [os.path.basename(path) for path in sources]
     config = os.path.join(folder, "proof.eqy")
     with open(config, "w") as handle:
         for side in ("gold", "gate"):
             handle.write(f"[{side}]\n")
-            handle.write(f"read_slang {flags} --top {module} "
-                         + " ".join(f"{side}/{name}" for name in files.split()) + "\n")
-            handle.write(f"prep -top {module}\n\n")
+            handle.write(f"read_slang --ignore-assertions {flags} --top {top} "
+                         + " ".join(f"{side}/{name}" for name in files) + "\n")
+            handle.write(f"prep -flatten -top {top}\n\n" if "list" in context
+                         else f"prep -top {top}\n\n")
         # the changed signal differs inside the module by design, so it is left to the partitions
-        # around it instead of being matched by name
+        # around it instead of being matched by name, and so are the signals that a proof in the
+        # enclosing unit needs in one partition
         target = re.match(r"^\s*(?:\w+\s*:\s*)?(?:assign\s+)?([A-Za-z_]\w*)", row["old"])
-        if target:
-            handle.write(f"[match {module}]\ngold-nomatch {target.group(1)}\n"
-                         f"gate-nomatch {target.group(1)}\n\n")
+        unmatched = context["nomatch"].split(",") if "nomatch" in context else []
+        if target and "list" not in context:
+            unmatched.append(target.group(1))
+        if unmatched:
+            handle.write(f"[match {top}]\n")
+            for name in unmatched:
+                handle.write(f"gold-nomatch {name}\ngate-nomatch {name}\n")
+            handle.write("\n")
+        # pdr first, because structural hashing settles partitions such as the CRC at once, where
+        # the SAT-based induction does not finish
+        handle.write("[strategy pdr]\nuse sby\nengine abc pdr\ntimeout 600\n\n")
         handle.write("[strategy sat]\nuse sat\ndepth 5\n")
     log = os.path.join(folder, "eqy.log")
     with open(log, "w") as handle:
+        # the solvers run in a process group of their own, so a time-out stops all of them
+        process = subprocess.Popen(["eqy", "-j", str(jobs), "-f", "proof.eqy"], cwd=folder,
+                                   stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
         try:
-            result = subprocess.run(["eqy", "-j", str(jobs), "-f", "proof.eqy"], cwd=folder,
-                                    stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
-            code = result.returncode
+            code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             code = None
     with open(log) as handle:
         text = handle.read()
@@ -114,7 +138,10 @@ def main():
         for line in handle:
             fields = line.split("#")[0].split()
             if fields:
-                proofs.append((fields[0], fields[1:]))
+                context = dict(field.split("=", 1) for field in fields[1:] if "=" in field
+                               and field.split("=", 1)[0] in ("top", "list", "nomatch"))
+                builds = [field for field in fields[1:] if field.split("=", 1)[0] not in context]
+                proofs.append((fields[0], builds, context))
     if args.only:
         proofs = [proof for proof in proofs if proof[0] in args.only.split(",")]
     if not proofs:
@@ -122,7 +149,7 @@ def main():
 
     failed = []
     os.makedirs(args.build, exist_ok=True)
-    for name, builds in proofs:
+    for name, builds, context in proofs:
         if name not in rows:
             sys.exit(f"{name} is not in {args.table}")
         record = os.path.join(args.build, f"{name}.proved")
@@ -132,7 +159,7 @@ def main():
         for build in builds or ["default"]:
             defines = [] if build == "default" else build.split(",")
             folder = os.path.join(args.build, f"{name}.{build.replace(',', '.').replace('=', '')}")
-            proved, detail = prove(rows[name], defines, folder, args.jobs, args.timeout)
+            proved, detail = prove(rows[name], defines, folder, args.jobs, args.timeout, context)
             print(f"{name} {build}: {detail}", flush=True)
             if not proved:
                 failed.append(f"{name}/{build}")

@@ -286,7 +286,9 @@ def main():
                 if not fields or fields[0] not in {result["id"] for result in results}:
                     continue
                 record = os.path.join(build, "equiv", f"{fields[0]}.proved")
-                builds = " ".join(fields[1:] or ["default"])
+                builds = " ".join([field for field in fields[1:]
+                                   if field.split("=", 1)[0] not in ("top", "list", "nomatch")]
+                                  or ["default"])
                 source = next((row["file"] for row in rows if row["id"] == fields[0]), None)
                 expected = [builds, equiv.source_digest(root, source)] if source else None
                 if expected and os.path.exists(record) and open(record).read().split("\n")[:2] == expected:
