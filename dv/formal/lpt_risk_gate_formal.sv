@@ -158,6 +158,8 @@ module lpt_risk_gate_formal
   logic [EntryW-1:0] unit_sent_entry;
   logic unit_host_release;
   logic [EntryW-1:0] unit_host_entry;
+  logic unit_host_match;
+  logic [NumEntries-1:0][OrderIdW-EntryW-1:0] unit_counter;
 
   logic [MaxContracts-1:0][1:0][OpenW-1:0] model_open_total;
   logic [MaxContracts-1:0][PosW-1:0] model_position;
@@ -174,6 +176,8 @@ module lpt_risk_gate_formal
   logic [EntryW-1:0] model_sent_entry;
   logic model_host_release;
   logic [EntryW-1:0] model_host_entry;
+  logic model_host_match;
+  logic [NumEntries-1:0][OrderIdW-EntryW-1:0] model_counter;
 
   // the response on its way to the totals, in the unit and from its record
   logic unit_total_valid;
@@ -206,7 +210,9 @@ module lpt_risk_gate_formal
               && unit_sent == model_sent
               && unit_sent_entry == model_sent_entry
               && unit_host_release == model_host_release
-              && unit_host_entry == model_host_entry);
+              && unit_host_entry == model_host_entry
+              && (!unit_host_release || unit_host_match == model_host_match));
+      a_same_counters : assert (unit_counter == model_counter);
       a_same_response :
       assert (unit_total_valid == (model_fill || model_close) && unit_total_fill == model_fill
               && (!unit_total_valid || (unit_total_contract == model_total_contract

@@ -24,6 +24,7 @@ module lpt_risk_gate_props
 );
 
   localparam int unsigned NumEntries = NumOrderEntries;
+  localparam int unsigned CounterW = OrderIdW - EntryW;
   localparam int unsigned PosW = 48;
   localparam int unsigned OpenW = 40;
   localparam int unsigned SumW = 52;
@@ -32,7 +33,8 @@ module lpt_risk_gate_props
   localparam logic [13:0] OffControl = 14'h000;
   localparam logic [13:0] OffMaxSize = 14'h004;
   localparam logic [13:0] OffCollar = 14'h008;
-  localparam logic [13:0] OffRelease = 14'h020;
+  localparam logic [13:0] OffReleaseLo = 14'h020;
+  localparam logic [13:0] OffReleaseHi = 14'h02C;
   localparam logic [13:0] OffContracts = 14'h100;
   localparam logic [4:0] OffLimit = 5'h00;
   localparam logic [4:0] OffPosLo = 5'h04;
@@ -55,6 +57,7 @@ module lpt_risk_gate_props
   logic [SizeW-1:0] max_size_q;
   logic [PriceW-1:0] collar_q;
   logic [31:0] pos_staged_q;
+  logic [31:0] release_lo_q;
   logic [MaxContracts-1:0][SizeW-1:0] limit_q;
   logic [MaxContracts-1:0][PosW-1:0] position_q;
   logic [MaxContracts-1:0][PosW-1:0] position_written;
@@ -73,6 +76,7 @@ module lpt_risk_gate_props
       max_size_q <= '0;
       collar_q <= '0;
       pos_staged_q <= '0;
+      release_lo_q <= '0;
       limit_q <= '0;
     end else if (host_write) begin
       if (offset == OffControl) begin
@@ -91,6 +95,9 @@ module lpt_risk_gate_props
       if (contract_block && (offset[4:0] == OffPosLo)) begin
         pos_staged_q <= reg_req_i.wdata;
       end
+      if (offset == OffReleaseLo) begin
+        release_lo_q <= reg_req_i.wdata;
+      end
     end
   end
 
@@ -104,6 +111,7 @@ module lpt_risk_gate_props
   logic [NumEntries-1:0][ContractW-1:0] entry_contract_q;
   logic [NumEntries-1:0] entry_sell_q;
   logic [MaxContracts-1:0][1:0][OpenW-1:0] open_total_q;
+  logic [NumEntries-1:0][CounterW-1:0] entry_counter_q;
 
   logic [NumEntries-1:0] open;
   logic [NumEntries-1:0] in_tx;
@@ -111,6 +119,7 @@ module lpt_risk_gate_props
   logic [NumEntries-1:0][ContractW-1:0] entry_contract;
   logic [NumEntries-1:0] entry_sell;
   logic [MaxContracts-1:0][1:0][OpenW-1:0] open_now;
+  logic [NumEntries-1:0][CounterW-1:0] entry_counter;
   logic order_sell;
 
   // the response of the record, judged in the cycle before
@@ -143,8 +152,10 @@ module lpt_risk_gate_props
     entry_qty = entry_qty_q;
     entry_contract = entry_contract_q;
     entry_sell = entry_sell_q;
+    entry_counter = entry_counter_q;
     open_now = open_total_q;
     if (order_o.req.valid) begin
+      entry_counter[order_o.entry] = order_o.order_id[OrderIdW-1:EntryW];
       open[order_o.entry] = 1'b1;
       in_tx[order_o.entry] = 1'b1;
       entry_qty[order_o.entry] = order_o.req.qty;
@@ -168,6 +179,9 @@ module lpt_risk_gate_props
   logic [EntryW-1:0] sent_entry_q;
   logic host_release_q;
   logic [EntryW-1:0] host_entry_q;
+  logic [CounterW-1:0] host_counter_q;
+  logic host_match;
+  logic host_named;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -177,22 +191,29 @@ module lpt_risk_gate_props
       sent_entry_q <= '0;
       host_release_q <= 1'b0;
       host_entry_q <= '0;
+      host_counter_q <= '0;
     end else begin
       port_release_q <= release_i.valid;
       port_entry_q <= release_i.entry;
       sent_q <= sent_i.order.req.valid;
       sent_entry_q <= sent_i.order.entry;
-      host_release_q <= host_write && (offset == OffRelease);
-      host_entry_q <= reg_req_i.wdata[EntryW-1:0];
+      host_release_q <= host_write && (offset == OffReleaseHi);
+      host_entry_q <= release_lo_q[EntryW-1:0];
+      host_counter_q <= CounterW'({reg_req_i.wdata, release_lo_q} >> EntryW);
     end
   end
+
+  // a host release names a client order ID and acts only on the newest order
+  // of its entry, an order that took the entry at the edge before included
+  assign host_match = (entry_counter[host_entry_q] == host_counter_q);
+  assign host_named = host_release_q && host_match;
 
   // a release of the same entry from both sources is applied once
   logic port_frees;
   logic host_frees;
 
   assign port_frees = port_release_q && open[port_entry_q];
-  assign host_frees = host_release_q && open[host_entry_q] &&
+  assign host_frees = host_named && open[host_entry_q] &&
       !(port_frees && (port_entry_q == host_entry_q));
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -200,6 +221,7 @@ module lpt_risk_gate_props
       open_q <= '0;
       in_tx_q <= '0;
       entry_qty_q <= '0;
+      entry_counter_q <= '0;
       entry_contract_q <= '0;
       entry_sell_q <= '0;
       open_total_q <= '0;
@@ -228,7 +250,7 @@ module lpt_risk_gate_props
         open_after[port_entry_q]  = 1'b0;
         in_tx_after[port_entry_q] = 1'b0;
       end
-      if (host_release_q) begin
+      if (host_named) begin
         open_after[host_entry_q] = 1'b0;
       end
       if (sent_q) begin
@@ -237,6 +259,7 @@ module lpt_risk_gate_props
       open_q <= open_after;
       in_tx_q <= in_tx_after;
       entry_qty_q <= entry_qty;
+      entry_counter_q <= entry_counter;
       entry_contract_q <= entry_contract;
       entry_sell_q <= entry_sell;
       open_total_q <= open_next;

@@ -62,6 +62,10 @@ connect -set model_sent u_props.sent_q
 connect -set model_sent_entry u_props.sent_entry_q
 connect -set model_host_release u_props.host_release_q
 connect -set model_host_entry u_props.host_entry_q
+connect -set unit_host_match u_dut.host_match_q
+connect -set model_host_match u_props.host_match
+connect -set unit_counter u_dut.entry_counter_q
+connect -set model_counter u_props.entry_counter
 connect -set unit_total_valid u_dut.u_resp.total_valid_q
 connect -set unit_total_fill u_dut.u_resp.total_fill_q
 connect -set unit_total_overfill u_dut.u_resp.total_overfill_q
