@@ -144,22 +144,6 @@ module lpt_order_tx_formal
     end
   end
 
-  // writes go to TEMPLATE_LEN, MAX_FRAME_LEN, HOST_LEN and HOST_SEND only,
-  // which set the frame and pad lengths and put host frames between orders, and
-  // the frame contents stay those of reset because the CRC over symbolic
-  // template words is out of the solver's reach at this depth
-  localparam logic [13:0] OffTemplateLen = 14'h004;
-  localparam logic [13:0] OffMaxFrameLen = 14'h008;
-  localparam logic [13:0] OffHostSend = 14'h024;
-  localparam logic [13:0] OffHostLen = 14'h02C;
-
-  always_comb begin
-    if (reg_req_i.valid && reg_req_i.write) begin
-      assume ((reg_req_i.addr == OffTemplateLen) || (reg_req_i.addr == OffMaxFrameLen) ||
-              (reg_req_i.addr == OffHostSend) || (reg_req_i.addr == OffHostLen));
-    end
-  end
-
   always_comb begin
     if (rst_ni && request_q.valid && !acked_q) begin
       assume (reg_req_i == request_q);
