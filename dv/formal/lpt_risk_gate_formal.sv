@@ -147,6 +147,10 @@ module lpt_risk_gate_formal
   logic [MaxContracts-1:0][PosW-1:0] unit_position;
   logic [MaxContracts-1:0][SizeW-1:0] unit_limit;
   logic [31:0] unit_staging;
+  logic [31:0] unit_release_lo;
+  logic [11:0] unit_write_sel;
+  logic [31:0] unit_write_data;
+  logic [ContractW-1:0] unit_write_contract;
   logic [NumEntries-1:0] unit_open;
   logic [NumEntries-1:0] unit_in_tx;
   logic [NumEntries-1:0][SizeW-1:0] unit_qty;
@@ -165,6 +169,7 @@ module lpt_risk_gate_formal
   logic [MaxContracts-1:0][PosW-1:0] model_position;
   logic [MaxContracts-1:0][SizeW-1:0] model_limit;
   logic [31:0] model_staging;
+  logic [31:0] model_release_lo;
   logic [NumEntries-1:0] model_open;
   logic [NumEntries-1:0] model_in_tx;
   logic [NumEntries-1:0][SizeW-1:0] model_qty;
@@ -201,7 +206,8 @@ module lpt_risk_gate_formal
       assert (unit_open_total == model_open_total
               && unit_position == model_position);
       a_same_registers :
-      assert (unit_limit == model_limit && unit_staging == model_staging);
+      assert (unit_limit == model_limit && unit_staging == model_staging
+              && unit_release_lo == model_release_lo);
       a_same_flags :
       assert (unit_open == model_open && unit_in_tx == model_in_tx);
       a_same_pending :
@@ -219,6 +225,30 @@ module lpt_risk_gate_formal
               && unit_total_sell == model_total_sell && unit_total_size == resp_rec_o.size
               && unit_total_open == (model_fill ? model_moved : model_remaining)))
               && unit_total_overfill == (model_fill && (resp_rec_o.size > model_remaining)));
+    end
+  end
+
+  // A write is decoded in the request's first cycle and acts in its
+  // acknowledge cycle, so the decoded write must still match the held request.
+  logic write_acked;
+
+  assign write_acked = reg_rsp_o.ack && !reg_rsp_o.err && reg_req_i.valid && reg_req_i.write;
+
+  always_comb begin
+    if (rst_ni) begin
+      a_same_write :
+      assert ((unit_write_sel == '0 || (write_acked && unit_write_data == reg_req_i.wdata))
+              && unit_write_sel[11] == (write_acked && reg_req_i.addr == 14'h000)
+              && unit_write_sel[5] == (write_acked && reg_req_i.addr == 14'h020)
+              && unit_write_sel[4] == (write_acked && reg_req_i.addr == 14'h02C)
+              && (unit_write_sel[2:0] == '0 || (reg_req_i.addr[13:8] == 6'h01
+                  && unit_write_contract == reg_req_i.addr[7:5]))
+              && unit_write_sel[2] == (write_acked && reg_req_i.addr[13:8] == 6'h01
+                  && reg_req_i.addr[4:0] == 5'h00 && 32'(reg_req_i.addr[7:5]) < NumContracts)
+              && unit_write_sel[1] == (write_acked && reg_req_i.addr[13:8] == 6'h01
+                  && reg_req_i.addr[4:0] == 5'h04 && 32'(reg_req_i.addr[7:5]) < NumContracts)
+              && unit_write_sel[0] == (write_acked && reg_req_i.addr[13:8] == 6'h01
+                  && reg_req_i.addr[4:0] == 5'h08 && 32'(reg_req_i.addr[7:5]) < NumContracts));
     end
   end
 

@@ -36,6 +36,11 @@ connect -set unit_open_total u_dut.open_total_q
 connect -set unit_position u_dut.position_q
 connect -set unit_limit u_dut.u_regs.limit_q
 connect -set unit_staging u_dut.u_regs.pos_staging_q
+connect -set unit_release_lo u_dut.u_regs.release_lo_q
+connect -set unit_write_sel u_dut.u_regs.write_sel_q
+connect -set unit_write_data u_dut.u_regs.write_data_q
+connect -set unit_write_contract u_dut.u_regs.write_contract_q
+connect -set model_release_lo u_props.release_lo_q
 connect -set unit_open u_dut.open_q
 connect -set unit_in_tx u_dut.in_tx_q
 connect -set unit_qty u_dut.entry_qty_q
@@ -85,8 +90,8 @@ cd ..
 # unit's state with the checker's run as tasks of their own, because the
 # solver takes each further step several times as long with all of them. The
 # cover shows that the limit task's bound holds an order after a fill.
-checks: chformal -remove lpt_risk_gate_formal/a_limit_kept lpt_risk_gate_formal/a_entry_free lpt_risk_gate_formal/a_same_* lpt_risk_gate_formal/*a_unused_contract lpt_risk_gate_formal/*a_same_entry
-limit: chformal -remove lpt_risk_gate_formal/a_kill_clear lpt_risk_gate_formal/a_halt_clear lpt_risk_gate_formal/a_room lpt_risk_gate_formal/a_qty_nonzero lpt_risk_gate_formal/a_size_kept lpt_risk_gate_formal/a_collar_kept lpt_risk_gate_formal/a_same_* lpt_risk_gate_formal/*a_unused_contract lpt_risk_gate_formal/*a_same_entry
+checks: chformal -remove lpt_risk_gate_formal/a_limit_kept lpt_risk_gate_formal/a_entry_free lpt_risk_gate_formal/a_same_* lpt_risk_gate_formal/*a_unused_contract lpt_risk_gate_formal/*a_same_entry lpt_risk_gate_formal/a_same_write
+limit: chformal -remove lpt_risk_gate_formal/a_kill_clear lpt_risk_gate_formal/a_halt_clear lpt_risk_gate_formal/a_room lpt_risk_gate_formal/a_qty_nonzero lpt_risk_gate_formal/a_size_kept lpt_risk_gate_formal/a_collar_kept lpt_risk_gate_formal/a_same_* lpt_risk_gate_formal/*a_unused_contract lpt_risk_gate_formal/*a_same_entry lpt_risk_gate_formal/a_same_write
 state: chformal -remove lpt_risk_gate_formal/a_kill_clear lpt_risk_gate_formal/a_halt_clear lpt_risk_gate_formal/a_room lpt_risk_gate_formal/a_qty_nonzero lpt_risk_gate_formal/a_size_kept lpt_risk_gate_formal/a_collar_kept lpt_risk_gate_formal/a_limit_kept lpt_risk_gate_formal/a_entry_free
 reach: chformal -assert -remove
 prep -top lpt_risk_gate_formal
