@@ -206,14 +206,27 @@ Equivalent mutants
 ``make mutants-equiv`` runs ``dv/mutants/equiv.py``, which proves the rows
 listed in ``dv/mutants/equivalent.txt`` equivalent to the unchanged module
 with eqy, once for every build given there. The proof reads the packages and
-the one module. The assertion section of the module is removed, because the
-reader takes no concurrent assertions. The changed signal is left unmatched,
-so only the module outputs and the registers matched by name must agree. The
-default parameter ``Cfg`` is replaced by ``BuildCfg`` on both sides so that the
-build defines reach the module. A proof that fails, times out or cannot read
-the module leaves the row open, and ``make mutants`` accepts a survivor as
-equivalent only when the proof of every listed build is recorded in
-``$(BUILD)/mutants/equiv``.
+the one module, with its concurrent assertions left out, because the reader
+takes none. The changed signal is left unmatched, so only the module outputs
+and the registers matched by name must agree. The default parameter ``Cfg``
+is replaced by ``BuildCfg`` on both sides so that the build defines reach the
+module. Each partition is tried with the SAT-based induction of depth 5,
+stopped after 60 s, and then with abc pdr. The induction settles most
+partitions fastest, but had not settled the CRC of the encoder after
+10 minutes, which structural hashing in pdr settles at once.
+
+Some mutants differ from the unchanged module only under an input sequence
+that the enclosing unit never produces. Such a row names the unit in its line
+of the list (``top=``), the file list to read (``list=``) and the signals to
+leave unmatched (``nomatch=``), and the proof then reads the whole unit,
+flattened, with the changed module in it. The unmatched signals are those
+that carry the sequence, so that one partition holds both the cause and the
+changed line.
+
+A proof that fails, times out or cannot read the module leaves the row open.
+A time-out stops every solver of the proof. ``make mutants`` accepts a
+survivor as equivalent only when the proof of every listed build is recorded
+in ``$(BUILD)/mutants/equiv``.
 
 Results
 -------
@@ -318,3 +331,55 @@ the TCP checksum rows name ``session_bad_frames``, the frame ID row names
 ``session_registers``, which was written for them after they first survived.
 Row m33 names ``orders_directed``, whose order reports use the changed record
 end, after it survived ``event_queue_full``.
+
+Further transmitter mutants
+---------------------------
+
+A blind draw of 60 further one-line faults in the order transmitter, outside
+the table, was once made and left seven alive, but those faults were not
+recorded. A fresh set of 60 was therefore drawn the same way, with the fixed
+seed, from the transmitter's own files (``dv/mutants/order_tx_extra/files.f``)
+and without the lines that already have a row in the table::
+
+   draw.py --files dv/mutants/order_tx_extra/files.f --count 60 \
+     --exclude dv/mutants/mutants.csv --prefix x \
+     --table dv/mutants/order_tx_extra/mutants.csv
+
+The draw read its lines from commit 276edee, and the set was committed before
+it was run. Its 30 control and 30 data rows keep their own ids (``x01`` to
+``x60``) and their test column names the whole order transmitter testbench
+(``test-order-tx``, all 35 tests in five runs), which judged each row:
+
+.. code-block:: none
+
+   python3 dv/mutants/run.py --table dv/mutants/order_tx_extra/mutants.csv \
+     --build $(BUILD)/mutants_tx
+
+Of the 60 rows, 56 are killed, one does not build (``x19``, a constant
+assigned to an enum field) and three survive. Each survivor is judged below.
+
+.. list-table:: Survivors of the further transmitter draw
+   :header-rows: 1
+
+   * - Mutant
+     - Change
+     - Outcome
+   * - ``x32``
+     - ``lpt_tx_frame.sv`` line 255, ``pad_max_q <= '0`` to ``'1`` at the start
+       of a host frame
+     - survived, equivalence not proved
+   * - ``x37``
+     - ``lpt_tx_pcs.sv`` line 67, ``fcs_lane_i - 3'd4`` to ``+ 3'd4``
+     - proved equivalent (``lpt_tx_pcs`` alone)
+   * - ``x38``
+     - ``lpt_tx_pcs.sv`` line 117, ``beat_valid_i && beat_fcs_i`` to ``||``
+     - survived, equivalence not proved
+
+``x37`` changes a 3-bit sum, in which adding 4 and subtracting 4 give the
+same value. ``x32`` lets a host frame pad up to 255 beats while its verdict is
+missing, but a host frame never waits for a verdict: ``flight_resolved`` is
+set while ``cur_host_q`` is, and both follow the same start, so the pad limit
+of a host frame is never read. ``x38`` also loads the FCS tail on data beats,
+but the tail is read only by the terminate block, which always follows the
+beat that carries the FCS and loaded it there. Both are therefore equivalent
+only within the transmitter, and no test can kill them.

@@ -92,15 +92,18 @@ def prove(row, defines, folder, jobs, timeout, context):
         unmatched = context["nomatch"].split(",") if "nomatch" in context else []
         if target and "list" not in context:
             unmatched.append(target.group(1))
+        kept = context["match"].split(",") if "match" in context else []
         if unmatched:
             handle.write(f"[match {top}]\n")
+            for name in kept:
+                handle.write(f"final-gold-match {name}\n")
             for name in unmatched:
                 handle.write(f"gold-nomatch {name}\ngate-nomatch {name}\n")
             handle.write("\n")
-        # pdr first, because structural hashing settles partitions such as the CRC at once, where
-        # the SAT-based induction does not finish
-        handle.write("[strategy pdr]\nuse sby\nengine abc pdr\ntimeout 600\n\n")
-        handle.write("[strategy sat]\nuse sat\ndepth 5\n")
+        # the SAT-based induction settles most partitions fastest, but not the CRC, which falls
+        # through to pdr, where structural hashing settles it at once
+        handle.write("[strategy sat]\nuse sat\ndepth 5\ntimeout 60\n\n")
+        handle.write("[strategy pdr]\nuse sby\nengine abc pdr\ntimeout 600\n")
     log = os.path.join(folder, "eqy.log")
     with open(log, "w") as handle:
         # the solvers run in a process group of their own, so a time-out stops all of them
@@ -139,7 +142,7 @@ def main():
             fields = line.split("#")[0].split()
             if fields:
                 context = dict(field.split("=", 1) for field in fields[1:] if "=" in field
-                               and field.split("=", 1)[0] in ("top", "list", "nomatch"))
+                               and field.split("=", 1)[0] in ("top", "list", "match", "nomatch"))
                 builds = [field for field in fields[1:] if field.split("=", 1)[0] not in context]
                 proofs.append((fields[0], builds, context))
     if args.only:
