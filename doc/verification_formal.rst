@@ -1,12 +1,16 @@
 Formal verification
 ===================
 
-Three properties of the trigger path are proved with SymbiYosys: the fixed
-lookup latency, the risk limits of every passed order, and the inverted FCS of
-an order whose trigger frame failed. Each is proved on one unit, with the
-unit's ports driven freely except for the assumptions listed under each unit.
-The risk gate and the order transmitter are built with ``ReducedCfg`` (two
-contracts), and the lookup has the same size in every build.
+Four properties of the trigger and order paths are proved with SymbiYosys:
+the fixed lookup latency, the risk limits of every passed order, the inverted
+FCS of an order whose trigger frame failed, and the order and verdict of the
+responses in the risk gate's response queue. Each is proved on one unit, with
+the unit's ports driven freely except for the assumptions listed under each
+unit. The risk gate and the order transmitter are built with ``ReducedCfg``
+(two contracts), the response queue with two or four entries through its
+parameters, and the lookup has the same size in every build. The order table
+has 64 entries in every proof, because its size is a package constant and
+not a parameter.
 
 Yosys reads the design through ``read_slang``. Its proofs take immediate
 assertions and clocked assertions of one expression only, and it refuses the
@@ -14,24 +18,61 @@ concurrent assertions at the end of each RTL module. Each proof script
 therefore reads the unit and its checker module once with
 ``--ignore-assertions``, which drops those assertions, and then reads the
 formal wrapper on its own, so that the wrapper's assertions are kept. The
-struct parameter ``Cfg`` is set at that first read with
-``-G Cfg=lpt_pkg::ReducedCfg``, and the wrapper instantiates the unit without
-parameters.
+struct parameter ``Cfg`` and the queue's parameters are set at that first
+read with ``-G``, and the wrapper instantiates the unit without parameters.
 
 Every property is written twice:
 
 * as an immediate assertion in the formal wrapper (``dv/formal/*_formal.sv``),
   which instantiates the unit, drives its inputs and holds the assumptions,
 * as concurrent SVA in a checker module (``dv/formal/*_props.sv``) that takes
-  the unit's ports as inputs and needs no ``bind``.
+  the unit's ports as inputs.
 
 Where a property needs state of its own (register values, the order table, the
 verdict of a trigger), that state is built from the ports in the checker
 module, and the wrapper uses the checker's outputs, so the proof and the
-simulation check the same model. No simulation instantiates the checker
-modules yet. They pass slang, and Verilator's lint with ``-Wall`` warns only
-of unused input bits and of ``rst_ni`` used both in ``disable iff`` and as an
-asynchronous reset (``SYNCASYNCNET``).
+simulation check the same model.
+
+Checkers in simulation
+----------------------
+
+Each checker module is bound into its unit with ``bind`` (``dv/formal/*_bind.sv``),
+so every test of a testbench that contains the unit runs the concurrent
+assertions on the unit's own signals. A checker that follows one order or
+response at a time has its selection input tied high, so it takes the next
+one as soon as it is free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound into
+     - Testbenches
+   * - ``lpt_inst_lookup_props``
+     - ``lpt_inst_lookup``
+     - top level, index estimator
+   * - ``lpt_risk_gate_props``
+     - ``lpt_risk_gate``
+     - top level
+   * - ``lpt_resp_queue_props``
+     - ``lpt_resp_queue``
+     - top level
+   * - ``lpt_risk_resp_props``
+     - ``lpt_risk_resp``
+     - top level
+   * - ``lpt_order_tx_props``
+     - ``lpt_order_tx``
+     - top level, order transmitter
+
+The feed decoder and the filter have no proved property, so their
+testbenches bind no checker. With the checkers bound, every test of
+``make tb-test`` (96 runs), ``make test-order-tx`` (5 runs of 35 tests) and
+``make test-index-est`` (45 runs) passed on the design before the host
+release by client order ID. On the current design, ``orders_directed``,
+``orders_random``, ``orders_dense``, ``session_open``,
+``review_dr11_allocation``, ``trading_risk_limits``,
+``session_done_cancel_reject``, ``session_bad_frames`` and
+``review_dr6_response_queue`` were run and passed.
 
 Results
 -------
@@ -42,45 +83,80 @@ status other than a pass, including an error, a time-out (``FORMAL_TIMEOUT``,
 1,800 s per file) or an unknown result. A bounded proof covers every trace of
 the stated number of cycles from reset and nothing beyond it.
 
+The times are wall-clock times of each task, measured while other jobs
+loaded the machine, with at most two tasks of a file at once.
+
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Assertion
+   * - File and task
+     - Assertions
      - Engine
      - Kind
+     - Time
      - Result
-   * - ``lpt_inst_lookup``
+   * - ``inst_lookup``
      - ``a_fixed_latency``
      - abc pdr
      - unbounded
+     - 1 s
      - proved
-   * - ``lpt_risk_gate``
+   * - ``risk_gate`` ``checks``
      - ``a_kill_clear``, ``a_halt_clear``, ``a_room``, ``a_qty_nonzero``,
        ``a_size_kept``, ``a_collar_kept``
      - smtbmc bitwuzla
      - bounded, 20 steps
+     - 6.3 min
      - no counterexample
-   * - ``lpt_risk_gate``
+   * - ``risk_gate`` ``limit``
      - ``a_limit_kept``, ``a_entry_free``
      - smtbmc bitwuzla
      - bounded, 13 steps
+     - 3.6 min
      - no counterexample
-   * - ``lpt_risk_gate``
+   * - ``risk_gate`` ``state``
      - ``a_same_*``, ``a_unused_contract``
      - smtbmc bitwuzla
      - bounded, 13 steps
+     - 13.5 min
      - no counterexample
-   * - ``lpt_risk_gate``
+   * - ``risk_gate`` ``reach``
      - ``c_order_after_fill`` (cover)
      - smtbmc bitwuzla
      - bounded, 13 steps
+     - 9.4 min
      - reached at step 12
-   * - ``lpt_order_tx``
+   * - ``order_tx``
      - ``a_bad_trigger_poisons``, ``a_pending_trigger_poisons``
      - abc bmc3
      - bounded, 26 steps
+     - 14.4 min
      - no counterexample
+   * - ``resp_queue`` ``queue``
+     - ``a_no_extra``, ``a_in_order``, ``a_resolved``, ``a_same_verdict``,
+       ``a_progress`` (two entries)
+     - abc pdr
+     - unbounded
+     - 5.6 min
+     - proved
+   * - ``resp_queue`` ``queue_wide``
+     - the same (four entries)
+     - abc bmc3
+     - bounded, 10 steps
+     - 1.4 min
+     - no counterexample
+   * - ``resp_queue`` ``record``
+     - ``a_applied_good``, ``a_record_good``
+     - abc pdr
+     - unbounded
+     - 7 s
+     - proved
+   * - ``resp_queue`` ``reach``
+     - ``c_out_after_full`` (cover)
+     - smtbmc bitwuzla
+     - bounded, 12 steps
+     - 17 s
+     - reached at step 6
 
 Instrument lookup
 -----------------
@@ -115,9 +191,13 @@ the open quantities and the positions are rebuilt from the ports:
 
 * a passed order on ``order_o`` marks its entry open and in the transmitter,
   with its quantity as the remaining quantity,
-* ``release_i``, ``sent_i`` and the ``RELEASE`` command change the flags and
-  release the remaining quantity as the order table section states, one cycle
-  after they are named,
+* ``release_i``, ``sent_i`` and the host release change the flags and release
+  the remaining quantity as the order table section states, one cycle after
+  they are named,
+* a host release names a client order ID (``RELEASE_LO`` staged, then
+  ``RELEASE_HI``) and acts only when the ID's counter equals the counter of
+  the entry's newest order, taken from that order's ID on ``order_o`` (an
+  order on ``order_o`` in the cycle of the release counts),
 * a response record on ``resp_rec_o`` with outcome 0 or 1 changes its entry in
   the cycle before the record (a fill moves min(*s*, *m*) out of the remaining
   quantity, a close clears the open flag), and the open quantity and the
@@ -185,7 +265,7 @@ in which a fill and an order meet. They do not hold an order checked after a
 fill has reached the totals, which needs step 13. In ``limit``, ``state`` and
 ``reach`` the responses leaving the queue (whose read data is free) are held to
 sizes below 256 and to entries 0 to 3, and so are ``release_i``, ``sent_i``
-and the ``RELEASE`` command, because at most four orders can pass within the
+and the entry of a host release, because at most four orders can pass within the
 bound and they take entries 0 to 3.
 
 The 20 steps of ``checks`` hold ten cycles with passed orders (steps 10 to
@@ -239,12 +319,13 @@ The wrapper assumes what the risk gate guarantees:
   transmitter,
 * the register bus follows its protocol.
 
-Register writes go only to ``TEMPLATE_LEN``, ``MAX_FRAME_LEN``, ``HOST_LEN``
-and ``HOST_SEND``, so the frame and pad lengths take any value that the
-registers accept and host frames can start between orders, while the template
-and the host frame buffer stay all zero and no field is patched. The FCS
-decision does not depend on the frame contents, and a CRC over symbolic
-template words was out of the solver's reach at a useful depth. ``kill_i``,
+The host can write every register, so lengths, field offsets and enables,
+the session values and the host frame settings take any value that the
+registers accept, host frames start between orders and patch their fields,
+and the session fields of the order frames are patched. The template words
+and the host frame buffer are cut out of the unit by the proof script and take
+any value in every cycle. Their reset values are therefore never used, and the
+proof covers every start value and every write to them. ``kill_i``,
 ``order_req_valid_i``, ``tod_i``, ``rcv_ptr_i``, the order contents and reset
 after the first cycle are free, so the request look-ahead can hold a host
 frame back in any cycle or in none.
@@ -252,10 +333,71 @@ frame back in any cycle or in none.
 With the port idle, the first order can arrive at step 3 and its report
 comes at step 14 at the earliest. An order queued behind a frame of the
 shortest template is reported at step 25 at the earliest, so the bound of 26
-steps covers that case, and a lone order with up to 11 pad beats. The bound
-takes about 8 minutes. With ``a_bad_trigger_poisons`` changed to claim that
+steps covers that case, and a lone order with up to 11 pad beats. With ``a_bad_trigger_poisons`` changed to claim that
 no tracked order with a bad trigger is ever reported, bmc3 finds such a
 report at step 14, so the assertion is not vacuous.
+
+Response queue
+--------------
+
+The response queue of the risk gate (``lpt_resp_queue``) releases the
+responses it takes in the order it took them, each exactly once, and never
+before its frame's verdict. The checker counts the responses taken
+(``resp_i.valid`` without ``lost_o``) and not yet released on ``head_o``, and
+follows one response at a time, picked by the free input ``track_i`` when it
+is taken. It notes how many responses are ahead of it and the verdict of its
+frame, read from the scoreboard in the capture cycle and then updated by every
+broadcast. The queue pops a response two cycles before it appears on
+``head_o``, so the checker keeps the verdict of the last two cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Holds
+   * - ``a_no_extra``
+     - ``head_o.valid`` only while a taken response is still out
+   * - ``a_in_order``
+     - the followed response leaves after exactly the responses taken before
+       it, with its kind, frame ID, order ID, price, size and leaves unchanged
+   * - ``a_resolved``
+     - its frame was resolved when the queue popped it
+   * - ``a_same_verdict``
+     - ``head_bad_o`` is set exactly when that verdict was bad
+   * - ``a_progress``
+     - once every response ahead of it has left and its frame is resolved, it
+       leaves within two cycles
+
+Together they state that nothing is lost, duplicated or reordered between
+capture and release, apart from the responses reported on ``lost_o``, and
+that a response waits for its verdict. The risk gate takes a response into
+its order table only in its judging cycle, and ``lpt_risk_resp_props`` asserts
+that ``applied_o`` (a fill or close taking effect) and an applied or overfill
+outcome on ``resp_rec_o`` come only from a head response whose
+``head_bad_o`` was clear. That proof (``record``) leaves the queue's outputs
+free, so it holds for any response the queue releases.
+
+The wrapper builds the scoreboard from the broadcasts as the receive MAC
+does, with the ID fields and ``good`` zero while their flag is low. Two
+assumptions describe the MAC. A verdict (``done``) is broadcast only for a
+frame that is pending. A response never names a frame whose ``start`` is
+broadcast in its capture cycle, because a response comes from the payload of
+a frame that started earlier and the MAC gives an ID to a new frame only 16
+frames later. Without the second one the queue puts such a response into the
+group of the earlier frame with the same ID, which can only happen in the
+proof.
+
+The unbounded proof (``queue``, abc pdr) uses a queue of two entries and two
+frame groups (``Depth`` and ``NumFrameGroups`` set to 2). The queue stores the
+order ID, price, size and leaves without looking at them, so one bit of each
+tells responses apart as well as all of them, and the proof holds the other
+bits at zero. With four entries pdr had not converged after 15 minutes with
+the bits held so, nor after 7 minutes with every bit free. The task ``queue_wide`` checks the same assertions with four
+entries, four groups and every bit free for 10 steps, which holds a full queue
+(first at step 5) and its first release. The cover ``c_out_after_full`` of the
+task ``reach`` releases the followed response after the two-entry queue was
+full at step 6. On a copy of the queue whose ``head_o.frame_id`` has its
+lowest bit inverted, ``queue_wide`` fails ``a_in_order`` at step 4.
 
 Coverage
 --------
