@@ -272,18 +272,34 @@ The 20 steps of ``checks`` hold ten cycles with passed orders (steps 10 to
 19).
 
 The task ``state`` asserts at every step that the unit's open quantities,
-positions, limits, order table flags, remaining quantities of open entries,
-pending releases and the response on its way to the totals equal those of
-the checker (``a_same_*``), and that the contract slots above the build's
+positions, limits, staged release ID, order table flags, entry counters,
+remaining quantities of open entries, pending releases and the response on its
+way to the totals equal those of the checker, and that a decoded register
+write still matches its held request (``a_same_*``), and that the contract slots above the build's
 contracts stay zero. They need the unit's internal state, which the checker
 module does not see at the ports, so they and the cover exist in the wrapper
 only and have no concurrent form. The proof script connects the wrapper's
 copies of that state after flattening, because a hierarchical name cannot
-cross the two reads. These assertions are also the invariants of an
-induction proof of the limit. That proof (``mode prove``, depth 2 and 3, with
-both yices and bitwuzla) did not finish within 20 minutes and is not run.
-Step 13 of ``limit`` was still unsolved after 9 minutes with bitwuzla, and
-abc bmc3 had not finished step 12 after 8 minutes.
+cross the two reads.
+
+The same assertions are the strengthening invariants of an induction proof of
+``a_limit_kept`` and ``a_entry_free`` (smtbmc with bitwuzla, ``mode prove``,
+depth 3, the full table of 64 entries, with no bound on the entries of
+responses and releases). The first attempt, with the invariants above, failed
+after 7 minutes on an induction counterexample in which the unit and the
+checker held different staged halves of a release ID, so the unit released an
+entry that the checker kept. The second attempt added the staged ID
+(``a_same_registers``), the entry counters (``a_same_counters``), the match of
+a pending host release and the decoded register write held for its
+acknowledge (``a_same_write``). It passed the base case and had not finished
+the first induction step when it was stopped after 40 minutes, so the
+induction is not run and the limit is proved to 13 steps only. The missing
+step is the induction over the open quantities and positions of both contracts
+and sides, with the release, fill, close and order of one cycle applied in the
+unit and in the checker. The bounded proof does not reach a full order table,
+an order filled and closed, or a reused entry: the table has 64 entries, and
+its size is a package constant rather than a parameter, so a smaller table
+cannot be built for the proof without a change to the RTL.
 
 Order transmitter
 -----------------
