@@ -469,13 +469,17 @@ Limitations
 
 * The risk gate and order transmitter proofs are bounded, and their depths
   are those of the results table. The risk gate bounds reach only the first
-  one or two cycles in which an order can pass, so the open quantity and the
-  order table are not exercised by the proof.
+  three orders, so a full order table, a reused entry and the open quantity
+  of many orders are not exercised by the proof, and the induction that
+  would cover them does not finish.
+* The order table keeps its 64 entries in every proof, because its size is
+  not a parameter.
+* The unbounded response queue proof has two entries, two frame groups and
+  one bit of each stored field. Four entries with every bit free are checked
+  for 10 steps only.
 * The lookup proof leaves the bank read data free, so it says nothing about
   which slot is returned.
 * The order transmitter property is checked on the report flag, not on the
   CRC bits of the blocks on ``tx_block_o``.
 * The risk gate proof does not cover the token bucket, and its quantities
   are below 256.
-* The order transmitter proof keeps the template at its reset contents.
-* The checker modules run in no simulation yet.
