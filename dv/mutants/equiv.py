@@ -147,6 +147,9 @@ def main():
                 proofs.append((fields[0], builds, context))
     if args.only:
         proofs = [proof for proof in proofs if proof[0] in args.only.split(",")]
+        if not proofs:
+            print(f"none of {args.only} is listed in {args.list}")
+            return
     if not proofs:
         sys.exit(f"no proof selected from {args.list}")
 
