@@ -1050,6 +1050,35 @@
     acc_read_all();
   endtask
 
+  // the fresh flags start clear, so the first reload of a row after reset is taken
+  task automatic test_fresh_reset();
+    wait_ready();
+    build(2, 0);
+    for (int l = 0; l < Lanes; l++) begin
+      entry_t entry;
+      int members[4];
+      int skips;
+      add_constituent(l, 1, 0);
+      flush_buckets(l);
+      entry = constituents[l][constituents[l].size() - 1];
+      members = host_member[l][entry.slot];
+      est_record(l, entry.slot, host_record[l][entry.slot], members);
+      for (int j = 0; j < 4; j++) begin
+        if (members[j][31]) begin
+          est_weight(l, entry.slot, int'(members[j][18:16]), 0, random_weight());
+          est_weight(l, entry.slot, int'(members[j][18:16]), 1, random_weight());
+        end
+      end
+      skips = exp_skips[l];
+      est_price(l, entry.slot, random_price(), 1);
+      wait_quiet();
+      if (exp_skips[l] != skips) fail("first reload of an unwritten row skipped by the reference");
+      slot_read(l, entry.slot);
+    end
+    check_counters();
+    acc_read_all();
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "smoke": test_smoke();
@@ -1068,6 +1097,7 @@
       "random": test_random();
       "epoch_wrap": test_epoch_wrap();
       "weight_bound": test_weight_bound();
+      "fresh_reset": test_fresh_reset();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
