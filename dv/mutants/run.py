@@ -21,6 +21,7 @@ SELECTORS = {
     "test-feed-decoder": "FD_TESTS",
     "test-index-est": "INDEX_EST_ONLY",
     "test-order-tx": "ORDER_TX_TEST",
+    "test-kalman": "KALMAN_SEEDS",
 }
 
 # The order transmitter target names each run on its summary line ("seed1: order_tx: 1 passed,
