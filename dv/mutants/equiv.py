@@ -81,16 +81,23 @@ def prove(row, defines, folder, jobs, timeout, context):
     with open(config, "w") as handle:
         for side in ("gold", "gate"):
             handle.write(f"[{side}]\n")
-            handle.write(f"read_slang --ignore-assertions {flags} --top {top} "
+            keep = "--keep-hierarchy " if "blackbox" in context else ""
+            handle.write(f"read_slang --ignore-assertions {keep}{flags} --top {top} "
                          + " ".join(f"{side}/{name}" for name in files) + "\n")
-            handle.write(f"prep -flatten -top {top}\n\n" if "list" in context
-                         else f"prep -top {top}\n\n")
+            if "blackbox" in context:
+                # unchanged submodules stay cells, which the proof matches by name
+                handle.write("blackbox " + " ".join(f"{name}*" for name in context["blackbox"].split(","))
+                             + f"\nprep -top {top}\n\n")
+            elif "list" in context:
+                handle.write(f"prep -flatten -top {top}\n\n")
+            else:
+                handle.write(f"prep -top {top}\n\n")
         # the changed signal differs inside the module by design, so it is left to the partitions
         # around it instead of being matched by name, and so are the signals that a proof in the
         # enclosing unit needs in one partition
         target = re.match(r"^\s*(?:\w+\s*:\s*)?(?:assign\s+)?([A-Za-z_]\w*)", row["old"])
         unmatched = context["nomatch"].split(",") if "nomatch" in context else []
-        if target and "list" not in context:
+        if target and ("list" not in context or "blackbox" in context):
             unmatched.append(target.group(1))
         kept = context["match"].split(",") if "match" in context else []
         if unmatched:
@@ -142,7 +149,7 @@ def main():
             fields = line.split("#")[0].split()
             if fields:
                 context = dict(field.split("=", 1) for field in fields[1:] if "=" in field
-                               and field.split("=", 1)[0] in ("top", "list", "match", "nomatch"))
+                               and field.split("=", 1)[0] in ("top", "list", "match", "nomatch", "blackbox"))
                 builds = [field for field in fields[1:] if field.split("=", 1)[0] not in context]
                 proofs.append((fields[0], builds, context))
     if args.only:

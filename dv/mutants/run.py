@@ -288,7 +288,7 @@ def main():
                     continue
                 record = os.path.join(build, "equiv", f"{fields[0]}.proved")
                 builds = " ".join([field for field in fields[1:]
-                                   if field.split("=", 1)[0] not in ("top", "list", "match", "nomatch")]
+                                   if field.split("=", 1)[0] not in ("top", "list", "match", "nomatch", "blackbox")]
                                   or ["default"])
                 source = next((row["file"] for row in rows if row["id"] == fields[0]), None)
                 expected = [builds, equiv.source_digest(root, source)] if source else None
