@@ -39,7 +39,13 @@ rows m44 to m51 were appended by two more draws of the same kind restricted to
 those units' files (``--files`` with a list of ``lpt_order_tx.sv`` and
 ``lpt_tx_*.sv``, then of ``lpt_risk_gate.sv``, ``lpt_risk_regs.sv``,
 ``lpt_risk_resp.sv`` and ``lpt_resp_queue.sv``, two control and two data lines
-each). The generated seed table of the filter is left out of every draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
+each). Those two draws read their lines from commit 112e994.
+Rows m52 to m59 were appended by ``draw.py --new-since 112e994 --add-control 4
+--add-data 4``, which read its lines from commit 49860b2, the merge of the new
+filter engine (``lpt_kalman_engine.sv``, ``lpt_kalman_mul.sv`` and
+``lpt_kalman_recip.sv``), the estimator's fresh flags and the host release by
+client order ID. Its pool of 223 lines held no session, response or host frame
+line, because none of those had changed since 112e994. The generated seed table of the filter is left out of every draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
 line that now holds the old text, and a row whose text is gone would leave the
 table.
 
@@ -232,11 +238,14 @@ Results
 -------
 
 The results below were produced by ``make mutants`` (which runs ``make
-mutants-equiv`` first) on the sources with rows m01 to m43, and by the same
-runner with ``--only`` for rows m44 to m51 on the sources that added them.
-Of the 49 rows, 45 are killed, two survive and are proved equivalent, and two
-survive and are waived, so ``make mutants`` passes. Every test named in the
-table passes on the unchanged design.
+mutants-equiv`` first) on the sources with rows m01 to m43, by the same
+runner with ``--only`` for rows m44 to m51 on the sources that added them, and
+by ``make mutants MUTANTS_ONLY=m52,...,m59 MUTANTS_JOBS=3`` for rows m52 to
+m59 on commit 10b45c9, with the probes and proofs described below. Rows m01 to
+m51 were not run again on the merged sources. Of the 57 rows, 52 are
+killed, three survive and are proved equivalent, and two survive and are
+waived. Every test named in the table passed on the unchanged design when its
+rows were run.
 
 .. csv-table:: Results of the mutant run
    :header: Mutant, Unit, Class, Test, Outcome
@@ -290,8 +299,16 @@ table passes on the unchanged design.
    ``m49``, risk_gate, control, ``tb-test review_dr6_response_queue``, killed
    ``m50``, risk_gate, data, ``tb-test session_bad_frames``, killed
    ``m51``, risk_gate, data, ``tb-test session_done_cancel_reject``, killed
+   ``m52``, index_est, control, ``test-index-est fresh_reset``, killed
+   ``m53``, index_est, control, ``test-index-est random``, killed
+   ``m54``, index_est, control, ``test-index-est random``, killed
+   ``m55``, kalman, data, ``tb-test kalman_random``, killed
+   ``m56``, kalman, data, ``tb-test kalman_random``, killed
+   ``m57``, kalman, data, ``tb-test kalman_random``, killed
+   ``m58``, kalman, control, ``tb-test kalman_random``, survived (proved equivalent)
+   ``m59``, kalman, data, ``test-kalman``, killed
 
-Two mutants survive their test and are proved equivalent.
+Three mutants survive their test and are proved equivalent.
 
 * ``m05`` leaves ``op_q.valid`` set when a lane accepts the operation. The bit
   is read only while ``state_q`` is ``StOffer``, every entry into ``StOffer``
@@ -302,6 +319,12 @@ Two mutants survive their test and are proved equivalent.
   follows overwrites every built contract, and the priority encoder reads
   only the built contracts, so the extra bits are never used. The proof
   covers builds of 1, 2 and 8 contracts.
+* ``m58`` is described below. Its proof covers the default build and took
+  1 minute.
+
+The proof of ``m05`` was repeated after the strategy order changed and still
+holds (5 minutes). That of ``m10`` was not repeated: its first build had
+settled 750 of about 5,000 partitions after 4 minutes when it was stopped.
 
 Two mutants are waived, the most the table allows, each with the reason in
 its ``waiver`` column.
@@ -331,6 +354,25 @@ the TCP checksum rows name ``session_bad_frames``, the frame ID row names
 ``session_registers``, which was written for them after they first survived.
 Row m33 names ``orders_directed``, whose order reports use the changed record
 end, after it survived ``event_queue_full``.
+
+Three of the rows m52 to m59 survived the test chosen at the draw.
+
+* ``m52`` resets the estimator's fresh flags to one instead of zero, so the
+  first reload of a constituent row after reset is skipped. It survived
+  ``test-index-est random``, whose set-up writes every price row before its
+  first reload. The new test ``fresh_reset`` loads a constituent without a
+  price write and reloads it, and the reference keeps the reload, so the price
+  read back and the skip counter differ from the mutant's.
+* ``m59`` zeroes the left-shifted product of the filter engine, which is used
+  only for a negative shift, given by the two gain steps for a large
+  normalization shift. It survived ``kalman_random`` and is killed by the
+  filter's unit testbench (``test-kalman``, three seeds), which the table now
+  names.
+* ``m58`` takes the left shift also for a shift of zero, where both branches
+  give the product unchanged. It survived ``kalman_random`` and
+  ``test-kalman`` and is proved equivalent. The engine holds the multiplier
+  and the reciprocal, so its proof reads them too and keeps them as black
+  boxes, which they can be because the change does not reach them.
 
 Further transmitter mutants
 ---------------------------
@@ -382,4 +424,11 @@ set while ``cur_host_q`` is, and both follow the same start, so the pad limit
 of a host frame is never read. ``x38`` also loads the FCS tail on data beats,
 but the tail is read only by the terminate block, which always follows the
 beat that carries the FCS and loaded it there. Both are therefore equivalent
-only within the transmitter, and no test can kill them.
+only within the transmitter, and no test can kill them. Their proofs read the
+whole transmitter, flattened, with the signals that carry the sequence left
+unmatched. The proof of ``x32`` was stopped by its 15-minute limit with about
+170 of some thousands of partitions settled, all of them equal, and a second
+form with only the ports matched was refused by eqy. The proof of ``x38`` was
+not run. Both rows stay open
+(``make`` has no target for this set, and ``run.py`` on its table fails on
+them).
