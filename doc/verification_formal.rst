@@ -67,12 +67,14 @@ one as soon as it is free.
 The feed decoder and the filter have no proved property, so their
 testbenches bind no checker. With the checkers bound, every test of
 ``make tb-test`` (96 runs), ``make test-order-tx`` (5 runs of 35 tests) and
-``make test-index-est`` (45 runs) passed on the design before the host
-release by client order ID. On the current design, ``orders_directed``,
-``orders_random``, ``orders_dense``, ``session_open``,
-``review_dr11_allocation``, ``trading_risk_limits``,
-``session_done_cancel_reject``, ``session_bad_frames`` and
-``review_dr6_response_queue`` were run and passed.
+``make test-index-est`` (45 runs) passed on the design before the host release
+by client order ID and the new filter engine. On the current design the
+top-level tests ``orders_directed`` (two runs), ``orders_random``,
+``orders_dense``, ``review_dr11_allocation``, ``trading_risk_limits``,
+``session_done_cancel_reject``, ``session_bad_frames``,
+``review_dr6_response_queue``, ``session_open`` and ``kalman_random`` (three
+runs), and the index estimator tests ``random`` (six runs) and
+``fresh_reset`` were run and passed. The other tests were not run on it.
 
 Results
 -------
