@@ -85,8 +85,10 @@ status other than a pass, including an error, a time-out (``FORMAL_TIMEOUT``,
 1,800 s per file) or an unknown result. A bounded proof covers every trace of
 the stated number of cycles from reset and nothing beyond it.
 
-The times are wall-clock times of each task, measured while other jobs
-loaded the machine, with at most two tasks of a file at once.
+The times are the wall-clock times of each task in one run of
+``make -j3 formal``, which took 14.6 minutes in all, on a machine shared with
+other jobs. The tasks share the three job slots, so a time includes any wait
+for a free slot.
 
 .. list-table::
    :header-rows: 1
@@ -108,56 +110,56 @@ loaded the machine, with at most two tasks of a file at once.
        ``a_size_kept``, ``a_collar_kept``
      - smtbmc bitwuzla
      - bounded, 20 steps
-     - 6.3 min
+     - 7.1 min
      - no counterexample
    * - ``risk_gate`` ``limit``
      - ``a_limit_kept``, ``a_entry_free``
      - smtbmc bitwuzla
      - bounded, 13 steps
-     - 3.6 min
+     - 4.3 min
      - no counterexample
    * - ``risk_gate`` ``state``
      - ``a_same_*``, ``a_unused_contract``
      - smtbmc bitwuzla
      - bounded, 13 steps
-     - 13.5 min
+     - 14.6 min
      - no counterexample
    * - ``risk_gate`` ``reach``
      - ``c_order_after_fill`` (cover)
      - smtbmc bitwuzla
      - bounded, 13 steps
-     - 9.4 min
+     - 9.5 min
      - reached at step 12
    * - ``order_tx``
      - ``a_bad_trigger_poisons``, ``a_pending_trigger_poisons``
      - abc bmc3
      - bounded, 26 steps
-     - 14.4 min
+     - 7.4 min
      - no counterexample
    * - ``resp_queue`` ``queue``
      - ``a_no_extra``, ``a_in_order``, ``a_resolved``, ``a_same_verdict``,
        ``a_progress`` (two entries)
      - abc pdr
      - unbounded
-     - 5.6 min
+     - 1.3 min
      - proved
    * - ``resp_queue`` ``queue_wide``
      - the same (four entries)
      - abc bmc3
      - bounded, 10 steps
-     - 1.4 min
+     - 1.5 min
      - no counterexample
    * - ``resp_queue`` ``record``
      - ``a_applied_good``, ``a_record_good``
      - abc pdr
      - unbounded
-     - 7 s
+     - 1.5 min
      - proved
    * - ``resp_queue`` ``reach``
      - ``c_out_after_full`` (cover)
      - smtbmc bitwuzla
      - bounded, 12 steps
-     - 17 s
+     - 1.5 min
      - reached at step 6
 
 Instrument lookup
