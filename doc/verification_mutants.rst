@@ -241,7 +241,9 @@ The results below were produced by ``make mutants`` (which runs ``make
 mutants-equiv`` first) on the sources with rows m01 to m43, by the same
 runner with ``--only`` for rows m44 to m51 on the sources that added them, and
 by ``make mutants MUTANTS_ONLY=m52,...,m59 MUTANTS_JOBS=3`` for rows m52 to
-m59 on commit 10b45c9, with the probes and proofs described below. Rows m01 to
+m59 on commit a76bce8, which passes (seven killed, one proved equivalent).
+That commit holds the same filter, estimator and risk gate sources as the
+draw, because the two branches had not changed since. Rows m01 to
 m51 were not run again on the merged sources. Of the 57 rows, 52 are
 killed, three survive and are proved equivalent, and two survive and are
 waived. Every test named in the table passed on the unchanged design when its
