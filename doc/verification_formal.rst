@@ -26,7 +26,8 @@ Every property is written twice:
 * as an immediate assertion in the formal wrapper (``dv/formal/*_formal.sv``),
   which instantiates the unit, drives its inputs and holds the assumptions,
 * as concurrent SVA in a checker module (``dv/formal/*_props.sv``) that takes
-  the unit's ports as inputs.
+  the unit's ports as inputs (``lpt_risk_resp_props`` also takes the head of
+  the response queue inside ``lpt_risk_resp``).
 
 Where a property needs state of its own (register values, the order table, the
 verdict of a trigger), that state is built from the ports in the checker

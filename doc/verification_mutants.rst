@@ -392,9 +392,7 @@ and without the lines that already have a row in the table::
 The draw read its lines from commit 276edee, and the set was committed before
 it was run. Its 30 control and 30 data rows keep their own ids (``x01`` to
 ``x60``) and their test column names the whole order transmitter testbench
-(``test-order-tx``, all 35 tests in five runs), which judged each row:
-
-.. code-block:: none
+(``test-order-tx``, all 35 tests in five runs), which judged each row::
 
    python3 dv/mutants/run.py --table dv/mutants/order_tx_extra/mutants.csv \
      --build $(BUILD)/mutants_tx
