@@ -74,8 +74,9 @@ top-level tests ``orders_directed`` (two runs), ``orders_random``,
 ``orders_dense``, ``review_dr11_allocation``, ``trading_risk_limits``,
 ``session_done_cancel_reject``, ``session_bad_frames``,
 ``review_dr6_response_queue``, ``session_open`` and ``kalman_random`` (three
-runs), and the index estimator tests ``random`` (six runs) and
-``fresh_reset`` were run and passed. The other tests were not run on it.
+runs), and every run of ``make test-order-tx`` (5 runs of 35 tests) and
+``make test-index-est`` (48 runs) were run and passed. The other top-level
+tests were not run on it.
 
 Results
 -------
