@@ -39,7 +39,13 @@ rows m44 to m51 were appended by two more draws of the same kind restricted to
 those units' files (``--files`` with a list of ``lpt_order_tx.sv`` and
 ``lpt_tx_*.sv``, then of ``lpt_risk_gate.sv``, ``lpt_risk_regs.sv``,
 ``lpt_risk_resp.sv`` and ``lpt_resp_queue.sv``, two control and two data lines
-each). The generated seed table of the filter is left out of every draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
+each). Those two draws read their lines from commit 112e994.
+Rows m52 to m59 were appended by ``draw.py --new-since 112e994 --add-control 4
+--add-data 4``, which read its lines from commit 49860b2, the merge of the new
+filter engine (``lpt_kalman_engine.sv``, ``lpt_kalman_mul.sv`` and
+``lpt_kalman_recip.sv``), the estimator's fresh flags and the host release by
+client order ID. Its pool of 223 lines held no session, response or host frame
+line, because none of those had changed since 112e994. The generated seed table of the filter is left out of every draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
 line that now holds the old text, and a row whose text is gone would leave the
 table.
 
@@ -206,24 +212,42 @@ Equivalent mutants
 ``make mutants-equiv`` runs ``dv/mutants/equiv.py``, which proves the rows
 listed in ``dv/mutants/equivalent.txt`` equivalent to the unchanged module
 with eqy, once for every build given there. The proof reads the packages and
-the one module. The assertion section of the module is removed, because the
-reader takes no concurrent assertions. The changed signal is left unmatched,
-so only the module outputs and the registers matched by name must agree. The
-default parameter ``Cfg`` is replaced by ``BuildCfg`` on both sides so that the
-build defines reach the module. A proof that fails, times out or cannot read
-the module leaves the row open, and ``make mutants`` accepts a survivor as
-equivalent only when the proof of every listed build is recorded in
-``$(BUILD)/mutants/equiv``.
+the one module, with its concurrent assertions left out, because the reader
+takes none. The changed signal is left unmatched, so only the module outputs
+and the registers matched by name must agree. The default parameter ``Cfg``
+is replaced by ``BuildCfg`` on both sides so that the build defines reach the
+module. Each partition is tried with the SAT-based induction of depth 5,
+stopped after 60 s, and then with abc pdr. The induction settles most
+partitions fastest, but had not settled the CRC of the encoder after
+10 minutes, which structural hashing in pdr settles at once.
+
+Some mutants differ from the unchanged module only under an input sequence
+that the enclosing unit never produces. Such a row names the unit in its line
+of the list (``top=``), the file list to read (``list=``) and the signals to
+leave unmatched (``nomatch=``), and the proof then reads the whole unit,
+flattened, with the changed module in it. The unmatched signals are those
+that carry the sequence, so that one partition holds both the cause and the
+changed line.
+
+A proof that fails, times out or cannot read the module leaves the row open.
+A time-out stops every solver of the proof. ``make mutants`` accepts a
+survivor as equivalent only when the proof of every listed build is recorded
+in ``$(BUILD)/mutants/equiv``.
 
 Results
 -------
 
 The results below were produced by ``make mutants`` (which runs ``make
-mutants-equiv`` first) on the sources with rows m01 to m43, and by the same
-runner with ``--only`` for rows m44 to m51 on the sources that added them.
-Of the 49 rows, 45 are killed, two survive and are proved equivalent, and two
-survive and are waived, so ``make mutants`` passes. Every test named in the
-table passes on the unchanged design.
+mutants-equiv`` first) on the sources with rows m01 to m43, by the same
+runner with ``--only`` for rows m44 to m51 on the sources that added them, and
+by ``make mutants MUTANTS_ONLY=m52,...,m59 MUTANTS_JOBS=3`` for rows m52 to
+m59 on commit a76bce8, which passes (seven killed, one proved equivalent).
+That commit holds the same filter, estimator and risk gate sources as the
+draw, because the two branches had not changed since. Rows m01 to
+m51 were not run again on the merged sources. Of the 57 rows, 52 are
+killed, three survive and are proved equivalent, and two survive and are
+waived. Every test named in the table passed on the unchanged design when its
+rows were run.
 
 .. csv-table:: Results of the mutant run
    :header: Mutant, Unit, Class, Test, Outcome
@@ -277,8 +301,16 @@ table passes on the unchanged design.
    ``m49``, risk_gate, control, ``tb-test review_dr6_response_queue``, killed
    ``m50``, risk_gate, data, ``tb-test session_bad_frames``, killed
    ``m51``, risk_gate, data, ``tb-test session_done_cancel_reject``, killed
+   ``m52``, index_est, control, ``test-index-est fresh_reset``, killed
+   ``m53``, index_est, control, ``test-index-est random``, killed
+   ``m54``, index_est, control, ``test-index-est random``, killed
+   ``m55``, kalman, data, ``tb-test kalman_random``, killed
+   ``m56``, kalman, data, ``tb-test kalman_random``, killed
+   ``m57``, kalman, data, ``tb-test kalman_random``, killed
+   ``m58``, kalman, control, ``tb-test kalman_random``, survived (proved equivalent)
+   ``m59``, kalman, data, ``test-kalman``, killed
 
-Two mutants survive their test and are proved equivalent.
+Three mutants survive their test and are proved equivalent.
 
 * ``m05`` leaves ``op_q.valid`` set when a lane accepts the operation. The bit
   is read only while ``state_q`` is ``StOffer``, every entry into ``StOffer``
@@ -289,6 +321,12 @@ Two mutants survive their test and are proved equivalent.
   follows overwrites every built contract, and the priority encoder reads
   only the built contracts, so the extra bits are never used. The proof
   covers builds of 1, 2 and 8 contracts.
+* ``m58`` is described below. Its proof covers the default build and took
+  1 minute.
+
+The proof of ``m05`` was repeated after the strategy order changed and still
+holds (5 minutes). That of ``m10`` was not repeated: its first build had
+settled 750 of about 5,000 partitions after 4 minutes when it was stopped.
 
 Two mutants are waived, the most the table allows, each with the reason in
 its ``waiver`` column.
@@ -318,3 +356,79 @@ the TCP checksum rows name ``session_bad_frames``, the frame ID row names
 ``session_registers``, which was written for them after they first survived.
 Row m33 names ``orders_directed``, whose order reports use the changed record
 end, after it survived ``event_queue_full``.
+
+Three of the rows m52 to m59 survived the test chosen at the draw.
+
+* ``m52`` resets the estimator's fresh flags to one instead of zero, so the
+  first reload of a constituent row after reset is skipped. It survived
+  ``test-index-est random``, whose set-up writes every price row before its
+  first reload. The new test ``fresh_reset`` loads a constituent without a
+  price write and reloads it, and the reference keeps the reload, so the price
+  read back and the skip counter differ from the mutant's.
+* ``m59`` zeroes the left-shifted product of the filter engine, which is used
+  only for a negative shift, given by the two gain steps for a large
+  normalization shift. It survived ``kalman_random`` and is killed by the
+  filter's unit testbench (``test-kalman``, three seeds), which the table now
+  names.
+* ``m58`` takes the left shift also for a shift of zero, where both branches
+  give the product unchanged. It survived ``kalman_random`` and
+  ``test-kalman`` and is proved equivalent. The engine holds the multiplier
+  and the reciprocal, so its proof reads them too and keeps them as black
+  boxes, which they can be because the change does not reach them.
+
+Further transmitter mutants
+---------------------------
+
+A blind draw of 60 further one-line faults in the order transmitter, outside
+the table, was once made and left seven alive, but those faults were not
+recorded. A fresh set of 60 was therefore drawn the same way, with the fixed
+seed, from the transmitter's own files (``dv/mutants/order_tx_extra/files.f``)
+and without the lines that already have a row in the table::
+
+   draw.py --files dv/mutants/order_tx_extra/files.f --count 60 \
+     --exclude dv/mutants/mutants.csv --prefix x \
+     --table dv/mutants/order_tx_extra/mutants.csv
+
+The draw read its lines from commit 276edee, and the set was committed before
+it was run. Its 30 control and 30 data rows keep their own ids (``x01`` to
+``x60``) and their test column names the whole order transmitter testbench
+(``test-order-tx``, all 35 tests in five runs), which judged each row::
+
+   python3 dv/mutants/run.py --table dv/mutants/order_tx_extra/mutants.csv \
+     --build $(BUILD)/mutants_tx
+
+Of the 60 rows, 56 are killed, one does not build (``x19``, a constant
+assigned to an enum field) and three survive. Each survivor is judged below.
+
+.. list-table:: Survivors of the further transmitter draw
+   :header-rows: 1
+
+   * - Mutant
+     - Change
+     - Outcome
+   * - ``x32``
+     - ``lpt_tx_frame.sv`` line 255, ``pad_max_q <= '0`` to ``'1`` at the start
+       of a host frame
+     - survived, equivalence not proved
+   * - ``x37``
+     - ``lpt_tx_pcs.sv`` line 67, ``fcs_lane_i - 3'd4`` to ``+ 3'd4``
+     - proved equivalent (``lpt_tx_pcs`` alone)
+   * - ``x38``
+     - ``lpt_tx_pcs.sv`` line 117, ``beat_valid_i && beat_fcs_i`` to ``||``
+     - survived, equivalence not proved
+
+``x37`` changes a 3-bit sum, in which adding 4 and subtracting 4 give the
+same value. ``x32`` lets a host frame pad up to 255 beats while its verdict is
+missing, but a host frame never waits for a verdict: ``flight_resolved`` is
+set while ``cur_host_q`` is, and both follow the same start, so the pad limit
+of a host frame is never read. ``x38`` also loads the FCS tail on data beats,
+but the tail is read only by the terminate block, which always follows the
+beat that carries the FCS and loaded it there. Both are therefore equivalent
+only within the transmitter, and no test can kill them. Their proofs read the
+whole transmitter, flattened, with the signals that carry the sequence left
+unmatched. The proof of ``x32`` was stopped by its 15-minute limit with about
+170 of some thousands of partitions settled, all of them equal, and a second
+form with only the ports matched was refused by eqy. The proof of ``x38`` was
+not run. Both rows stay open
+(``make`` has no target for this set, and ``run.py`` on its table fails on
+them).

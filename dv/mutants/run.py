@@ -21,6 +21,7 @@ SELECTORS = {
     "test-feed-decoder": "FD_TESTS",
     "test-index-est": "INDEX_EST_ONLY",
     "test-order-tx": "ORDER_TX_TEST",
+    "test-kalman": "KALMAN_SEEDS",
 }
 
 # The order transmitter target names each run on its summary line ("seed1: order_tx: 1 passed,
@@ -286,7 +287,9 @@ def main():
                 if not fields or fields[0] not in {result["id"] for result in results}:
                     continue
                 record = os.path.join(build, "equiv", f"{fields[0]}.proved")
-                builds = " ".join(fields[1:] or ["default"])
+                builds = " ".join([field for field in fields[1:]
+                                   if field.split("=", 1)[0] not in ("top", "list", "match", "nomatch", "blackbox")]
+                                  or ["default"])
                 source = next((row["file"] for row in rows if row["id"] == fields[0]), None)
                 expected = [builds, equiv.source_digest(root, source)] if source else None
                 if expected and os.path.exists(record) and open(record).read().split("\n")[:2] == expected:
