@@ -26,3 +26,22 @@ synth_units_run = $(SYNTHESIS) --top $(2) $(foreach lib,$(3),--lib $(lib)) $(for
 TB_SIM = $(SIMULATOR) sim
 TB_TOP_FLAG = --top
 TB_SIM_RANDOM = $(SIMULATOR) sim --seed $(1) --two-state=random:$(1) --two-state-module lpt_top
+
+# layout: the flow's OpenROAD executable
+ROUTER_EXE = $(shell command -v $(ROUTER))
+
+# $(call synth_stages_run,file list,top,libraries,dont-use patterns,sdc,netlist,cell report,stages folder)
+# as synth_run, keeping the inner stages that guide the equivalence check
+synth_stages_run = $(SYNTHESIS) --top $(2) $(foreach lib,$(3),--lib $(lib)) $(foreach cell,$(4),--dont-use '$(cell)') --sdc $(5) --same-polarity --threads 4 --stat $(7) --stages $(8) -o $(6) -f $(1)
+
+# cells, registers, estimated slack and latest path of a synthesis log
+synth_summary = grep -E 'FLOW-04[06]' $(1)
+
+# $(call eq_run,work folder,file list,top,netlist,stages folder,libraries)
+eq_run = tools/eq_run.sh $(1) $(2) $(3) $(4) $(5) $(6)
+
+# gate-level simulation: the cell models run without their specify blocks
+GLS_SIM_OPTIONS = -nospecify
+
+# $(call gls_xstart_run,file list,dump file): the X-start testbench on a netlist
+gls_xstart_run = $(SIMULATOR) sim -f $(1) --top tb_xstart -nospecify +ports=$(2)
