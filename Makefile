@@ -13,6 +13,7 @@ MACRO_MODELS := $(wildcard rtl/macros/*.sv)
 
 include tools/tools.mk
 include syn/asap7.mk
+include syn/pnr.mk
 
 .PHONY: all ci lint elab test test-builds doc regs help synth sweep
 

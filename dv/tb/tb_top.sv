@@ -70,9 +70,14 @@ module tb;
   logic [7:0] tkeep;
   logic irq;
 
+`ifdef TB_NETLIST
+  // a netlist is built for one configuration and takes no parameters
+  lpt_top dut (
+`else
   lpt_top #(
     .Cfg(Cfg)
   ) dut (
+`endif
     .clk             (clk),
     .rst_ni          (rst_ni),
     .rx_block_i      (rx_block),

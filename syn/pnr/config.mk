@@ -1,0 +1,49 @@
+export PLATFORM = asap7
+export DESIGN_NAME = lpt_top
+export DESIGN_NICKNAME = lpt_reduced
+
+# the netlist comes from synthesis of rtl/lpt_reduced.f
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(dir $(DESIGN_CONFIG))lpt_reduced.sdc
+
+# macros behind the memory wrappers
+export ADDITIONAL_LEFS = \
+  $(PLATFORM_DIR)/lef/fakeram7_128x64.lef \
+  $(PLATFORM_DIR)/lef/fakeram_256x64.lef \
+  $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = \
+  $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# slow and fast corners, standard cells ahead of the macros
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan and placement
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
+
+# skip timing repair at floorplan, because the reset tree is built only at
+# placement and its recovery paths miss by far until then
+export REMOVE_ABC_BUFFERS = 1
+
+# repair to a small positive slack at both corners
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 20
+export TNS_END_PERCENT = 100
+
+# worst slack of each corner and unrouted nets, for the layout check
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))report_layout.tcl
