@@ -48,6 +48,7 @@ cp -r "$stages" "$work/in/stages"
   echo "report_json: 'report.json'"
   echo "log_file: 'eqcheck.log'"
   echo "budget_wall_s: 3000"
+  echo "threads: ${EQ_THREADS:-4}"
 } > "$work/job.yaml"
 
 cd "$work"
