@@ -22,7 +22,9 @@ export ADDITIONAL_LIBS = \
   $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
   $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# a 2 um halo left 2 um channels between the register files, whose 212 pins
+# on M4 each could not all be reached there, so the halo is 10 um
+export MACRO_PLACE_HALO = 10 10
 
 # slow and fast corners, standard cells ahead of the macros
 export CORNER = WC
