@@ -136,9 +136,11 @@ Netlist checks
    * - Check
      - Make target
      - Result
-   * - routed netlist equal to the RTL of the reduced build
+   * - routed netlist of the second layout equal to the RTL of the
+       reduced build
      - ``make pnr-eq``
-     - TBD
+     - failed, no answer: the 50-minute budget ran out on 4 threads at a
+       peak of 10.9 GB, with no difference found and nothing proved
    * - ``orders_directed`` on the synthesized netlist against the C model
      - ``make gls``
      - passed: 8 orders at a latency of 29 cycles and 11 report records
@@ -146,6 +148,9 @@ Netlist checks
    * - every output known after reset, from unknown values
      - ``make gls-xstart``
      - passed: 15 output ports known in each of 256 cycles after the reset
+
+The equivalence check compares 317 output bits and 7,232 macro pins of the
+flat netlist, and needs the reduced build split unit by unit to finish.
 
 ``make gls`` runs the top-level testbench with ``TB_REDUCED`` and
 ``TB_NETLIST`` defined, the netlist, the cell models of the platform and the
