@@ -150,7 +150,7 @@ Netlist checks
      - passed: 15 output ports known in each of 256 cycles after the reset
 
 The equivalence check compares 317 output bits and 7,232 macro pins of the
-flat netlist, and needs the reduced build split unit by unit to finish.
+flat netlist. It was not tried unit by unit.
 
 ``make gls`` runs the top-level testbench with ``TB_REDUCED`` and
 ``TB_NETLIST`` defined, the netlist, the cell models of the platform and the
