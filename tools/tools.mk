@@ -33,3 +33,21 @@ TB_SIM_BATCH = SIMULATOR=$(SIMULATOR) tools/sim_batch.sh $(1) $(2) $(3) $(4) -- 
 TB_ROW_RANDOM = --seed $(1) --two-state=random:$(1) --two-state-module lpt_top
 # the reference model, compiled once into a library that each run loads
 TB_SIM_LIB = -sv_lib $(basename $(1))
+# layout: the flow's OpenROAD executable
+ROUTER_EXE = $(shell command -v $(ROUTER))
+
+# $(call synth_stages_run,file list,top,libraries,dont-use patterns,sdc,netlist,cell report,stages folder)
+# as synth_run, keeping the inner stages that guide the equivalence check
+synth_stages_run = $(SYNTHESIS) --top $(2) $(foreach lib,$(3),--lib $(lib)) $(foreach cell,$(4),--dont-use '$(cell)') --sdc $(5) --same-polarity --threads 4 --stat $(7) --stages $(8) -o $(6) -f $(1)
+
+# cells, registers, estimated slack and latest path of a synthesis log
+synth_summary = grep -E 'FLOW-04[06]' $(1)
+
+# $(call eq_run,work folder,file list,top,netlist,stages folder,libraries)
+eq_run = tools/eq_run.sh $(1) $(2) $(3) $(4) $(5) $(6)
+
+# gate-level simulation: the cell models run without their specify blocks
+GLS_SIM_OPTIONS = -nospecify
+
+# $(call gls_xstart_run,file list,dump file): the X-start testbench on a netlist
+gls_xstart_run = $(SIMULATOR) sim -f $(1) --top tb_xstart -nospecify +ports=$(2)
