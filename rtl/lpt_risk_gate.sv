@@ -74,8 +74,7 @@ module lpt_risk_gate
   logic [TokenW-1:0] tokens_value;
   logic interval_write;
   logic kill_set;
-  logic position_write;
-  logic [ContractW-1:0] position_contract;
+  logic [MaxContracts-1:0] position_write;
   logic [PosW-1:0] position_value;
   logic queue_full_clear;
 
@@ -451,7 +450,7 @@ module lpt_risk_gate
         written = position_value + delta;
         if (c >= NumContracts) begin
           position_q[c] <= '0;
-        end else if (position_write && (position_contract == ContractW'(c))) begin
+        end else if (position_write[c]) begin
           position_q[c] <= written;
         end else begin
           position_q[c] <= kept;
@@ -620,7 +619,6 @@ module lpt_risk_gate
       .release_o          (host_release),
       .release_id_o       (host_release_id),
       .position_write_o   (position_write),
-      .position_contract_o(position_contract),
       .position_value_o   (position_value),
       .queue_full_clear_o (queue_full_clear)
   );

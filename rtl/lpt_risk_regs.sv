@@ -43,8 +43,7 @@ module lpt_risk_regs
     output logic                                          interval_write_o,
     output logic                                          release_o,
     output logic [    OrderIdW-1:0]                       release_id_o,
-    output logic                                          position_write_o,
-    output logic [   ContractW-1:0]                       position_contract_o,
+    output logic [MaxContracts-1:0]                       position_write_o,
     output logic [        PosW-1:0]                       position_value_o,
     output logic                                          queue_full_clear_o
 );
@@ -325,6 +324,20 @@ module lpt_risk_regs
     end
   end
 
+  // position writes select their contract in the decode cycle, because the
+  // contract compare after the register bus was the latest path of the engine
+  logic [MaxContracts-1:0] position_select_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      position_select_q <= '0;
+    end else begin
+      for (int c = 0; c < MaxContracts; c++) begin
+        position_select_q[c] <= write_sel.pos_hi && (reg_contract == ContractW'(c));
+      end
+    end
+  end
+
   logic [31:0] release_lo_q;
 
   assign release_o = write_sel_q.release_hi;
@@ -334,8 +347,7 @@ module lpt_risk_regs
   assign interval_write_o = write_sel_q.interval;
   assign kill_set_o = write_sel_q.control && write_data_q[0] && !kill_q;
   assign queue_full_clear_o = write_sel_q.status && write_data_q[StatusQueueFull];
-  assign position_write_o = write_sel_q.pos_hi;
-  assign position_contract_o = write_contract_q;
+  assign position_write_o = position_select_q;
   assign position_value_o = {write_data_q[PosW-33:0], pos_staging_q};
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -409,5 +421,10 @@ module lpt_risk_regs
   assert property (@(posedge clk) disable iff (!rst_ni)
     (write_sel_q != '0) |-> (write_data_q == reg_req_i.wdata))
   else $error("write data changed before the acknowledge");
+  a_position_select :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (position_select_q != '0) |-> write_sel_q.pos_hi && $onehot(position_select_q)
+        && position_select_q[write_contract_q])
+  else $error("position write selects a contract other than the decoded one");
 
 endmodule
