@@ -151,6 +151,7 @@ module lpt_risk_gate_formal
   logic [11:0] unit_write_sel;
   logic [31:0] unit_write_data;
   logic [ContractW-1:0] unit_write_contract;
+  logic [MaxContracts-1:0] unit_position_select;
   logic [NumEntries-1:0] unit_open;
   logic [NumEntries-1:0] unit_in_tx;
   logic [NumEntries-1:0][SizeW-1:0] unit_qty;
@@ -249,6 +250,8 @@ module lpt_risk_gate_formal
                   && reg_req_i.addr[4:0] == 5'h04 && 32'(reg_req_i.addr[7:5]) < NumContracts)
               && unit_write_sel[0] == (write_acked && reg_req_i.addr[13:8] == 6'h01
                   && reg_req_i.addr[4:0] == 5'h08 && 32'(reg_req_i.addr[7:5]) < NumContracts));
+      a_same_position_select :
+      assert (unit_position_select == (unit_write_sel[0] ? (MaxContracts'(1) << unit_write_contract) : '0));
     end
   end
 

@@ -40,6 +40,7 @@ connect -set unit_release_lo u_dut.u_regs.release_lo_q
 connect -set unit_write_sel u_dut.u_regs.write_sel_q
 connect -set unit_write_data u_dut.u_regs.write_data_q
 connect -set unit_write_contract u_dut.u_regs.write_contract_q
+connect -set unit_position_select u_dut.u_regs.position_select_q
 connect -set model_release_lo u_props.release_lo_q
 connect -set unit_open u_dut.open_q
 connect -set unit_in_tx u_dut.in_tx_q
