@@ -6,8 +6,9 @@ reviewers who had no part in it. Each finding below came with a failing case
 worked through the plan, and each was fixed in the plan before the RTL was
 written. A second review of the plan added SR-1 to SR-5, and a review of the
 design added CR-1 to CR-4, each fixed in the specification and the RTL. A
-later review of the design added the RR findings, and the review of the
-change to the filter engine added the FR findings. The last column names
+later review of the design added the RR findings, a further review of the
+design added CR-5 to CR-10, and the review of the change to the
+filter engine added the FR findings. The last column names
 the test or run that would fail on the old behaviour. A bare name is a test of
 ``make tb-test``, and the others name their make target.
 
@@ -171,57 +172,6 @@ the test or run that would fail on the old behaviour. A bare name is a test of
      - Every decoder access is acknowledged at once. Table writes wait in a
        one-entry buffer for an idle decoder cycle.
      - ``review_cr4_write_bound``
-   * - CR-5
-     - The host's ``RELEASE`` named an order table entry. A release written
-       after a done had closed the order and a new order had taken the
-       entry released the new order's open quantity, and the position
-       limit then let through orders beyond it.
-     - high
-     - The release names the client order ID (``RELEASE_LO``,
-       ``RELEASE_HI``) and acts only when the entry's stored order counter
-       matches. A mismatch changes nothing, is counted in
-       ``RELEASE_MISMATCH`` and sends ``EvReleaseMismatch``.
-     - ``review_cr5_release_reused_entry``
-   * - CR-6
-     - The 16-bit reload epoch wraps. A price row that the feed had not
-       written for 65,535 increments matched the epoch again, its reload
-       was skipped and the index kept the old price.
-     - medium
-     - A fresh flag per price row, set by a feed update, cleared by a plain
-       price write and cleared for the whole lane by an epoch increment,
-       decides the skip. The epoch and tags only read back.
-     - ``review_cr6_epoch_wrap``, ``test-index-est`` test ``epoch_wrap``
-   * - CR-7
-     - A weight write waits for its lane's write buffer, which drains only
-       in a cycle without a read of that index's weights, and the register
-       bus and a kill write behind it wait with it. No bound was stated.
-     - medium
-     - The feed decoder's price spacing leaves a lane at least one cycle
-       without a feed update in every four, which bounds the drain and the
-       entry. The bounds of every estimator command and of a kill behind
-       them are now specified and checked.
-     - ``review_cr7_weight_write_bound``, ``test-index-est`` test
-       ``weight_bound``
-   * - CR-10
-     - The latest path of synthesis ran from the register bus address
-       through the risk gate's write decode into the position registers,
-       with 13 ps to spare.
-     - medium
-     - The risk gate decodes a write in the request's first cycle and acts
-       on the registered decode in the acknowledge cycle, so every write
-       keeps its cycle and the kill bound is unchanged.
-     - ``make synth``, ``review_cr2_kill_bound``
-   * - CR-9
-     - The testbench did not give ``m_axis_tready`` to the C model, and the
-       model let a record start during the clearing. Drops and refusals for
-       report room behind a stalled stream were not predicted, so the tests
-       that compare records kept ``tready`` high and no test reached a
-       record dropped while ``tready`` was low.
-     - medium
-     - The testbench gives ``tready`` of every cycle to the model, whose
-       queues, drop counts and report room follow it, and the model starts
-       no record before ``ready``.
-     - ``review_cr9_stream_backpressure``, ``make model-test``
    * - RR-1
      - A port-0 frame with a bad FCS and a corrupted index price ends 12
        cycles after a futures trigger on the same index. Its fault rises
@@ -292,6 +242,70 @@ the test or run that would fail on the old behaviour. A bare name is a test of
        control block with sync header 2'b01, and keep it in the first cycle
        after reset.
      - ``test-order-tx`` test ``reset_idle``, ``review_rr6_reset_idle``
+   * - CR-5
+     - The host's ``RELEASE`` named an order table entry. A release written
+       after a done had closed the order and a new order had taken the
+       entry released the new order's open quantity, and the position
+       limit then let through orders beyond it.
+     - high
+     - The release names the client order ID (``RELEASE_LO``,
+       ``RELEASE_HI``) and acts only when the entry's stored order counter
+       matches. A mismatch changes nothing, is counted in
+       ``RELEASE_MISMATCH`` and sends ``EvReleaseMismatch``.
+     - ``review_cr5_release_reused_entry``
+   * - CR-6
+     - The 16-bit reload epoch wraps. A price row that the feed had not
+       written for 65,535 increments matched the epoch again, its reload
+       was skipped and the index kept the old price.
+     - medium
+     - A fresh flag per price row, set by a feed update, cleared by a plain
+       price write and cleared for the whole lane by an epoch increment,
+       decides the skip. The epoch and tags only read back.
+     - ``review_cr6_epoch_wrap``, ``test-index-est`` test ``epoch_wrap``
+   * - CR-7
+     - A weight write waits for its lane's write buffer, which drains only
+       in a cycle without a read of that index's weights, and the register
+       bus and a kill write behind it wait with it. No bound was stated.
+     - medium
+     - The feed decoder's price spacing leaves a lane at least one cycle
+       without a feed update in every four, which bounds the drain and the
+       entry. The bounds of every estimator command and of a kill behind
+       them are now specified and checked.
+     - ``review_cr7_weight_write_bound``, ``test-index-est`` test
+       ``weight_bound``
+   * - CR-8
+     - A segment whose ``done`` never reaches the broadcast keeps its
+       response capture held, and the next segment stops the response stream
+       (cause 7). No test reached this guard, and the C model reported an
+       error there, so a fault in the halt, its event, ``RESP_STATE`` or
+       ``RESP_RESET`` on that path would have gone unseen.
+     - low
+     - The model follows the stopped stream with the specification's cycles,
+       and the test takes one ``done`` of port 2 off the broadcast to reach
+       it. The design met the specification on this path, so the RTL is
+       unchanged.
+     - ``review_cr8_stopped_responses``
+   * - CR-9
+     - The testbench did not give ``m_axis_tready`` to the C model, and the
+       model let a record start during the clearing. Drops and refusals for
+       report room behind a stalled stream were not predicted, so the tests
+       that compare records kept ``tready`` high and no test reached a
+       record dropped while ``tready`` was low.
+     - medium
+     - The testbench gives ``tready`` of every cycle to the model, whose
+       queues, drop counts and report room follow it, and the model starts
+       no record before ``ready``.
+     - ``review_cr9_stream_backpressure``, ``make model-test``
+   * - CR-10
+     - The latest path of synthesis ran from the register bus address
+       through the risk gate's write decode into the position registers,
+       with 13 ps to spare.
+     - medium
+     - The risk gate decodes a write in the request's first cycle and acts
+       on the registered decode in the acknowledge cycle, and a position
+       write also registers its contract as a one-hot select, so every write
+       keeps its cycle and the kill bound is unchanged.
+     - ``make synth``, ``review_cr2_kill_bound``, ``trading_risk_limits``
    * - FR-1
      - Long frames arrive back to back, and each frame's observation of a
        contract is taken about 30 cycles after the verdict of the one
@@ -329,15 +343,3 @@ the test or run that would fail on the old behaviour. A bare name is a test of
      - An observation waits for the verdicts of every frame pending at its
        decision, and none is taken while a fault blocks the contract.
      - ``review_fr4_bad_cash``
-   * - CR-8
-     - A segment whose ``done`` never reaches the broadcast keeps its
-       response capture held, and the next segment stops the response stream
-       (cause 7). No test reached this guard, and the C model reported an
-       error there, so a fault in the halt, its event, ``RESP_STATE`` or
-       ``RESP_RESET`` on that path would have gone unseen.
-     - low
-     - The model follows the stopped stream with the specification's cycles,
-       and the test takes one ``done`` of port 2 off the broadcast to reach
-       it. The design met the specification on this path, so the RTL is
-       unchanged.
-     - ``review_cr8_stopped_responses``
