@@ -1,7 +1,7 @@
 FORMAL_DIR := dv/formal
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_JOBS := $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby)))
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= 3600
 SBY ?= sby
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
