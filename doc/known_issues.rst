@@ -2,22 +2,53 @@ Known issues
 ============
 
 Each entry is a feature not built yet, a target not met or not measured, or a
-weakness found by a test, a probe or by reasoning. No test in the suite fails
-at present.
+weakness found by a test, a probe or by reasoning. No test of ``make ci``
+fails at present.
 
-Features not built yet
-----------------------
+Targets not met
+---------------
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - Feature
+   * - Item
      - State
    * - layout
-     - There is no ``make pnr`` yet, so no layout, no equivalence check of a
-       routed netlist and no gate-level run has been done. Timing is the
-       synthesis estimate of ``make synth`` only.
+     - ``make pnr`` fails after two layouts of the reduced build. Detailed
+       routing leaves 592 DRC violations (717 in the first layout) within
+       about 60 um of the ``fakeregfile_128x64`` macros at the top edge of the
+       die, mostly on M4, where each macro has 212 pins along one 33.6 um
+       side. The final report stops at parasitic extraction on the shorts, so
+       no GDS is written and the check fails on the missing figures. Timing
+       closes at both corners with parasitics estimated from placement (slow
+       corner setup 207.4 ps and hold 47.6 ps, fast corner setup 1,281.6 ps
+       and hold 20.1 ps).
+   * - layout of the current design
+     - The layouts were run on the design before the filter engine was
+       rebuilt and before the CR-5 to CR-10 fixes. The current RTL has not
+       been laid out.
+   * - routed netlist equivalence
+     - ``make pnr-eq`` gives no answer within its 50-minute budget on the
+       flat netlist of 512,175 cells (no difference found, nothing proved).
+       A check unit by unit was not tried.
+   * - reduced build size
+     - The reduced build is 512,175 cells, about 12% below the default
+       build, because the receive lanes, parsers, feed decoders, decision
+       unit and risk gate do not shrink with the index and contract counts.
+       The layout is therefore far past the 40,000-cell size.
+   * - risk limit induction
+     - The induction proof of the risk limit (k = 3, full order table) does
+       not close after two attempts. The first gave an induction
+       counterexample on the staged release ID. The second, with invariants
+       for the staged ID, entry counters, host release match and the early
+       write decode, passed its base case and had not finished the induction
+       step after 40 minutes. The limit is proved to 13 steps only, which
+       holds three orders and an order after a fill.
+   * - order table size in proofs
+     - The order table size (64) is a package constant, so no proof uses a
+       smaller table, and no bounded proof fills the table or fills, closes
+       and reuses an entry.
 
 Verification not complete
 -------------------------
@@ -28,61 +59,93 @@ Verification not complete
 
    * - Item
      - State
-   * - line and branch coverage
-     - ``make coverage`` measures the feed decoder only. The other units have
-       no coverage figure, and the cover points of the test plans are not
-       collected.
-   * - formal depth
-     - Only the lookup latency is proved unbounded. The risk limit proof
-       reaches 13 steps, which holds three passed orders and a fill meeting an
-       order in one cycle, but not an order checked after a fill has reached
-       the totals, a busy order table or a full response queue. It holds
-       responses and releases to entries 0 to 3. An induction proof of the
-       limit did not finish. The FCS
-       poisoning proof reaches 26 steps with the template and the host frame
-       buffer at their reset contents. Host frame contents and patching are
-       checked in simulation only.
-   * - formal checkers in simulation
-     - The concurrent forms of the proved properties (``dv/formal/*_props.sv``)
-       are not bound into any simulation yet.
-   * - report stream before ready
-     - The C model does not hold the report stream until ``ready`` after a
-       reset, as its reset section describes. Only record contents are
-       compared, so no test would show a record sent before ``ready``.
+   * - coverage build
+     - The Verilator build of the top-level testbench runs only the tests
+       that ``dv/tb/tb_coverage.svh`` dispatches, because Verilator 5.052
+       inlines every task into one coroutine, and the whole list makes about
+       2.8 million lines of C++ that the compiler does not finish. The
+       reduced and corner builds and the memory macro models are not counted.
+   * - response queue proof size
+     - The response queue is proved unbounded only with 2 entries, 2 frame
+       groups and one bit per stored field. With 4 entries and every bit
+       free it is checked to 10 steps.
+   * - gate-level runs
+     - ``make gls`` and ``make gls-xstart`` run the synthesized netlist of
+       the reduced build without timing. The routed netlist has not been
+       simulated.
+   * - floorplan repair
+     - The layout flow skips timing repair at floorplan
+       (``REMOVE_ABC_BUFFERS``), because the synchronized reset drives about
+       116,000 clears unbuffered until placement builds its tree.
+   * - stopped response stream
+     - ``review_cr8_stopped_responses`` and ``session_lost_unfollowed`` reach
+       a stream stopped by a missing verdict only by forcing the port 2
+       verdict broadcast in the testbench, because every frame that carries a
+       segment gets its verdict before the next segment is captured.
+       ``RESP_STATE.HELD`` is not compared while ``STOPPED`` is set, because
+       the specification does not say which capture is then held.
+   * - order session coverage
+     - A response lost at a 33rd frame group is argued out of reach of port 2
+       traffic in the test plan, not shown. The loss of an unmarked
+       lost-response halt event to another session event in its cycle is not
+       covered. The model predicts ``RESP_STATE`` only between segments and
+       does not predict the port 2 parser and decoder counters other than
+       the TCP drops.
+   * - session tests and backpressure
+     - The session tests still run with ``m_axis_tready`` always high. Only
+       ``review_cr9_stream_backpressure`` runs the session set-up with random
+       ``tready``.
+   * - stream hold after reset
+     - The first cycle in which the model lets a record start after reset is
+       its reading of the specification (the ready cycle). No test can
+       present a record during the clearing from the pins, so this is
+       checked by ``make model-test`` only.
+   * - alert order
+     - A queue-full alert yielding its cycle to a release mismatch event is
+       modelled, but no top-level test reaches it.
    * - review tests on the old design
      - ``review_cr1_link_loss_count`` to ``review_cr4_write_bound`` and
        ``review_rr3_snapshot_cycle`` were not run on the design before their
-       fixes, so that they fail there is argued in the test plan from the old
-       rules and not shown.
-   * - stopped response stream
-     - No test reaches a response stream stopped by a missing verdict (cause
-       7), and the C model reports an error in that case instead of following
-       the halt.
-   * - random host frame test
-     - ``orders_host_random`` meets only 1 and 2 host frames with seeds 2 and
-       3, below its own minimum of 3, so it fails on those seeds. CI runs seed
-       1, which meets 5. The directed sweeps ``orders_host_sweep`` and
-       ``review_rr4_host_start`` measure the wait bound.
-   * - C model and stream backpressure
-     - The top-level testbench does not pass ``m_axis_tready`` to the model,
-       so tests that compare stream records keep ``tready`` high.
-   * - order session coverage
-     - The session tests use contract 0 only and do not reach a response lost
-       at a 33rd frame group, a kill in the cycle of a response's judgment,
-       the risk gate's check 2 for a session or queue-full halt that rises
-       between a decision and its request, or a response record dropped while
-       ``m_axis_tready`` is low. The model does not predict the session,
-       response and parser counters or ``RESP_STATE``, so only the counters
-       that the tests read are checked, against the tests' own counts.
+       fixes. ``review_cr5_release_reused_entry`` cannot run on the design
+       before its fix, which has no ``RELEASE_HI``.
+       ``review_cr7_weight_write_bound`` passed on the design before the
+       CR-7 change as well (worst answer 6 cycles), because the feed
+       decoder's price spacing already left the write buffer a free cycle,
+       so it shows that the stated bound holds and not the old fault.
+   * - filter figures at the top level
+     - The update length and the all-contracts time are read back through
+       ``BASIS_LO`` as brackets (47 to 49 and 379 to 391 cycles). The exact
+       write cycle is checked in the filter's unit testbench only.
+   * - filter saturation sides
+     - 13 of the 38 saturation and clamp sides of the update arithmetic
+       cannot act. They are listed with their reasons in the filter's test
+       plan and are not exercised.
+   * - reciprocal range check
+     - The reciprocal's error bound (2^-31.8) and the ranges of its values
+       are checked on every mantissa by ``make kalman-reciprocal``, outside
+       CI. ``make model-test`` checks both ends of every seed interval and
+       200,001 mantissas spread over the range.
+   * - coalesced observations
+     - ``review_fr2_coalesced_interval`` coalesces 10 observations over 0 to
+       899 ns, fewer than the review's case, because the engine comes back to
+       the contract after 8 updates of 48 cycles. It needs the 8-contract
+       build and is not run in the reduced build.
    * - mutant draw
-     - Some RTL files were not yet committed when the table was drawn, so the
-       draw can be repeated only from the sources of that time. The control
-       and data split of the draw is by pattern, not by a parser.
+     - Some RTL files were not yet committed when the first table was drawn,
+       so that draw can be repeated only from the sources of that time. The
+       control and data split of the draw is by pattern, not by a parser. No
+       session, response or host frame line had changed since the previous
+       draw, so the last draw holds filter and estimator lines only.
    * - transmitter mutants outside the table
-     - A blind draw of 60 further one-line faults in the order transmitter left
-       7 alive (comparisons ``<`` against ``<=`` and ``&&`` against ``||`` in
-       the frame builder, checksum and encoder). They are not judged for
-       equivalence.
+     - The seven survivors of an earlier blind draw were not recorded. A new
+       blind draw of 60 faults in the order transmitter left 3 alive. ``x37``
+       is proved equivalent. ``x32`` and ``x38`` are equivalent within the
+       transmitter by reasoning only: the proof of ``x32`` reached its
+       15-minute limit with every settled partition equal, and that of
+       ``x38`` was not run.
+   * - equivalence of m10
+     - Mutant row m10 was not proved equivalent again after the order of the
+       equivalence script's solvers changed.
 
 Weaknesses
 ----------
@@ -101,13 +164,20 @@ Weaknesses
      - The 64-entry group table of each parser is 4,416 bits of flip-flops,
        above the 4,096-bit limit for flip-flop arrays, because all entries are
        matched in parallel.
+   * - fresh flag size
+     - The estimator keeps one fresh flag per price row in flip-flops, because
+       an epoch step clears them all at once. That is 2,048 bits per lane in
+       the default build (about 4,100 registers and 21,000 cells in all) and
+       8,192 bits per lane in the build of 8 indices of 1,024 constituents,
+       above the 4,096-bit limit for flip-flop arrays.
+   * - estimator command bounds
+     - The answer bounds of the estimator's host commands rely on the feed
+       decoder's price spacing, which leaves each lane a cycle without a feed
+       update in every four. A lane fed an update in every cycle would hold
+       every host operation.
    * - index term in the order report
      - The report carries the index term saturated to 48 bits. Fair value and
        the decision use the exact 56-bit term.
-   * - host release by entry
-     - ``RELEASE`` names an entry, not an order ID, so a host release issued
-       after a response has closed the order and the entry was reused
-       releases the new order's quantity.
    * - decoder table writes
      - A deferred decoder command (template load or invalidate, type table
        write, sequence load) written while another one waits is refused with
@@ -119,17 +189,14 @@ Weaknesses
        behind a bad one bad too. If a segment's verdict is still missing when
        the next segment is captured, the stream stops until ``RESP_RESET``.
    * - timing margin
-     - ``make synth`` meets 2.560 ns by 13 ps only, by the synthesis estimate
-       of the layout. The latest path runs from the register bus address into
-       the risk gate's position register (a host position write). A layout
-       can part from the estimate by a few percent, and none has been run.
-   * - reload epoch wrap
-     - The 16-bit reload epoch wraps, so a row not written by the feed for
-       65,535 or more reloads can have a reload write skipped.
-   * - weight write buffer
-     - A weight write waits while its lane's write buffer is full, and the
-       buffer drains only in a cycle in which that index's weights are not
-       read, so sustained traffic on the index delays the write until a gap.
+     - ``make synth`` meets 2.560 ns by 39 ps only, by the synthesis estimate
+       of the layout. The latest path runs from the position write select
+       into the risk gate's position register. A layout can part from the
+       estimate by a few percent.
+   * - filter size
+     - The rebuilt filter is 63,466 cells and 13,097 registers (``make
+       synth``), against 55,072 and 11,587 before, mostly the five-stage
+       64x64 multiplier and the eleven-stage reciprocal.
    * - lookup seed change
      - A new seed needs both banks rewritten while the feed is stopped.
    * - transmitter programming
@@ -188,7 +255,7 @@ Weaknesses
      - The rule that at most one session segment awaits its verdict rests on
        the cycle bound in the session section and on an assertion in
        simulation. No formal proof of it was run.
-   * - header parser size
-     - ``lpt_hdr_parser.sv`` is about 700 lines with the TCP decision, above
-       the 600-line guide. The TCP fields and checksum are in
-       ``lpt_hdr_tcp.sv``.
+   * - unit size
+     - ``lpt_hdr_parser.sv`` is about 700 lines with the TCP decision, and
+       ``lpt_risk_gate.sv`` about 615 lines of logic, above the 600-line
+       guide. The TCP fields and checksum are in ``lpt_hdr_tcp.sv``.
