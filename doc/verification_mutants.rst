@@ -119,6 +119,12 @@ Rows ``m05`` to ``m07`` and ``m12`` to ``m14`` moved up by one line when a
 line above them was removed from ``lpt_est_host`` and ``lpt_inst_lookup``, and
 their line numbers were updated. Their old and new text did not change.
 
+Mutant ``m39`` (``rtl/lpt_kalman_engine.sv``, the mantissa operand of the old
+shared multiplier) left the table when the filter engine was rebuilt, because
+its line is gone. Rows ``m18`` to ``m20`` moved with the risk gate's release
+and position write changes, and ``draw.py --follow`` updated their line
+numbers. Their old and new text did not change.
+
 The first run used the tests named at the draw. Eight rows survived their
 named test and were then run against every test of the top-level testbench or
 of their unit testbench. Each was killed by an existing test, which the table
@@ -289,7 +295,7 @@ rows were run.
    ``m36``, hdr_parser, data, ``tb-test session_bad_frames``, killed
    ``m37``, hdr_parser, data, ``tb-test session_bad_frames``, killed
    ``m38``, kalman, control, ``tb-test kalman_random``, killed
-   ``m39``, kalman, data, ``tb-test kalman_random``, killed
+   ``m39``, kalman, data, ``tb-test kalman_random``, killed (row left the table later, its line is gone)
    ``m40``, rx_mac, data, ``tb-test review_rr2_id_reuse``, killed
    ``m41``, session, control, ``tb-test session_registers``, survived (waived)
    ``m42``, session, control, ``tb-test session_registers``, killed
