@@ -26,6 +26,7 @@ task automatic run_coverage_test(input string name);
     "orders_dense": test_orders_dense();
     "orders_gap": test_orders_gap();
     "orders_swap": test_orders_swap();
+    "trading_risk_limits": test_trading_risk_limits();
     "throughput": test_throughput();
     "review_dr5_one_sided": test_review_dr5_one_sided();
     "session_bad_frames": test_session_bad_frames();
