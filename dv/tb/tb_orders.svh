@@ -793,16 +793,18 @@ task automatic test_orders_gap();
   if (expected_orders.size() < 2) fail("gap test produced too few orders to show the block");
 endtask
 
-// a trigger one cycle before, in and after the cycle in which a weight swap takes effect
+// a trigger one cycle before, in and after the cycle in which a weight swap takes effect, and a swap
+// carried out around the cycle in which the trigger's update enters the estimator
 task automatic test_orders_swap();
-  int delta[3] = '{12, 13, 14};
+  int delta[6] = '{12, 13, 14, 6, 7, 8};
   trading_start();
-  for (int round = 0; round < 3; round++) begin
+  for (int round = 0; round < 6; round++) begin
     lpt_tb_frame f;
     longint t;
     int id;
     logic [1:0] resp;
     // re-arm on bank A, then a small move timed against a swap to bank B
+    // the last three rounds carry out the swap one cycle before, in and after the update's entry, t + 10
     send_feed(0, '{cash(CashIdA, 500)});
     wait_serdes_idle(0);
     repeat (100) @(posedge clk);
