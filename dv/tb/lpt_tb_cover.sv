@@ -92,7 +92,8 @@ module lpt_tb_cover;
   cause_code: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.gen_rx[0].u_rx_mac.early_causes[1]);
   cause_no_terminate: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.gen_rx[0].u_rx_mac.early_causes[6]);
 
-  // frame ends and payload starts of every port
+  // frame ends and payload starts of every port, out of reset only, as the
+  // registers hold random values until the reset reaches them
   logic frame_done, payload_first;
   logic [7:0] frame_end_keep;
   logic [2:0] payload_start;
@@ -103,11 +104,11 @@ module lpt_tb_cover;
     payload_first = 1'b0;
     payload_start = '0;
     for (int p = 0; p < NumPorts; p++) begin
-      if (tb.dut.mac_beat[p].valid && tb.dut.mac_beat[p].eof) begin
+      if (rst_n && tb.dut.mac_beat[p].valid && tb.dut.mac_beat[p].eof) begin
         frame_done = 1'b1;
         frame_end_keep = tb.dut.mac_beat[p].keep;
       end
-      if (tb.dut.pbeat[p].valid && tb.dut.pbeat[p].pay_first) begin
+      if (rst_n && tb.dut.pbeat[p].valid && tb.dut.pbeat[p].pay_first) begin
         payload_first = 1'b1;
         payload_start = tb.dut.pbeat[p].pay_start;
       end
