@@ -65,6 +65,18 @@ Verification not complete
        inlines every task into one coroutine, and the whole list makes about
        2.8 million lines of C++ that the compiler does not finish. The
        reduced and corner builds and the memory macro models are not counted.
+       Its largest generated C++ file is 53 MB and takes about 13 minutes to
+       compile on a loaded machine, so more tests in its dispatch risk a
+       build that does not finish.
+   * - frame end cover point
+     - ``frame_end_cg.last_bytes`` has no bin for a frame that ends with a
+       Terminate in lane 0 (a last beat with no byte kept), although the plan
+       asks for every Terminate lane, because frames that are cut short end
+       the same way.
+   * - cover points and reset
+     - The cover points that wait for reset read the engine's internal reset,
+       which itself starts from a random value in the coverage runs, so
+       samples before the first reset are mostly, not always, kept out.
    * - response queue proof size
      - The response queue is proved unbounded only with 2 entries, 2 frame
        groups and one bit per stored field. With 4 entries and every bit
