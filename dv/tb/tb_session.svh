@@ -164,7 +164,7 @@ endtask
 task automatic session_start(input string file, input int limit = 1_000_000);
   session_contract = int'((seed - 1) % Cfg.NumContracts);
   review_start();
-  // the model is not given m_axis_tready, and these tests overflow the record queues, so tready stays high
+  // tready stays high here, and review_cr9_stream_backpressure runs the session set-up under random tready
   u_axis.ready_permille = 1000;
   session_use_contract();
   session_rx_open();
