@@ -564,6 +564,31 @@ int session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_
 void session_payload_open(int64_t frame, int pay_start, int last_pay, int64_t first_cycle);
 void session_payload_bytes(int64_t frame, int last_byte);
 void session_parser_drop(int header, int64_t d);
+/* port 2 counters of the parser (17 to 27) and the decoder (28 to 35), after the session's own ids */
+enum {
+  PORT_FRAMES = 17,
+  PORT_ACCEPTED,
+  PORT_DROP_ETHERTYPE,
+  PORT_DROP_IP_HEADER,
+  PORT_DROP_LENGTH,
+  PORT_DROP_FRAGMENT,
+  PORT_DROP_PROTOCOL,
+  PORT_DROP_CHECKSUM,
+  PORT_DROP_UDP_LENGTH,
+  PORT_DROP_GROUP,
+  PORT_SHORT,
+  PORT_MESSAGES,
+  PORT_DUPLICATES,
+  PORT_TYPE_MISSES,
+  PORT_GAPS,
+  PORT_MALFORMED,
+  PORT_RECORDS,
+  PORT_BAD_VERDICTS,
+  PORT_EVENT_DROPS,
+  /* queue-full alerts moved to the next cycle by a kill or release mismatch event */
+  ALERT_YIELDS
+};
+void session_port_count(int id, int64_t from);
 void session_parser_clear(int64_t a);
 void session_payload_end(int64_t frame, int last_byte, int ending_beat);
 void resp_progress(void);

@@ -146,8 +146,10 @@ void log_event(int64_t cycle, int code, int source, uint64_t data)
         continue;
       if (code == EV_RESP_QUEUE_FULL) {
         cycle++;
+        session_port_count(ALERT_YIELDS, cycle);
       } else if ((o->beats[0] >> 16 & 0xFF) == EV_RESP_QUEUE_FULL) {
         ts = tod_at(++o->cycle);
+        session_port_count(ALERT_YIELDS, o->cycle);
         o->beats[0] = (o->beats[0] & 0xFFFFFFFFull) | (uint64_t)ts.ns << 32;
         o->beats[1] = ts.sec & 0xFFFFFFFFFFFFull;
       }

@@ -102,6 +102,12 @@ typedef struct {
   int packet_pend_done;
   int last_pay_rel;
 
+  /* the last counted message, held until no finding can take it back */
+  int count_index;
+  int count_pending;
+  int count_id;
+  int64_t count_cycle;
+
   /* held capture */
   int capture_active;
   int capture_channel;
@@ -270,12 +276,43 @@ void front_drop_done(int p, int id)
   drop_done[p] = (id & 0xF) + 1;
 }
 
+static void port_count(int p, int id, int64_t from)
+{
+  if (p == FUT_PORT)
+    session_port_count(id, from);
+}
+
+/* the frame is classified by the beat just in, and its counter moves at the edge that ends that beat's cycle */
+static void classify(int p, int state, int id)
+{
+  fport_t *f = &front[p];
+  port_t *pt = &M->port[p];
+  f->parse_state = state;
+  if (state == 2)
+    pt->count_hdr_drops++;
+  if (id)
+    port_count(p, id, pt->beat_cycle[f->nbeats - 1]);
+}
+
+/* a message is counted in cycle n + 4 of its type byte unless a finding at it or before it came by n + 1 */
+static void message_count_flush(int p)
+{
+  fport_t *f = &front[p];
+  if (!f->count_pending)
+    return;
+  f->count_pending = 0;
+  if (f->packet_mal && f->packet_mal_m <= f->count_index && f->packet_mal_cycle <= f->count_cycle + 1)
+    return;
+  port_count(p, f->count_id, f->count_cycle + 4);
+}
+
 /* decoder events, one per cycle, by priority */
 static void dec_event(int p, int64_t cycle, int prio, int code, uint64_t data)
 {
   fport_t *f = &front[p];
   for (int i = 0; i < f->event_count; i++) {
     if (f->event_cycle[i] == cycle) {
+      port_count(p, PORT_EVENT_DROPS, cycle + 1);
       if (prio < f->event_prio[i]) {
         f->event_prio[i] = prio;
         f->event_code[i] = code;
@@ -344,6 +381,7 @@ static void flush_records(int p, int64_t upto, int all)
         record_t *r = (record_t *)malloc(sizeof(record_t));
         *r = q->rec;
         M->port[p].count_records++;
+        port_count(p, PORT_RECORDS, r->t + 1);
         if (r->kind == KIND_CASH)
           ev_push(r->t, PRIO_LOOKUP, EVT_CASH_RECORD, p, 0, 0, 0, r);
         else
@@ -450,6 +488,7 @@ static void decode_progress(int p)
         int64_t h = byte_cycle(p, 9);
         f->packet_k = 0;
         pt->count_gaps++;
+        port_count(p, PORT_GAPS, h + 3);
         fault(p, 1 << f->packet_channel, h + 3);
         dec_event(p, h + 3, 0, EV_SEQ_GAP,
                   (uint64_t)f->packet_channel | (uint64_t)(f->packet_fid & 0xF) << 4 |
@@ -501,6 +540,13 @@ static void decode_progress(int p)
     if (tp && len < tp->extent) {
       finding(p, byte_cycle(p, j0 + 2) + 1, f->packet_msg, 2);
       return;
+    }
+    if (f->count_index != f->packet_msg) {
+      message_count_flush(p);
+      f->count_pending = 1;
+      f->count_index = f->packet_msg;
+      f->count_cycle = byte_cycle(p, j0 + 2);
+      f->count_id = (uint64_t)f->packet_msg < f->packet_k ? PORT_DUPLICATES : tp ? PORT_MESSAGES : PORT_TYPE_MISSES;
     }
 
     /* a decoded cash or futures message waits for its key fields */
@@ -570,8 +616,10 @@ static void packet_end(int p)
     if (sd > f->packet_e)
       value = sd;
   }
+  message_count_flush(p);
   if (f->packet_mal) {
     pt->count_malformed++;
+    port_count(p, PORT_MALFORMED, f->packet_mal_cycle + 1);
     fault(p, 1 << f->packet_channel, f->packet_mal_cycle + 1);
     dec_event(p, f->packet_mal_cycle + 1, 1, EV_MALFORMED,
               (uint64_t)f->packet_channel | (uint64_t)(f->packet_fid & 0xF) << 4 |
@@ -609,6 +657,7 @@ static void capture_resolve(int p)
   } else {
     pt->chan[f->capture_channel].speculative = pt->chan[f->capture_channel].committed;
     pt->count_bad_verdicts++;
+    port_count(p, PORT_BAD_VERDICTS, at + 1);
     fault(p, 1 << f->capture_channel, at + 1);
     dec_event(p, at + 1, at > f->capture_e4 ? 2 : 3, EV_BAD_VERDICT,
               (uint64_t)f->capture_channel | (uint64_t)(f->capture_fid & 0xF) << 4);
@@ -628,31 +677,29 @@ static void parse_tcp(int p, int e, int ihl, int tl)
 
   if (have < u + 13) {
     if (f->eof_beat >= 0)
-      f->parse_state = 3;
+      classify(p, 3, PORT_SHORT);
     return;
   }
   offset = b[u + 12] >> 4;
   q = (u + 4 * (offset > 5 ? offset : 5)) / 8;
   if (f->nbeats <= q || (f->keep_zero_eof && f->nbeats - 1 == q)) {
     if (f->eof_beat >= 0)
-      f->parse_state = 3;
+      classify(p, 3, PORT_SHORT);
     return;
   }
   decision = pt->beat_cycle[q] - 1;
   if (csum_fold(csum_add(0, b + e, (size_t)(4 * ihl))) != 0xFFFF) {
-    f->parse_state = 2;
-    pt->count_hdr_drops++;
+    classify(p, 2, PORT_DROP_CHECKSUM);
     return;
   }
   if (offset < 5 || 4 * ihl + 4 * offset > tl ||
       !session_match(rd_be16(b + e + 12) << 16 | rd_be16(b + e + 14), rd_be16(b + e + 16) << 16 | rd_be16(b + e + 18),
                      rd_be16(b + u), rd_be16(b + u + 2), decision)) {
     session_parser_drop(offset < 5 || 4 * ihl + 4 * offset > tl, decision);
-    f->parse_state = 2;
-    pt->count_hdr_drops++;
+    classify(p, 2, 0);
     return;
   }
-  f->parse_state = 1;
+  classify(p, 1, PORT_ACCEPTED);
   admitted = session_segment(pt->frame_number, pt->ring[pt->frame_number % FRAME_RING].id, pt->stamp, decision, b + u,
                              tl - 4 * ihl - 4 * offset);
 
@@ -727,31 +774,27 @@ static void parse_progress(int p)
   }
   e = 14 + 4 * tags;
   if (rd_be16(b + 12 + 4 * tags) != 0x0800) {
-    f->parse_state = 2;
-    pt->count_hdr_drops++;
+    classify(p, 2, PORT_DROP_ETHERTYPE);
     return;
   }
   if (have < e + 1)
     goto short_check;
   ihl = b[e] & 0xF;
   if ((b[e] >> 4) != 4 || ihl < 5) {
-    f->parse_state = 2;
-    pt->count_hdr_drops++;
+    classify(p, 2, PORT_DROP_IP_HEADER);
     return;
   }
   if (have < e + 4)
     goto short_check;
   tl = rd_be16(b + e + 2);
   if (tl < 4 * ihl + 8) {
-    f->parse_state = 2;
-    pt->count_hdr_drops++;
+    classify(p, 2, PORT_DROP_LENGTH);
     return;
   }
   if (have < e + 8)
     goto short_check;
   if (rd_be16(b + e + 6) & 0x3FFF) {
-    f->parse_state = 2;
-    pt->count_hdr_drops++;
+    classify(p, 2, PORT_DROP_FRAGMENT);
     return;
   }
   if (have < e + 10)
@@ -761,8 +804,7 @@ static void parse_progress(int p)
     return;
   }
   if (b[e + 9] != 17) {
-    f->parse_state = 2;
-    pt->count_hdr_drops++;
+    classify(p, 2, PORT_DROP_PROTOCOL);
     return;
   }
   u = e + 4 * ihl;
@@ -771,13 +813,11 @@ static void parse_progress(int p)
   if (f->nbeats <= q || (f->keep_zero_eof && f->nbeats - 1 == q))
     goto short_check;
   if (csum_fold(csum_add(0, b + e, (size_t)(4 * ihl))) != 0xFFFF) {
-    f->parse_state = 2;
-    pt->count_hdr_drops++;
+    classify(p, 2, PORT_DROP_CHECKSUM);
     return;
   }
   if (rd_be16(b + u + 4) != tl - 4 * ihl) {
-    f->parse_state = 2;
-    pt->count_hdr_drops++;
+    classify(p, 2, PORT_DROP_UDP_LENGTH);
     return;
   }
   {
@@ -793,11 +833,10 @@ static void parse_progress(int p)
       }
     }
     if (hit < 0) {
-      f->parse_state = 2;
-      pt->count_hdr_drops++;
+      classify(p, 2, PORT_DROP_GROUP);
       return;
     }
-    f->parse_state = 1;
+    classify(p, 1, PORT_ACCEPTED);
     f->last_pay = e + tl - 1;
     f->packet_channel = front[p].group_channel[hit];
   }
@@ -820,6 +859,8 @@ static void parse_progress(int p)
     f->packet_pos = 0;
     f->pending_count = 0;
     f->packet_pend_done = -1;
+    f->count_index = -1;
+    f->count_pending = 0;
     f->packet_paylen = 0;
     f->last_pay_rel = f->last_pay - f->pay_start;
     f->packet_fid = pt->ring[pt->frame_number % FRAME_RING].id;
@@ -833,7 +874,7 @@ static void parse_progress(int p)
 
 short_check:
   if (f->eof_beat >= 0)
-    f->parse_state = 3;
+    classify(p, 3, PORT_SHORT);
 }
 
 /* payload bytes available after beat `bi`, and the end */
@@ -888,6 +929,8 @@ static void mac_beat(int p, int64_t cycle, const uint8_t *data, int keep_bytes, 
     memcpy(pt->buf + bi * 8, data, (size_t)keep_bytes);
   pt->beat_cycle[bi] = cycle;
   f->nbeats++;
+  if (bi == 0)
+    port_count(p, PORT_FRAMES, cycle);
   if (eof) {
     f->eof_beat = bi;
     f->keep_zero_eof = keep_bytes == 0;

@@ -1,3 +1,4 @@
+#include <stdint.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -7,7 +8,6 @@
 #define MAX_SWRITES 256
 #define MAX_LOST 64
 #define EVENT_RING 64
-#define MAX_COUNTS 65536
 #define MAX_CLEARS 256
 
 /* segment kinds */
@@ -36,14 +36,18 @@ enum {
   CNT_DROP_TCP,
   CNT_DROP_TCP_HEADER,
   CNT_KILL_JUDGED,
+  /* the ids of model.h follow, then response messages by their type lookup */
+  CNT_RESP_MATCHES = ALERT_YIELDS + 1,
+  CNT_RESP_MISSES,
   NUM_COUNTERS
 };
 
 /* one counter increment, visible in reads from cycle `from` on */
 static struct {
-  int64_t from[MAX_COUNTS];
-  int id[MAX_COUNTS];
+  int64_t *from;
+  int *id;
   int len;
+  int cap;
   int64_t clear_from[MAX_CLEARS];
   int clears;
   int64_t parser_clear_from[MAX_CLEARS];
@@ -52,12 +56,24 @@ static struct {
 
 static void count(int id, int64_t from)
 {
-  if (C.len == MAX_COUNTS) {
-    model_error("more than %d counted events", MAX_COUNTS);
-    return;
+  if (C.len == C.cap) {
+    C.cap = C.cap ? 2 * C.cap : 65536;
+    C.from = (int64_t *)realloc(C.from, sizeof(int64_t) * (size_t)C.cap);
+    C.id = (int *)realloc(C.id, sizeof(int) * (size_t)C.cap);
   }
   C.from[C.len] = from;
   C.id[C.len++] = id;
+}
+
+/* a port 2 parser or decoder counter event, visible in reads from cycle `from` on */
+void session_port_count(int id, int64_t from)
+{
+  count(id, from);
+}
+
+static int parser_counter(int id)
+{
+  return id == CNT_DROP_TCP || id == CNT_DROP_TCP_HEADER || (id >= PORT_FRAMES && id <= PORT_SHORT);
 }
 
 /* a tcp frame of port 2 dropped by the parser's header or session check in its decision cycle d */
@@ -436,6 +452,28 @@ typedef struct {
 #define MAX_RESP 4096
 #define RESP_DEPTH 256
 #define RESP_GROUPS 32
+#define CAPTURE_RING 64
+
+/* RESP_STATE bits */
+#define STATE_PARTIAL 1
+#define STATE_HELD 2
+#define STATE_MALFORMED 4
+#define STATE_STOPPED 8
+
+/* a change of RESP_STATE bits, certain in reads from cycle `certain` on and possible from `from` on */
+typedef struct {
+  int64_t from;
+  int64_t certain;
+  int bits;
+  int value;
+} rchange_t;
+
+/* a response capture of cycle c, no longer held from cycle `end` on (-1 while it stands) */
+typedef struct {
+  int64_t frame;
+  int64_t c;
+  int64_t end;
+} rcapture_t;
 
 typedef struct {
   int64_t c;
@@ -463,6 +501,13 @@ static struct {
   int open_next;
   int open_last;
   int64_t stopped_from;
+  rchange_t *changes;
+  int changes_len;
+  int changes_cap;
+  int partial;
+  int malformed;
+  rcapture_t captures[CAPTURE_RING];
+  int captures_len;
 
   resp_t q[MAX_RESP];
   int head;
@@ -482,6 +527,7 @@ static struct {
 
 void resp_reset(void)
 {
+  free(R.changes);
   memset(&R, 0, sizeof R);
   R.reset_at = -1;
   R.stopped_from = -1;
@@ -491,12 +537,52 @@ void resp_reset(void)
   R.lost_cycle = -1;
 }
 
+static void state_change(int64_t from, int64_t certain, int bits, int value)
+{
+  if (R.changes_len == R.changes_cap) {
+    R.changes_cap = R.changes_cap ? 2 * R.changes_cap : 1024;
+    R.changes = (rchange_t *)realloc(R.changes, sizeof(rchange_t) * (size_t)R.changes_cap);
+  }
+  R.changes[R.changes_len].from = from;
+  R.changes[R.changes_len].certain = certain;
+  R.changes[R.changes_len].bits = bits;
+  R.changes[R.changes_len++].value = value;
+}
+
+/* partial and malformed of the live stream after the bytes of a beat at the input in cycle n. The section gives
+   no cycle for them, only that the stream state of that beat has settled by n + 4. */
+static void stream_state(int64_t n)
+{
+  int partial = R.live.have > 0;
+  int malformed = R.live.stopped != 0;
+  if (partial != R.partial)
+    state_change(n + 1, n + 4, STATE_PARTIAL, partial ? STATE_PARTIAL : 0);
+  if (malformed != R.malformed)
+    state_change(n + 1, n + 4, STATE_MALFORMED, malformed ? STATE_MALFORMED : 0);
+  R.partial = partial;
+  R.malformed = malformed;
+}
+
+/* the live stream replaced at the edge that ends cycle v */
+static void stream_replaced(int64_t v)
+{
+  R.partial = R.live.have > 0;
+  R.malformed = R.live.stopped != 0;
+  state_change(v + 1, v + 1, STATE_PARTIAL | STATE_MALFORMED,
+               (R.partial ? STATE_PARTIAL : 0) | (R.malformed ? STATE_MALFORMED : 0));
+}
+
 /* RESP_RESET acknowledged in cycle a: the next tcp payload byte starts a message */
 void resp_host_write(int64_t a, int offset, uint32_t data)
 {
   (void)data;
-  if (offset == REG(DECODER_RESP_RESET))
+  if (offset == REG(DECODER_RESP_RESET)) {
     R.reset_at = a;
+    state_change(a + 1, a + 1, STATE_PARTIAL | STATE_MALFORMED | STATE_STOPPED, 0);
+    for (int i = 0; i < CAPTURE_RING; i++)
+      if (R.captures[i].end < 0 && R.captures[i].c <= a)
+        R.captures[i].end = a + 1;
+  }
   else if (offset == REG(RISK_STATUS) && FIELD(RISK_STATUS, QUEUE_FULL, data))
     R.full_clear_a = a;
 }
@@ -619,10 +705,17 @@ static int resp_capture_resolve(int64_t x)
   if (!front_holder_verdict(FUT_PORT, R.capture_frame, R.capture_cycle, &at, &good) || at > x)
     return 0;
   R.capture = 0;
-  if (good)
+  {
+    rcapture_t *k = &R.captures[(R.captures_len - 1) % CAPTURE_RING];
+    if (k->end < 0)
+      k->end = (at > R.capture_cycle ? at : R.capture_cycle) + 1;
+  }
+  if (good) {
     memcpy(&R.committed, &R.live, sizeof R.live);
-  else
+  } else {
     memcpy(&R.live, &R.committed, sizeof R.live);
+    stream_replaced(at > R.capture_cycle ? at : R.capture_cycle);
+  }
   return 1;
 }
 
@@ -635,6 +728,8 @@ void session_payload_open(int64_t frame, int pay_start, int last_pay, int64_t fi
 {
   /* RESP_RESET drops both copies of the stream, any held capture and a stop */
   if (R.reset_at >= 0 && R.reset_at < first_cycle) {
+    R.partial = 0;
+    R.malformed = 0;
     memset(&R.live, 0, sizeof R.live);
     memset(&R.committed, 0, sizeof R.committed);
     R.capture = 0;
@@ -675,27 +770,34 @@ static void resp_decode(int64_t frame, int last_byte)
       if (length < 8) {
         s->stopped = 1;
         session_lost(n + 1, fid, 5);
+        count(PORT_MALFORMED, n + 2);
         front_verdict_flag(FUT_PORT, frame, n + 2);
         log_event(n + 2, EV_MALFORMED, EV_SRC_DECODER + FUT_PORT, (uint64_t)(fid & 0xF) << 4 | 5ull << 24);
-        break;
+      } else {
+        s->need = length;
       }
-      s->need = length;
     } else if (s->have == 3) {
       int type = s->bytes[2];
+      int matched = 0;
       for (int i = 0; i < NUM_TEMPLATES; i++) {
         if (pt->type_valid[i] && pt->tmpl[i].valid && pt->type_value[i] == type) {
+          matched = 1;
           if (s->need < pt->tmpl[i].extent) {
             s->stopped = 1;
             session_lost(n + 1, fid, 6);
+            count(PORT_MALFORMED, n + 2);
             front_verdict_flag(FUT_PORT, frame, n + 2);
             log_event(n + 2, EV_MALFORMED, EV_SRC_DECODER + FUT_PORT, (uint64_t)(fid & 0xF) << 4 | 6ull << 24);
           }
           break;
         }
       }
+      count(matched ? CNT_RESP_MATCHES : CNT_RESP_MISSES, n + 4);
     }
-    if (s->stopped)
+    if (s->stopped) {
+      stream_state(n);
       break;
+    }
     if (s->have >= 3 && s->have == s->need) {
       int type = s->bytes[2];
       for (int i = 0; i < NUM_TEMPLATES; i++) {
@@ -715,6 +817,7 @@ static void resp_decode(int64_t frame, int last_byte)
       s->have = 0;
       s->need = 0;
     }
+    stream_state(n);
   }
 }
 
@@ -750,6 +853,7 @@ void session_payload_end(int64_t frame, int last_byte, int ending_beat)
                (long long)R.capture_frame);
     R.capture = 0;
     R.stopped_from = capture + 1;
+    state_change(capture + 1, capture + 1, STATE_STOPPED, STATE_STOPPED);
     session_lost(capture + 1, fid, 7);
     return;
   }
@@ -758,19 +862,56 @@ void session_payload_end(int64_t frame, int last_byte, int ending_beat)
   R.capture = 1;
   R.capture_frame = frame;
   R.capture_cycle = capture;
+  R.captures[R.captures_len % CAPTURE_RING].frame = frame;
+  R.captures[R.captures_len % CAPTURE_RING].c = capture;
+  R.captures[R.captures_len % CAPTURE_RING].end = -1;
+  R.captures_len++;
 }
 
-/* RESP_STATE as a read in cycle x returns it: partial, held, malformed and stopped in bits 0 to 3 */
-static int resp_state(int64_t x)
+/* RESP_STATE as a read in cycle x returns it, and the bits that the specification leaves open in that cycle */
+static int resp_state(int64_t x, int *open)
 {
   int64_t at;
   int good;
-  if (R.reset_at >= 0 && R.reset_at < x)
-    return 0;
+  int value = 0;
+  int64_t best[4] = {INT64_MIN, INT64_MIN, INT64_MIN, INT64_MIN};
+  *open = 0;
   if (R.capture && front_holder_verdict(FUT_PORT, R.capture_frame, R.capture_cycle, &at, &good) && at < x)
     resp_capture_resolve(at);
-  return (R.live.have > 0) | (R.capture && R.capture_cycle < x) << 1 | (R.live.stopped != 0) << 2 |
-         resp_stopped(x) << 3;
+
+  for (int i = 0; i < R.changes_len; i++) {
+    const rchange_t *e = &R.changes[i];
+    if (e->from > x)
+      continue;
+    for (int b = 0; b < 4; b++) {
+      if (!(e->bits >> b & 1))
+        continue;
+      if (e->from >= best[b]) {
+        best[b] = e->from;
+        value = (value & ~(1 << b)) | (e->value & (1 << b));
+      }
+      if (x < e->certain)
+        *open |= 1 << b;
+    }
+  }
+
+  /* a capture is held from the cycle after it until its verdict has been applied */
+  for (int i = 0; i < CAPTURE_RING && i < R.captures_len; i++) {
+    const rcapture_t *k = &R.captures[i];
+    int64_t end = k->end;
+    if (end < 0 && front_holder_verdict(FUT_PORT, k->frame, k->c, &at, &good))
+      end = (at > k->c ? at : k->c) + 1;
+    if (k->c < x && (end < 0 || x < end))
+      value |= STATE_HELD;
+  }
+
+  /* which capture is held once the stream has stopped, and whether a message cut by a finding is still partial,
+     are not given by the decoder section */
+  if (value & STATE_STOPPED)
+    *open |= STATE_HELD;
+  if (value & STATE_MALFORMED)
+    *open |= STATE_PARTIAL;
+  return value;
 }
 
 void resp_progress(void)
@@ -888,7 +1029,7 @@ static uint32_t counter_at(int id, int64_t x)
     for (int i = 0; i < C.clears; i++)
       if (C.clear_from[i] <= x && C.clear_from[i] > clear)
         clear = C.clear_from[i];
-  if (id >= CNT_DROP_TCP)
+  if (parser_counter(id))
     for (int i = 0; i < C.parser_clears; i++)
       if (C.parser_clear_from[i] <= x && C.parser_clear_from[i] > clear)
         clear = C.parser_clear_from[i];
@@ -896,7 +1037,7 @@ static uint32_t counter_at(int id, int64_t x)
     if (C.id[i] == id && C.from[i] <= x && C.from[i] > clear)
       n++;
   /* the session's and the parser's counters saturate, the others wrap */
-  if ((id < 8 || id >= CNT_DROP_TCP) && n > 0xFFFFFFFFull)
+  if ((id < 8 || parser_counter(id)) && n > 0xFFFFFFFFull)
     n = 0xFFFFFFFFull;
   return (uint32_t)n;
 }
@@ -909,6 +1050,11 @@ long long lpt_model_session_counter(long long now, int id)
     if (now > M->input_cycle)
       lpt_model_advance(now);
     value = counter_at(id, now);
+    /* the decoder section does not say whether response messages count here, so once the stream has had one
+       these two are not predicted */
+    if ((id == PORT_MESSAGES && counter_at(CNT_RESP_MATCHES, now)) ||
+        (id == PORT_TYPE_MISSES && counter_at(CNT_RESP_MISSES, now)))
+      value = -1;
   }
   model_unlock();
   return value;
@@ -917,14 +1063,28 @@ long long lpt_model_session_counter(long long now, int id)
 int lpt_model_resp_state(long long now)
 {
   int value = 0;
+  int open = 0;
   model_lock();
   if (M) {
     if (now > M->input_cycle)
       lpt_model_advance(now);
-    value = resp_state(now);
+    value = resp_state(now, &open);
   }
   model_unlock();
   return value;
+}
+
+int lpt_model_resp_state_open(long long now)
+{
+  int open = 0;
+  model_lock();
+  if (M) {
+    if (now > M->input_cycle)
+      lpt_model_advance(now);
+    resp_state(now, &open);
+  }
+  model_unlock();
+  return open;
 }
 
 void lpt_model_drop_done(int port, int id)

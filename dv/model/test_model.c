@@ -1862,13 +1862,157 @@ static void test_session(void)
         found = ((beats[2] >> 40) & 7) == 0 && (uint32_t)beats[2] == 17;
     EXPECT(found, "halt event of cause 7 with the segment's kind and sequence");
   }
-  EXPECT(lpt_model_resp_state(now) == 8, "stream stopped (state %d)", lpt_model_resp_state(now));
+  EXPECT((lpt_model_resp_state(now) & ~2) == 8 && lpt_model_resp_state_open(now) == 2,
+         "stream stopped, held left open (state %d)", lpt_model_resp_state(now));
   host(A(DECODER, 2, RESP_RESET), 1u);
   run(10);
   EXPECT(lpt_model_resp_state(now) == 0, "RESP_RESET clears the stop");
   EXPECT(lpt_model_session_counter(now, 0) == 5 && lpt_model_session_counter(now, 7) == 4,
          "in-order and committed records counted (%lld, %lld)", lpt_model_session_counter(now, 0),
          lpt_model_session_counter(now, 7));
+
+  /* five bytes of a message leave the stream partial, open for three cycles after their beat */
+  host(A(SESSION, 0, CONTROL), 3u);
+  run(10);
+  {
+    int64_t start = now;
+    int open_cycles = 0;
+    EXPECT(session_step(25, 0x18, 5, 0, kinds, &at) == 2 && kinds[1] == 7, "segment with a partial message");
+    EXPECT(lpt_model_resp_state(start) == 0 && lpt_model_resp_state(now) == 1 && !lpt_model_resp_state_open(now),
+           "partial after the segment (state %d)", lpt_model_resp_state(now));
+    for (int64_t x = start; x < now; x++)
+      open_cycles += lpt_model_resp_state_open(x) == 1;
+    EXPECT(open_cycles == 3, "partial open for %d cycles", open_cycles);
+  }
+}
+
+/* the frame's fcs again after an edit, over its first n bytes */
+static void refcs(frame_t *f, int n)
+{
+  uint32_t fcs = crc32_frame(f->b, (size_t)n);
+  f->n = n;
+  for (int i = 0; i < 4; i++)
+    f->b[f->n++] = (uint8_t)(fcs >> (8 * i));
+}
+
+/* a port 2 packet of futures messages (type 0x20) and one type miss, cut `cut` bytes short */
+static void fut_packet(frame_t *f, uint64_t seq, int count, int futures, int miss, int cut)
+{
+  uint8_t pay[512];
+  int len = 10;
+  memset(pay, 0, sizeof pay);
+  le(pay, seq, 8);
+  le(pay + 8, (uint64_t)count, 2);
+  for (int i = 0; i < futures; i++) {
+    le(pay + len, 16, 2);
+    pay[len + 2] = 0x20;
+    le(pay + len + 4, 2002, 4);
+    le(pay + len + 8, 100, 4);
+    le(pay + len + 12, 1, 4);
+    len += 16;
+  }
+  if (miss) {
+    le(pay + len, 8, 2);
+    pay[len + 2] = 0x77;
+    len += 8;
+  }
+  udp_frame(f, fut_mac, 6000, pay, len - cut);
+}
+
+static void port_frame(const frame_t *f)
+{
+  queue_frame(2, f);
+  run(80);
+}
+
+static void test_port_counters(void)
+{
+  static const struct {
+    int id;
+    long long delta;
+  } want[] = {
+      {PORT_FRAMES, 14},       {PORT_ACCEPTED, 5},       {PORT_DROP_ETHERTYPE, 1}, {PORT_DROP_IP_HEADER, 1},
+      {PORT_DROP_LENGTH, 1},   {PORT_DROP_FRAGMENT, 1},  {PORT_DROP_PROTOCOL, 1},  {PORT_DROP_CHECKSUM, 1},
+      {PORT_DROP_UDP_LENGTH, 1}, {PORT_DROP_GROUP, 1},   {PORT_SHORT, 1},          {PORT_MESSAGES, 5},
+      {PORT_DUPLICATES, 3},    {PORT_TYPE_MISSES, 2},    {PORT_GAPS, 1},           {PORT_MALFORMED, 2},
+      {PORT_RECORDS, 5},       {PORT_BAD_VERDICTS, 2},   {PORT_EVENT_DROPS, 0},
+  };
+  long long before[64];
+  frame_t f, base;
+  uint64_t seq;
+  int e = 14;
+
+  setup_engine();
+  run(100);
+  for (size_t i = 0; i < sizeof want / sizeof want[0]; i++)
+    before[i] = lpt_model_session_counter(now, want[i].id);
+  seq = M->port[2].chan[0].speculative;
+
+  /* two futures messages and a type miss, the same packet again as a duplicate, then a gap */
+  fut_packet(&f, seq, 3, 2, 1, 0);
+  port_frame(&f);
+  port_frame(&f);
+  fut_packet(&f, seq + 10, 3, 2, 1, 0);
+  port_frame(&f);
+  clear_faults(2);
+  run(10);
+
+  /* count 1 with two messages: message 1 is found at its byte 0 and not counted */
+  fut_packet(&f, seq + 13, 1, 2, 0, 0);
+  port_frame(&f);
+  clear_faults(2);
+  run(10);
+
+  /* a message cut in the beat of its type byte is found there and not counted */
+  fut_packet(&f, seq + 13, 1, 1, 0, 13);
+  EXPECT((42 + 10 + 2) / 8 == (42 + 13 - 1) / 8, "type byte and last payload byte share a beat");
+  port_frame(&f);
+  clear_faults(2);
+  run(10);
+
+  /* one frame for each drop of the parser, and a short one */
+  fut_packet(&base, seq + 14, 1, 1, 0, 0);
+  f = base;
+  put16(f.b + 12, 0x86DD);
+  refcs(&f, base.n - 4);
+  port_frame(&f);
+  f = base;
+  f.b[e] = 0x65;
+  refcs(&f, base.n - 4);
+  port_frame(&f);
+  f = base;
+  put16(f.b + e + 2, 20);
+  refcs(&f, base.n - 4);
+  port_frame(&f);
+  f = base;
+  f.b[e + 6] |= 0x20;
+  refcs(&f, base.n - 4);
+  port_frame(&f);
+  f = base;
+  f.b[e + 9] = 1;
+  refcs(&f, base.n - 4);
+  port_frame(&f);
+  f = base;
+  f.b[e + 10] ^= 0x01;
+  refcs(&f, base.n - 4);
+  port_frame(&f);
+  f = base;
+  put16(f.b + e + 24, 9);
+  refcs(&f, base.n - 4);
+  port_frame(&f);
+  f = base;
+  put16(f.b + e + 22, 6001);
+  refcs(&f, base.n - 4);
+  port_frame(&f);
+  f = base;
+  refcs(&f, 34);
+  port_frame(&f);
+  run(100);
+
+  for (size_t i = 0; i < sizeof want / sizeof want[0]; i++) {
+    long long got = lpt_model_session_counter(now, want[i].id) - before[i];
+    EXPECT(got == want[i].delta, "port 2 counter %d moved by %lld, expected %lld", want[i].id, got, want[i].delta);
+  }
 }
 
 int main(int argc, char **argv)
@@ -1894,6 +2038,7 @@ int main(int argc, char **argv)
   test_host_frames();
   test_random_decode();
   test_session();
+  test_port_counters();
   failures += kal_selftest();
   if (failures) {
     printf("%d checks failed\n", failures);
