@@ -280,6 +280,7 @@ endfunction
 `ifdef TB_MODEL
 import "DPI-C" function longint lpt_model_session_counter(input longint now, input int id);
 import "DPI-C" function int lpt_model_resp_state(input longint now);
+import "DPI-C" function int lpt_model_resp_state_open(input longint now);
 import "DPI-C" function void lpt_model_drop_done(input int port, input int id);
 `endif
 
@@ -291,6 +292,16 @@ string session_counters[16][3] = '{
   '{"risk", "RESP_DROPPED", "0"}, '{"risk", "RESP_IGNORED", "0"}, '{"risk", "RESP_LOST", "0"},
   '{"decoder", "CNT_RESPONSES", "2"}, '{"risk", "RESP_LEVEL", "0"}, '{"parser", "DROP_TCP", "2"},
   '{"parser", "DROP_TCP_HEADER", "2"}
+};
+
+// the other parser and decoder counters of port 2, from model counter id 17 on
+string session_port_counters[19][2] = '{
+  '{"parser", "FRAMES"}, '{"parser", "ACCEPTED"}, '{"parser", "DROP_ETHERTYPE"}, '{"parser", "DROP_IP_HEADER"},
+  '{"parser", "DROP_LENGTH"}, '{"parser", "DROP_FRAGMENT"}, '{"parser", "DROP_PROTOCOL"}, '{"parser", "DROP_CHECKSUM"},
+  '{"parser", "DROP_UDP_LENGTH"}, '{"parser", "DROP_GROUP"}, '{"parser", "SHORT"}, '{"decoder", "CNT_MESSAGES"},
+  '{"decoder", "CNT_DUPLICATES"}, '{"decoder", "CNT_TYPE_MISSES"}, '{"decoder", "CNT_GAPS"},
+  '{"decoder", "CNT_MALFORMED"}, '{"decoder", "CNT_RECORDS"}, '{"decoder", "CNT_BAD_VERDICTS"},
+  '{"decoder", "CNT_EVENT_DROPS"}
 };
 
 // counters read while port 2 is quiet, against the model
@@ -308,20 +319,32 @@ task automatic session_model_counters(input string what);
                      expected));
     seen = {seen, $sformatf(" %0d", value)};
   end
+  seen = {seen, " |"};
+  foreach (session_port_counters[i]) begin
+    reg_read(session_port_counters[i][0], session_port_counters[i][1], value, FutPort);
+    expected = lpt_model_session_counter(cycle - 2, 17 + i);
+    // the model gives -1 where the specification leaves the count open
+    if (expected < 0) begin
+      seen = {seen, $sformatf(" %0d?", value)};
+      continue;
+    end
+    if (longint'(value) != expected)
+      fail($sformatf("%s: %s.%s of port 2 reads %0d, model %0d", what, session_port_counters[i][0],
+                     session_port_counters[i][1], value, expected));
+    seen = {seen, $sformatf(" %0d", value)};
+  end
   note($sformatf("%s: counters against the model:%s", what, seen));
 `endif
 endtask
 
-// RESP_STATE of port 2 against the model. HELD is not compared while the stream is stopped, because the
-// specification leaves open which capture is then held, and PARTIAL not while decoding waits on a malformed message.
+// RESP_STATE of port 2 against the model, in any cycle. The model leaves out the bits that the specification does
+// not give in that cycle (see the reference model document).
 task automatic session_model_resp_state(input string what, output logic [31:0] value);
   reg_read("decoder", "RESP_STATE", value, FutPort);
 `ifdef TB_MODEL
   if (model_on) begin
     logic [31:0] expected = 32'(lpt_model_resp_state(cycle - 2));
-    logic [31:0] mask = 32'hF;
-    if (expected[3]) mask[1] = 0;
-    if (expected[2]) mask[0] = 0;
+    logic [31:0] mask = 32'hF & ~32'(lpt_model_resp_state_open(cycle - 2));
     if ((value & mask) !== (expected & mask))
       fail($sformatf("%s: RESP_STATE %b, model %b (mask %b)", what, value[3:0], expected[3:0], mask[3:0]));
   end
