@@ -27,16 +27,18 @@ task automatic port_fault_clear();
 endtask
 
 // a session frame sent while RESP_STATE is read against the model in every few cycles
-task automatic session_send_polled(input string tag, output int reads);
+task automatic session_send_polled(input string tag, output int reads, output int partial_reads);
   lpt_tb_frame f = session_frame(tag);
   logic [31:0] value;
   int quiet = 0;
   reads = 0;
+  partial_reads = 0;
   if (f == null) return;
   serdes[FutPort].push(f);
   while (quiet < 40) begin
     session_model_resp_state($sformatf("RESP_STATE during %s", tag), value);
     reads++;
+    if (value[0]) partial_reads++;
     if (serdes[FutPort].idle()) quiet += 4;
   end
   session_rx_record(f);
@@ -53,7 +55,9 @@ task automatic test_session_port_counters();
   feed_msg_t msgs[$];
   lpt_tb_frame f;
   int reads;
+  int partial_reads;
   int total_reads = 0;
+  int total_partial = 0;
   string tags[4] = '{"split_a5", "split_b5", "split_a30", "split_b30"};
   localparam int IpStart = 14;
   session_start("session_split.txt");
@@ -111,11 +115,14 @@ task automatic test_session_port_counters();
   session_fire(0, id, "buy");
   session_expect_id(id, 0, 0, "buy");
   foreach (tags[i]) begin
-    session_send_polled(tags[i], reads);
+    session_send_polled(tags[i], reads, partial_reads);
     total_reads += reads;
+    total_partial += partial_reads;
   end
+  if (total_partial == 0 || total_partial == total_reads) fail("RESP_STATE.PARTIAL did not change while polled");
   expect_position(6, 0, 0, "split inside the fill");
-  note($sformatf("RESP_STATE read %0d times while the split responses arrived", total_reads));
+  note($sformatf("RESP_STATE read %0d times while the split responses arrived, %0d of them partial", total_reads,
+                 total_partial));
   session_finish("port 2 counters");
 endtask
 
