@@ -133,6 +133,88 @@ release or a release, and a ``release_i`` of the same entry in the same cycle
 takes the count. The open quantity check of the model
 counts the quantity whose totals change at the next edge.
 
+Port 2 counters and response state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model counts every counter of the parser and the feed decoder of port 2
+as an event that a read sees from a given cycle on. Register reads in the
+testbench name their acknowledge cycle, and the model is asked for that
+cycle.
+
+A parser counter moves at the edge that ends the cycle in which the beat that
+classifies the frame is on ``beat_i``, so a read sees it from the cycle in
+which that beat leaves the parser. ``FRAMES`` moves with the ``sof`` beat.
+The drop counter is the one of the first check that fails, in the order of
+the header parser section, and ``SHORT`` moves with the ``eof`` beat of a
+frame that ends unclassified. ``COUNTER_CLEAR`` wins over a count at its
+edge, and the counters saturate.
+
+The decoder counters follow the counters section of the feed decoder, and
+they wrap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Read from cycle
+   * - ``CNT_MESSAGES``, ``CNT_DUPLICATES``, ``CNT_TYPE_MISSES``
+     - *n* + 4 of the message's type byte at *n*, unless a finding at that
+       message or an earlier one was made by *n* + 1
+   * - ``CNT_RECORDS``
+     - the cycle after the record is on ``trig_o``
+   * - ``CNT_GAPS``, ``CNT_MALFORMED``, ``CNT_BAD_VERDICTS``
+     - the cycle in which the packet's fault is set on the pins
+   * - ``CNT_EVENT_DROPS``
+     - the cycle after the event that took the cycle
+   * - ``CNT_MALFORMED`` of a response stream
+     - *n* + 2 for a finding in *n* + 1
+
+The section gives no cycle for the count of a malformed response stream,
+because no fault is set for it. The model takes the cycle of its event, and
+the tests read the counter while port 2 is quiet. ``CNT_BAD_VERDICTS`` counts
+packets only, because the verdict table of a segment gives no count and sets
+no fault. The counting rule of ``CNT_MESSAGES`` and ``CNT_TYPE_MISSES`` is
+written for the messages of a packet (index, *K*, malformed packet), and the
+section does not say whether messages of the response stream count. The
+model therefore answers -1 for ``CNT_MESSAGES`` once a response message has
+matched a template, and for ``CNT_TYPE_MISSES`` once one has matched none,
+and the testbench leaves such a counter out of the comparison.
+
+``RESP_STATE`` is kept as a history of its bits, so that a read during a
+segment is predicted as well as one between segments.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Set
+     - Cleared
+   * - ``PARTIAL``
+     - the stream is inside a message after the bytes of a beat
+     - at a message boundary, by a restore or by ``RESP_RESET``
+   * - ``HELD``
+     - from *c* + 1 for a capture in *c* whose verdict was not known in *c*
+     - from *v* + 1 for the verdict applied in *v*, or from *a* + 1 for
+       ``RESP_RESET`` acknowledged in *a*
+   * - ``MALFORMED``
+     - after the beat holding the byte of the finding
+     - from *v* + 1 for a bad verdict applied in *v*, or *a* + 1 for
+       ``RESP_RESET``
+   * - ``STOPPED``
+     - from *c* + 1 for a stop at the capture in *c*
+     - from *a* + 1 for ``RESP_RESET``
+
+A restore in *v* gives ``PARTIAL`` and ``MALFORMED`` of the committed copy from
+*v* + 1. The section gives no cycle in which ``PARTIAL`` and ``MALFORMED``
+follow a beat at the input in cycle *n*, only that the stream state of that
+beat has settled when it is captured in *n* + 4. The model gives the old value
+up to *n* and the new one from *n* + 4, and ``lpt_model_resp_state_open``
+names the bit as open in *n* + 1 to *n* + 3. ``HELD`` is open while
+``STOPPED`` is set, because the section does not say which capture is then
+held, and ``PARTIAL`` is open while ``MALFORMED`` is set, because it does not
+say whether a message cut by a finding is still one that the stream is
+inside. The testbench masks the open bits of each read.
+
 Arithmetic
 ~~~~~~~~~~
 
@@ -333,11 +415,20 @@ The SystemVerilog import of each function uses the types below. ``frame`` and
        counters in record kind order (``id`` 0 to 7), ``RESP_APPLIED``,
        ``RESP_DROPPED``, ``RESP_IGNORED``, ``RESP_LOST``, ``CNT_RESPONSES``
        of port 2, ``RESP_LEVEL``, and ``DROP_TCP`` and ``DROP_TCP_HEADER`` of
-       port 2 (``id`` 8 to 15), and the number of responses judged in the
-       cycle of a kill pulse (``id`` 16), which no register shows
+       port 2 (``id`` 8 to 15), the number of responses judged in the
+       cycle of a kill pulse (``id`` 16), ``FRAMES`` to ``SHORT`` of the
+       parser of port 2 in table order (``id`` 17 to 27), ``CNT_MESSAGES`` to
+       ``CNT_EVENT_DROPS`` of the decoder of port 2 in table order (``id`` 28
+       to 35, -1 where the value is left open), and the number of queue-full
+       alerts moved to the next cycle by a kill or release mismatch event
+       (``id`` 36). Ids 16 and 36 are no register
    * - ``lpt_model_resp_state``
      - ``longint now``
      - ``RESP_STATE`` of port 2 as a read in cycle ``now`` returns it
+   * - ``lpt_model_resp_state_open``
+     - ``longint now``
+     - the bits of ``RESP_STATE`` whose value in cycle ``now`` the
+       specification does not give
    * - ``lpt_model_drop_done``
      - ``int port``, ``int id``
      - the ``done`` of the next frame of the port that closes with frame ID
@@ -414,12 +505,12 @@ innovation, observation status and counters, and the order session's
 counters and ``RESP_STATE`` named in the table above, and no interrupt. The double
 filter does not saturate its innovation, so it departs from the fixed-point
 filter when an observation lies more than 2^31 ticks from the level.
-Of the order session it does not model the parser's other counters on port 2, the decoder's
-other counters for the response stream, or a host ``RCV_PTR`` write that
-lands while a segment's verdict is known to the model but not yet applied.
-``RESP_STATE`` is right only between segments, and ``HELD`` is not
-predicted while the stream is stopped, because the specification does not
-say which capture is then held. A held capture whose verdict arrives after
+Of the order session it does not model a host ``RCV_PTR`` write that lands
+while a segment's verdict is known to the model but not yet applied, or a
+``RESP_RESET`` acknowledged while a segment's payload is at the decoder
+input. An ``EvMalformed`` event of the response stream that falls in the cycle
+of another decoder event of port 2 is logged beside it, not in its place, and
+is not counted in ``CNT_EVENT_DROPS``. A held capture whose verdict arrives after
 the next segment's first beat and no later than that segment's capture is
 reported as a model error. The response stream takes the templates as they stand
 when a segment ends, not when each type byte arrives. It takes whole-word writes only,
@@ -502,8 +593,15 @@ model against hand-worked cases before it is trusted.
        out-of-order segment that halts with the pointer kept, and a segment
        whose ``done`` is taken away: the capture is held, the next segment
        stops the stream and halts at its verdict with an event of cause 7,
-       ``RESP_STATE`` shows the stop until ``RESP_RESET``, and the record
-       counters
+       ``RESP_STATE`` shows the stop until ``RESP_RESET``, the record
+       counters, and a segment that ends inside a message, with ``PARTIAL``
+       open in exactly three cycles
+   * - port 2 counters
+     - a packet of two futures messages and a type miss, the same packet as a
+       duplicate, a gap, a count one short, a message cut in the beat of its
+       type byte (not counted), one frame for each parser drop and a runt,
+       every parser and decoder counter of port 2 against hand-counted
+       values
    * - filter
      - the reciprocal at both ends of every seed interval and at 200,001
        mantissas spread over the range: every value of steps 6 to 9 within
