@@ -61,7 +61,8 @@ task automatic test_session_port_counters();
   string tags[4] = '{"split_a5", "split_b5", "split_a30", "split_b30"};
   localparam int IpStart = 14;
   session_start("session_split.txt");
-  foreach (session_port_counters[i]) reg_read(session_port_counters[i][0], session_port_counters[i][1], initial_value[i], FutPort);
+  foreach (session_port_counters[i])
+    reg_read(session_port_counters[i][0], session_port_counters[i][1], initial_value[i], FutPort);
 
   // filler and a type miss, then the same packet as a duplicate, then a gap
   miss.kind = 8'h77;
