@@ -13,8 +13,11 @@ rtl/lpt_event_log.sv
 rtl/lpt_rx_pcs.sv
 rtl/lpt_rx_mac.sv
 rtl/lpt_tx_idle.sv
+rtl/lpt_hdr_pkg.sv
 rtl/lpt_hdr_groups.sv
 rtl/lpt_hdr_tcp.sv
+rtl/lpt_hdr_walk.sv
+rtl/lpt_hdr_regs.sv
 rtl/lpt_hdr_parser.sv
 rtl/lpt_tmpl_table.sv
 rtl/lpt_feed_framer.sv
