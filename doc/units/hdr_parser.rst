@@ -412,6 +412,34 @@ frame positions (E is even), so each beat holds four candidate words in lanes
 0-1, 2-3, 4-5 and 6-7. In beats 1 and 2 the layout is decided by the tag
 fields in the same beat, and from beat 3 on by registers.
 
+Submodules
+----------
+
+``lpt_hdr_parser`` keeps the frame state, makes the decision and drives the
+output register. The other modules below are instantiated in it. The header
+walk hands the frame layout (``hdr_layout_t``) and the result of the header
+checks of the current beat (``hdr_check_t``) to the parser, and both structs
+are defined in ``lpt_hdr_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``lpt_hdr_parser``
+     - beat count, frame state, port beat registers, checks 6 to 8, payload
+       marking and output register
+   * - ``lpt_hdr_walk``
+     - checks 1 to 5, layout registers and the IPv4 header checksum
+   * - ``lpt_hdr_groups``
+     - group table and its match
+   * - ``lpt_hdr_tcp``
+     - TCP fields, TCP checksum, session match and admission
+   * - ``lpt_hdr_regs``
+     - register decode and counters
+   * - ``lpt_hdr_pkg``
+     - counter classes and the two structs
+
 Registers
 ---------
 
