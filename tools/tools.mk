@@ -46,6 +46,9 @@ synth_summary = grep -E 'FLOW-04[06]' $(1)
 # $(call eq_run,work folder,file list,top,netlist,stages folder,libraries)
 eq_run = tools/eq_run.sh $(1) $(2) $(3) $(4) $(5) $(6)
 
+# $(call eq_rtl_run,work folder,old tree,file list,top,parameter or -,libraries)
+eq_rtl_run = tools/eq_rtl.sh $(1) $(2) $(3) $(4) $(5) $(6)
+
 # gate-level simulation: the cell models run without their specify blocks
 GLS_SIM_OPTIONS = -nospecify
 
