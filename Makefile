@@ -152,6 +152,23 @@ synth:
 	$(call synth_units_run,rtl/lpt.f,lpt_top,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(ASAP7_DONT_USE),syn/lpt.sdc,$(BUILD)/synth/units/lpt_top.v,$(BUILD)/synth/units/cells.txt) > $(BUILD)/synth/units.log 2>&1 || { tail -n 20 $(BUILD)/synth/units.log; exit 1; }
 	python3 syn/unit_cells.py $(BUILD)/synth/units/cells.txt lpt_top | tee $(BUILD)/synth/units.txt
 
+# a module against the same module at revision EQ_REV, after a change that must keep
+# every output in every cycle, outside CI
+EQ_REV ?= HEAD
+EQ_TOP ?= lpt_hdr_parser
+EQ_PARAMETERS ?= Port=0 Port=2
+.PHONY: eq-rtl
+eq-rtl:
+	rm -rf $(BUILD)/eq_rtl
+	mkdir -p $(BUILD)/eq_rtl/old
+	git archive $(EQ_REV) rtl | tar -x -C $(BUILD)/eq_rtl/old
+	failed=""
+	for parameter in $(EQ_PARAMETERS); do
+	  $(call eq_rtl_run,$(BUILD)/eq_rtl/$${parameter//=/_},$(BUILD)/eq_rtl/old,rtl/lpt.f,$(EQ_TOP),$$parameter,$(ASAP7_SLOW_LIBS)) \
+	    || failed="$$failed $$parameter"
+	done
+	[ -z "$$failed" ] || { echo "eq-rtl: failed for$$failed"; exit 1; }
+
 # the random top-level tests over many more seeds, outside CI
 SWEEP_TESTS ?= orders_random orders_dense orders_same_cycle feed_align_bubbles throughput
 sweep:
