@@ -440,6 +440,11 @@ are defined in ``lpt_hdr_pkg``.
    * - ``lpt_hdr_pkg``
      - counter classes and the two structs
 
+The parser was a single module up to commit 6e4cd3c. ``make eq-rtl
+EQ_REV=6e4cd3c`` proved the split parser equal to that module for ``Port`` 0
+and 2 at the default build, through a netlist of the split parser that the
+equivalence checker found equal to both versions of the RTL.
+
 Registers
 ---------
 
