@@ -194,6 +194,7 @@ endtask
 task automatic kal_start(input bit needs_orders = 0);
   if (!model_on) fail("the basis filter tests need the reference model");
   review_start();
+  stream_ready_draw();
   if (!needs_orders) begin
     reg_write64("decision", "C0_BUY_THR", KalNever);
     reg_write64("decision", "C0_SELL_THR", KalNever);

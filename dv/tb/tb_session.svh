@@ -161,11 +161,20 @@ task automatic session_use_contract();
   review_send(FutPort, '{futures(0, 1000, 50), futures(1, 1010, 40)});
 endtask
 
+// tready of the record stream in the session and filter tests, one rate a seed
+localparam int StreamReadyLow = 300;
+localparam int StreamReadyHigh = 900;
+
+function automatic void stream_ready_draw();
+  lpt_tb_rng rng = new(seed * 131 + 17);
+  u_axis.ready_permille = rng.range(StreamReadyLow, StreamReadyHigh);
+  note($sformatf("stream tready %0d permille", u_axis.ready_permille));
+endfunction
+
 task automatic session_start(input string file, input int limit = 1_000_000);
   session_contract = int'((seed - 1) % Cfg.NumContracts);
   review_start();
-  // tready stays high here, and review_cr9_stream_backpressure runs the session set-up under random tready
-  u_axis.ready_permille = 1000;
+  stream_ready_draw();
   session_use_contract();
   session_rx_open();
   session_configure();
@@ -330,8 +339,10 @@ endtask
 
 task automatic session_finish(input string what);
   logic [31:0] state;
+  int drops;
   repeat (200) @(posedge clk);
   collect_records();
+  stream_expect_drops(what, drops);
   session_model_counters(what);
   session_model_resp_state(what, state);
   if (session_rx_fd != 0) $fclose(session_rx_fd);
@@ -598,6 +609,15 @@ task automatic test_session_full_queue();
   reg_expect("risk", "RESP_LOST", 300 - 256);
   reg_read("risk", "STATUS", value);
   if (value[3] !== 1'b1) fail($sformatf("risk STATUS %h after a lost response, expected queue_full", value));
+
+  // the response records outrun their queue of 32, and every response is still applied
+  begin
+    int drops;
+    stream_expect_drops("full queue", drops);
+    reg_read("event_log", "RESP_DROPS", value);
+    if (value == 0) fail("full queue: no response record dropped");
+    session_model_counters("full queue after the flood");
+  end
   session_fire(0, id, "buy after a full queue", 0);
   if (count_events(8'h32, 8) != 1)
     fail($sformatf("%0d queue-full events, expected one", count_events(8'h32, 8)));
