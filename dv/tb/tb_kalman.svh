@@ -183,11 +183,13 @@ endtask
 
 // every check of one quiet point
 task automatic kal_checkpoint(input int contract, input string what);
+  int drops;
   kal_wait_idle();
   kal_expect_basis(contract, what);
   kal_expect_last(contract, what);
   kal_expect_counters(what);
   collect_records();
+  stream_expect_drops(what, drops);
 endtask
 
 // set-up: the order tests' engine, thresholds out of reach unless a test lowers them
@@ -977,6 +979,7 @@ endtask
 
 // the end of a review test: every contract against the model
 task automatic kal_review_check(input int contracts, input string what);
+  int drops;
   for (int q = 0; q < NumPorts; q++) wait_serdes_idle(q);
   kal_wait_idle();
   for (int c = 0; c < contracts; c++) begin
@@ -986,6 +989,7 @@ task automatic kal_review_check(input int contracts, input string what);
   kal_expect_counters(what);
   for (int c = 0; c < contracts; c++) kal_expect_state(c, $sformatf("%s, contract %0d", what, c));
   collect_records();
+  stream_expect_drops(what, drops);
 endtask
 
 // FR-1: long frames back to back, each observing four contracts in its first blocks. The next frame's
