@@ -429,6 +429,14 @@ before the next segment ends, so this is a guard rather than a case of normal
 operation. A ``RESP_RESET`` acknowledged in cycle *c* wins, and the stream is
 not stopped.
 
+The decoder holds one response capture at a time. A capture whose verdict is
+not known in its own cycle takes the place of the held one, whose verdict is
+then no longer awaited. A capture whose verdict is known in its own cycle
+applies it at once and leaves the held one in place. This holds in the cycle
+of a stop as in any other. A stopped stream decodes no beat, but its segments
+are still captured, and their verdicts and that of the held capture still
+commit or restore the stream state.
+
 .. list-table:: Malformed response stream
    :header-rows: 1
 
@@ -477,6 +485,34 @@ The two never fall in one cycle, because the first payload beat of a segment
 is at the input after the capture of the segment before it. Only the first
 stop is reported, so a stream that is already stopped gives no pulse until
 ``RESP_RESET``. ``lost_o`` is low in every other cycle.
+
+A read of ``RESP_STATE`` acknowledged in cycle *r* returns the stream state
+of cycle *r*. The stream state after a TCP payload beat at the input in cycle
+*n* is shown from cycle *n* + 1. A restore applied in cycle *v* shows the
+committed copy from *v* + 1, and a ``RESP_RESET`` acknowledged in cycle *a*
+clears every bit from *a* + 1, over any beat at the input up to that cycle.
+
+.. list-table:: Response stream state
+   :header-rows: 1
+
+   * - Bit
+     - Set
+   * - ``PARTIAL``
+     - while the stream has taken at least one byte of a message and not its
+       last
+   * - ``HELD``
+     - from *c* + 1 for a capture in cycle *c* whose verdict is not known in
+       *c*, through the cycle in which the verdict of the held capture is
+       applied
+   * - ``MALFORMED``
+     - from the cycle of a finding until a restore or ``RESP_RESET``
+   * - ``STOPPED``
+     - from *c* + 1 for a stop at the capture in cycle *c* until
+       ``RESP_RESET``
+
+A finding freezes the stream state, so while ``MALFORMED`` is set,
+``PARTIAL`` keeps the value it had before the beat holding the byte of the
+finding.
 
 Malformed packets
 ^^^^^^^^^^^^^^^^^
@@ -632,12 +668,20 @@ than that cycle. Otherwise it is counted once,
 as a duplicate if its index is below *K*, and otherwise as a message when its
 type matches a template and as a type miss when it does not.
 
+Only the messages of packets are counted in ``CNT_MESSAGES``,
+``CNT_DUPLICATES`` and ``CNT_TYPE_MISSES``. The messages of the response
+stream are not, because the order session counts its segments and responses
+in its own counters. Of the response stream, the decoder counts only the
+responses on ``resp_o`` and each finding of a malformed stream. A segment
+verdict is never counted in ``CNT_BAD_VERDICTS``, whether good or bad.
+
 A counter read returns the value of the read's acknowledge cycle. A message
 is added in cycle *n* + 4, where *n* is the input cycle of its type byte. A
 record is added in the cycle after it is on ``trig_o``. A gap, a malformed
 packet or a bad verdict is added in the cycle in which its fault is set on the
-pins, and a dropped event in the cycle after the event that took its place is
-on ``event_o``.
+pins, a malformed response stream in the cycle in which its frame ID is on
+``bad_o``, and a dropped event in the cycle after the event that took its
+place is on ``event_o``.
 
 .. list-table::
    :header-rows: 1
