@@ -167,18 +167,11 @@ they wrap.
    * - ``CNT_EVENT_DROPS``
      - the cycle after the event that took the cycle
    * - ``CNT_MALFORMED`` of a response stream
-     - *n* + 2 for a finding in *n* + 1
+     - the cycle of the flag on ``bad_o``, *n* + 2 for a finding in *n* + 1
 
-The section gives no cycle for the count of a malformed response stream,
-because no fault is set for it. The model takes the cycle of its event, and
-the tests read the counter while port 2 is quiet. ``CNT_BAD_VERDICTS`` counts
-packets only, because the verdict table of a segment gives no count and sets
-no fault. The counting rule of ``CNT_MESSAGES`` and ``CNT_TYPE_MISSES`` is
-written for the messages of a packet (index, *K*, malformed packet), and the
-section does not say whether messages of the response stream count. The
-model therefore answers -1 for ``CNT_MESSAGES`` once a response message has
-matched a template, and for ``CNT_TYPE_MISSES`` once one has matched none,
-and the testbench leaves such a counter out of the comparison.
+Messages of the response stream are counted in none of the three message
+counters, and segment verdicts are not counted in ``CNT_BAD_VERDICTS``, as
+the section specifies.
 
 ``RESP_STATE`` is kept as a history of its bits, so that a read during a
 segment is predicted as well as one between segments.
@@ -190,30 +183,30 @@ segment is predicted as well as one between segments.
      - Set
      - Cleared
    * - ``PARTIAL``
-     - the stream is inside a message after the bytes of a beat
-     - at a message boundary, by a restore or by ``RESP_RESET``
+     - from *n* + 1 for a beat at *n* after which the stream is inside a
+       message
+     - from *n* + 1 for a beat at *n* that ends a message, from *v* + 1 by a
+       restore in *v*, or from *a* + 1 by ``RESP_RESET``
    * - ``HELD``
      - from *c* + 1 for a capture in *c* whose verdict was not known in *c*
-     - from *v* + 1 for the verdict applied in *v*, or from *a* + 1 for
-       ``RESP_RESET`` acknowledged in *a*
+     - from *v* + 1 for the verdict of the held capture applied in *v*, from
+       *a* + 1 for ``RESP_RESET`` acknowledged in *a*
    * - ``MALFORMED``
-     - after the beat holding the byte of the finding
-     - from *v* + 1 for a bad verdict applied in *v*, or *a* + 1 for
-       ``RESP_RESET``
+     - from *n* + 1 for the beat at *n* holding the byte of the finding
+     - from *v* + 1 for a restore in *v*, or *a* + 1 for ``RESP_RESET``
    * - ``STOPPED``
      - from *c* + 1 for a stop at the capture in *c*
      - from *a* + 1 for ``RESP_RESET``
 
 A restore in *v* gives ``PARTIAL`` and ``MALFORMED`` of the committed copy from
-*v* + 1. The section gives no cycle in which ``PARTIAL`` and ``MALFORMED``
-follow a beat at the input in cycle *n*, only that the stream state of that
-beat has settled when it is captured in *n* + 4. The model gives the old value
-up to *n* and the new one from *n* + 4, and ``lpt_model_resp_state_open``
-names the bit as open in *n* + 1 to *n* + 3. ``HELD`` is open while
-``STOPPED`` is set, because the section does not say which capture is then
-held, and ``PARTIAL`` is open while ``MALFORMED`` is set, because it does not
-say whether a message cut by a finding is still one that the stream is
-inside. The testbench masks the open bits of each read.
+*v* + 1. A finding keeps ``PARTIAL`` at its value before the beat of the
+finding, and the copies carry that value with them. Each capture keeps its
+own copy of the stream state, which a good verdict commits. A capture whose
+verdict is not known in its cycle takes the place of the held one, also in the
+cycle of a stop and while the stream is stopped, and the held capture's entry
+then ends. A capture whose verdict is known in its cycle, while another one is
+held, applies its verdict at once. The testbench compares every bit of each
+read.
 
 Arithmetic
 ~~~~~~~~~~
@@ -419,16 +412,12 @@ The SystemVerilog import of each function uses the types below. ``frame`` and
        cycle of a kill pulse (``id`` 16), ``FRAMES`` to ``SHORT`` of the
        parser of port 2 in table order (``id`` 17 to 27), ``CNT_MESSAGES`` to
        ``CNT_EVENT_DROPS`` of the decoder of port 2 in table order (``id`` 28
-       to 35, -1 where the value is left open), and the number of queue-full
+       to 35), and the number of queue-full
        alerts moved to the next cycle by a kill or release mismatch event
        (``id`` 36). Ids 16 and 36 are no register
    * - ``lpt_model_resp_state``
      - ``longint now``
      - ``RESP_STATE`` of port 2 as a read in cycle ``now`` returns it
-   * - ``lpt_model_resp_state_open``
-     - ``longint now``
-     - the bits of ``RESP_STATE`` whose value in cycle ``now`` the
-       specification does not give
    * - ``lpt_model_drop_done``
      - ``int port``, ``int id``
      - the ``done`` of the next frame of the port that closes with frame ID
@@ -593,9 +582,20 @@ model against hand-worked cases before it is trusted.
        out-of-order segment that halts with the pointer kept, and a segment
        whose ``done`` is taken away: the capture is held, the next segment
        stops the stream and halts at its verdict with an event of cause 7,
-       ``RESP_STATE`` shows the stop until ``RESP_RESET``, the record
-       counters, and a segment that ends inside a message, with ``PARTIAL``
-       open in exactly three cycles
+       takes the place of the held capture and is held until its own
+       verdict, ``RESP_STATE`` shows the stop until ``RESP_RESET``, the record
+       counters, and a segment that ends inside a message, with one change
+       of ``PARTIAL``
+   * - response stream
+     - a fill, a type miss and five bytes of a second fill in one segment:
+       ``PARTIAL`` set five cycles before ``CNT_RESPONSES`` moves (beat 6 + 1
+       against beat 8 + 4), neither message in ``CNT_MESSAGES`` or
+       ``CNT_TYPE_MISSES``; the rest of the fill and a message of length 4 in
+       one beat: ``MALFORMED`` three cycles before the response is counted,
+       with ``PARTIAL`` kept, ``CNT_MALFORMED`` one cycle later, the restore
+       to the partial message and no count in ``CNT_BAD_VERDICTS``; after
+       ``RESP_RESET`` a message of length 4 at the segment's start, with
+       ``PARTIAL`` kept at 0
    * - port 2 counters
      - a packet of two futures messages and a type miss, the same packet as a
        duplicate, a gap, a count one short, a message cut in the beat of its

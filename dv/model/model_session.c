@@ -36,10 +36,8 @@ enum {
   CNT_DROP_TCP,
   CNT_DROP_TCP_HEADER,
   CNT_KILL_JUDGED,
-  /* the ids of model.h follow, then response messages by their type lookup */
-  CNT_RESP_MATCHES = ALERT_YIELDS + 1,
-  CNT_RESP_MISSES,
-  NUM_COUNTERS
+  /* the ids of model.h follow */
+  NUM_COUNTERS = ALERT_YIELDS + 1
 };
 
 /* one counter increment, visible in reads from cycle `from` on */
@@ -446,6 +444,7 @@ typedef struct {
   int have;
   int need;
   int stopped;
+  int stopped_partial;
   uint8_t bytes[65536];
 } rstream_t;
 
@@ -460,10 +459,9 @@ typedef struct {
 #define STATE_MALFORMED 4
 #define STATE_STOPPED 8
 
-/* a change of RESP_STATE bits, certain in reads from cycle `certain` on and possible from `from` on */
+/* a change of RESP_STATE bits, seen in reads from cycle `from` on */
 typedef struct {
   int64_t from;
-  int64_t certain;
   int bits;
   int value;
 } rchange_t;
@@ -492,6 +490,9 @@ typedef struct {
 static struct {
   rstream_t live;
   rstream_t committed;
+  rstream_t held;
+  int64_t beat;
+  int beat_partial;
   int64_t reset_at;
   int capture;
   int64_t capture_frame;
@@ -530,6 +531,7 @@ void resp_reset(void)
   free(R.changes);
   memset(&R, 0, sizeof R);
   R.reset_at = -1;
+  R.beat = -1;
   R.stopped_from = -1;
   R.open_frame = -1;
   R.last_r = M->reset_cycle;
@@ -537,28 +539,32 @@ void resp_reset(void)
   R.lost_cycle = -1;
 }
 
-static void state_change(int64_t from, int64_t certain, int bits, int value)
+static void state_change(int64_t from, int bits, int value)
 {
   if (R.changes_len == R.changes_cap) {
     R.changes_cap = R.changes_cap ? 2 * R.changes_cap : 1024;
     R.changes = (rchange_t *)realloc(R.changes, sizeof(rchange_t) * (size_t)R.changes_cap);
   }
   R.changes[R.changes_len].from = from;
-  R.changes[R.changes_len].certain = certain;
   R.changes[R.changes_len].bits = bits;
   R.changes[R.changes_len++].value = value;
 }
 
-/* partial and malformed of the live stream after the bytes of a beat at the input in cycle n. The section gives
-   no cycle for them, only that the stream state of that beat has settled by n + 4. */
+/* a finding freezes the stream, so partial keeps its value from before the beat of the finding */
+static int stream_partial(const rstream_t *s)
+{
+  return s->stopped ? s->stopped_partial : s->have > 0;
+}
+
+/* partial and malformed of the live stream after the bytes of a beat at the input in cycle n */
 static void stream_state(int64_t n)
 {
-  int partial = R.live.have > 0;
+  int partial = stream_partial(&R.live);
   int malformed = R.live.stopped != 0;
   if (partial != R.partial)
-    state_change(n + 1, n + 4, STATE_PARTIAL, partial ? STATE_PARTIAL : 0);
+    state_change(n + 1, STATE_PARTIAL, partial ? STATE_PARTIAL : 0);
   if (malformed != R.malformed)
-    state_change(n + 1, n + 4, STATE_MALFORMED, malformed ? STATE_MALFORMED : 0);
+    state_change(n + 1, STATE_MALFORMED, malformed ? STATE_MALFORMED : 0);
   R.partial = partial;
   R.malformed = malformed;
 }
@@ -566,9 +572,9 @@ static void stream_state(int64_t n)
 /* the live stream replaced at the edge that ends cycle v */
 static void stream_replaced(int64_t v)
 {
-  R.partial = R.live.have > 0;
+  R.partial = stream_partial(&R.live);
   R.malformed = R.live.stopped != 0;
-  state_change(v + 1, v + 1, STATE_PARTIAL | STATE_MALFORMED,
+  state_change(v + 1, STATE_PARTIAL | STATE_MALFORMED,
                (R.partial ? STATE_PARTIAL : 0) | (R.malformed ? STATE_MALFORMED : 0));
 }
 
@@ -578,7 +584,7 @@ void resp_host_write(int64_t a, int offset, uint32_t data)
   (void)data;
   if (offset == REG(DECODER_RESP_RESET)) {
     R.reset_at = a;
-    state_change(a + 1, a + 1, STATE_PARTIAL | STATE_MALFORMED | STATE_STOPPED, 0);
+    state_change(a + 1, STATE_PARTIAL | STATE_MALFORMED | STATE_STOPPED, 0);
     for (int i = 0; i < CAPTURE_RING; i++)
       if (R.captures[i].end < 0 && R.captures[i].c <= a)
         R.captures[i].end = a + 1;
@@ -711,7 +717,7 @@ static int resp_capture_resolve(int64_t x)
       k->end = (at > R.capture_cycle ? at : R.capture_cycle) + 1;
   }
   if (good) {
-    memcpy(&R.committed, &R.live, sizeof R.live);
+    memcpy(&R.committed, &R.held, sizeof R.held);
   } else {
     memcpy(&R.live, &R.committed, sizeof R.live);
     stream_replaced(at > R.capture_cycle ? at : R.capture_cycle);
@@ -764,6 +770,11 @@ static void resp_decode(int64_t frame, int last_byte)
 
   for (int x = first; x <= last && !s->stopped; x++) {
     int64_t n = pt->beat_cycle[x / 8];
+    if (n != R.beat) {
+      R.beat = n;
+      R.beat_partial = s->have > 0;
+    }
+    s->stopped_partial = R.beat_partial;
     s->bytes[s->have++] = pt->buf[x];
     if (s->have == 2) {
       int length = (int)rd_field(s->bytes, 0, 2);
@@ -778,10 +789,8 @@ static void resp_decode(int64_t frame, int last_byte)
       }
     } else if (s->have == 3) {
       int type = s->bytes[2];
-      int matched = 0;
       for (int i = 0; i < NUM_TEMPLATES; i++) {
         if (pt->type_valid[i] && pt->tmpl[i].valid && pt->type_value[i] == type) {
-          matched = 1;
           if (s->need < pt->tmpl[i].extent) {
             s->stopped = 1;
             session_lost(n + 1, fid, 6);
@@ -792,7 +801,6 @@ static void resp_decode(int64_t frame, int last_byte)
           break;
         }
       }
-      count(matched ? CNT_RESP_MATCHES : CNT_RESP_MISSES, n + 4);
     }
     if (s->stopped) {
       stream_state(n);
@@ -839,43 +847,53 @@ void session_payload_end(int64_t frame, int last_byte, int ending_beat)
   R.open_frame = -1;
   fid = pt->ring[frame % FRAME_RING].id;
   capture = pt->beat_cycle[ending_beat] + 4;
-  if (resp_stopped(pt->beat_cycle[R.open_start / 8]))
-    return;
 
   /* a capture still held when this one is made, with no verdict on the broadcast in its cycle, stops the stream.
      Every response of this segment has left by then, and its frame ID goes to the session in the next cycle. */
   if (R.capture && !resp_capture_resolve(capture)) {
+    int64_t at;
+    int good;
     if (R.reset_at >= 0 && R.reset_at <= capture) {
       R.capture = 0;
       return;
     }
-    model_note("response stream stopped in cycle %lld, capture of frame %lld still held", (long long)capture,
-               (long long)R.capture_frame);
-    R.capture = 0;
-    R.stopped_from = capture + 1;
-    state_change(capture + 1, capture + 1, STATE_STOPPED, STATE_STOPPED);
-    session_lost(capture + 1, fid, 7);
-    return;
+    if (!resp_stopped(capture)) {
+      model_note("response stream stopped in cycle %lld, capture of frame %lld still held", (long long)capture,
+                 (long long)R.capture_frame);
+      R.stopped_from = capture + 1;
+      state_change(capture + 1, STATE_STOPPED, STATE_STOPPED);
+      session_lost(capture + 1, fid, 7);
+    }
+
+    /* one capture is held: this one takes the place of the held one unless its own verdict is known now */
+    if (front_holder_verdict(FUT_PORT, frame, capture, &at, &good) && at <= capture) {
+      if (good) {
+        memcpy(&R.committed, &R.live, sizeof R.live);
+      } else {
+        memcpy(&R.live, &R.committed, sizeof R.live);
+        stream_replaced(capture);
+      }
+      return;
+    }
+    R.captures[(R.captures_len - 1) % CAPTURE_RING].end = capture + 1;
   }
-  if (R.capture)
-    model_error("response stream: the held verdict lands inside the next segment");
   R.capture = 1;
   R.capture_frame = frame;
   R.capture_cycle = capture;
+  memcpy(&R.held, &R.live, sizeof R.live);
   R.captures[R.captures_len % CAPTURE_RING].frame = frame;
   R.captures[R.captures_len % CAPTURE_RING].c = capture;
   R.captures[R.captures_len % CAPTURE_RING].end = -1;
   R.captures_len++;
 }
 
-/* RESP_STATE as a read in cycle x returns it, and the bits that the specification leaves open in that cycle */
-static int resp_state(int64_t x, int *open)
+/* RESP_STATE as a read in cycle x returns it */
+static int resp_state(int64_t x)
 {
   int64_t at;
   int good;
   int value = 0;
   int64_t best[4] = {INT64_MIN, INT64_MIN, INT64_MIN, INT64_MIN};
-  *open = 0;
   if (R.capture && front_holder_verdict(FUT_PORT, R.capture_frame, R.capture_cycle, &at, &good) && at < x)
     resp_capture_resolve(at);
 
@@ -890,12 +908,10 @@ static int resp_state(int64_t x, int *open)
         best[b] = e->from;
         value = (value & ~(1 << b)) | (e->value & (1 << b));
       }
-      if (x < e->certain)
-        *open |= 1 << b;
     }
   }
 
-  /* a capture is held from the cycle after it until its verdict has been applied */
+  /* a capture is held from the cycle after it until its verdict has been applied or another took its place */
   for (int i = 0; i < CAPTURE_RING && i < R.captures_len; i++) {
     const rcapture_t *k = &R.captures[i];
     int64_t end = k->end;
@@ -904,13 +920,6 @@ static int resp_state(int64_t x, int *open)
     if (k->c < x && (end < 0 || x < end))
       value |= STATE_HELD;
   }
-
-  /* which capture is held once the stream has stopped, and whether a message cut by a finding is still partial,
-     are not given by the decoder section */
-  if (value & STATE_STOPPED)
-    *open |= STATE_HELD;
-  if (value & STATE_MALFORMED)
-    *open |= STATE_PARTIAL;
   return value;
 }
 
@@ -1050,11 +1059,6 @@ long long lpt_model_session_counter(long long now, int id)
     if (now > M->input_cycle)
       lpt_model_advance(now);
     value = counter_at(id, now);
-    /* the decoder section does not say whether response messages count here, so once the stream has had one
-       these two are not predicted */
-    if ((id == PORT_MESSAGES && counter_at(CNT_RESP_MATCHES, now)) ||
-        (id == PORT_TYPE_MISSES && counter_at(CNT_RESP_MISSES, now)))
-      value = -1;
   }
   model_unlock();
   return value;
@@ -1063,28 +1067,14 @@ long long lpt_model_session_counter(long long now, int id)
 int lpt_model_resp_state(long long now)
 {
   int value = 0;
-  int open = 0;
   model_lock();
   if (M) {
     if (now > M->input_cycle)
       lpt_model_advance(now);
-    value = resp_state(now, &open);
+    value = resp_state(now);
   }
   model_unlock();
   return value;
-}
-
-int lpt_model_resp_state_open(long long now)
-{
-  int open = 0;
-  model_lock();
-  if (M) {
-    if (now > M->input_cycle)
-      lpt_model_advance(now);
-    resp_state(now, &open);
-  }
-  model_unlock();
-  return open;
 }
 
 void lpt_model_drop_done(int port, int id)

@@ -1777,13 +1777,13 @@ static void tcp_frame(frame_t *f, uint32_t seq, int flags, const uint8_t *pay, i
 }
 
 /* one segment through port 2; its segment records and the pointer after its verdict */
-static int session_step(uint32_t seq, int flags, int len, int bad_sum, int *kinds, int64_t *first_cycle)
+static int session_payload(uint32_t seq, int flags, const uint8_t *pay, int len, int bad_sum, int *kinds,
+                          int64_t *first_cycle)
 {
-  static const uint8_t msg[8] = {8, 0, 0x7B, 0, 0, 0, 0, 0};
   frame_t f;
   long long beats[16], cyc;
   int count, n = 0;
-  tcp_frame(&f, seq, flags, msg, len, bad_sum);
+  tcp_frame(&f, seq, flags, pay, len, bad_sum);
   /* decision beat 6 is at the parser input three cycles after its block is on the pins */
   *first_cycle = byte_block_cycle(2, 48) + 3 + 2;
   queue_frame(2, &f);
@@ -1795,6 +1795,31 @@ static int session_step(uint32_t seq, int flags, int len, int bad_sum, int *kind
     kinds[n++] = (int)(beats[0] >> 8 & 7);
   }
   return n;
+}
+
+/* a segment of one message of type 0x7B, which no template matches, or of its first len bytes */
+static int session_step(uint32_t seq, int flags, int len, int bad_sum, int *kinds, int64_t *first_cycle)
+{
+  static const uint8_t msg[8] = {8, 0, 0x7B, 0, 0, 0, 0, 0};
+  return session_payload(seq, flags, msg, len, bad_sum, kinds, first_cycle);
+}
+
+/* first cycle from `from` on in which the port 2 counter `id` reads above `value`, or -1 */
+static int64_t counter_rises(int id, long long value, int64_t from)
+{
+  for (int64_t x = from; x <= now; x++)
+    if (lpt_model_session_counter(x, id) > value)
+      return x;
+  return -1;
+}
+
+/* first cycle from `from` on in which RESP_STATE reads `state`, or -1 */
+static int64_t state_reaches(int state, int64_t from)
+{
+  for (int64_t x = from; x <= now; x++)
+    if (lpt_model_resp_state(x) == state)
+      return x;
+  return -1;
 }
 
 static void test_session(void)
@@ -1862,8 +1887,14 @@ static void test_session(void)
         found = ((beats[2] >> 40) & 7) == 0 && (uint32_t)beats[2] == 17;
     EXPECT(found, "halt event of cause 7 with the segment's kind and sequence");
   }
-  EXPECT((lpt_model_resp_state(now) & ~2) == 8 && lpt_model_resp_state_open(now) == 2,
-         "stream stopped, held left open (state %d)", lpt_model_resp_state(now));
+  /* the stopping segment's verdict comes after its capture, so that capture takes the place of the first and
+     is held until its verdict */
+  {
+    int64_t stop = state_reaches(10, now - 80);
+    EXPECT(stop > 0 && lpt_model_resp_state(stop - 1) == 2 && lpt_model_resp_state(now) == 8,
+           "stopped from cycle %lld with the stopping capture held, then only stopped (state %d)", (long long)stop,
+           lpt_model_resp_state(now));
+  }
   host(A(DECODER, 2, RESP_RESET), 1u);
   run(10);
   EXPECT(lpt_model_resp_state(now) == 0, "RESP_RESET clears the stop");
@@ -1871,19 +1902,122 @@ static void test_session(void)
          "in-order and committed records counted (%lld, %lld)", lpt_model_session_counter(now, 0),
          lpt_model_session_counter(now, 7));
 
-  /* five bytes of a message leave the stream partial, open for three cycles after their beat */
+  /* five bytes of a message leave the stream partial, with a single change */
   host(A(SESSION, 0, CONTROL), 3u);
   run(10);
   {
     int64_t start = now;
-    int open_cycles = 0;
+    int changes = 0;
     EXPECT(session_step(25, 0x18, 5, 0, kinds, &at) == 2 && kinds[1] == 7, "segment with a partial message");
-    EXPECT(lpt_model_resp_state(start) == 0 && lpt_model_resp_state(now) == 1 && !lpt_model_resp_state_open(now),
-           "partial after the segment (state %d)", lpt_model_resp_state(now));
-    for (int64_t x = start; x < now; x++)
-      open_cycles += lpt_model_resp_state_open(x) == 1;
-    EXPECT(open_cycles == 3, "partial open for %d cycles", open_cycles);
+    EXPECT(lpt_model_resp_state(start) == 0 && lpt_model_resp_state(now) == 1, "partial after the segment (state %d)",
+           lpt_model_resp_state(now));
+    for (int64_t x = start + 1; x < now; x++)
+      changes += (lpt_model_resp_state(x) ^ lpt_model_resp_state(x - 1)) & 1;
+    EXPECT(changes == 1, "partial changes %d times", changes);
   }
+}
+
+static void put_message(uint8_t *p, int length, int type, uint64_t order_id)
+{
+  memset(p, 0, (size_t)length);
+  le(p, (uint64_t)length, 2);
+  p[2] = (uint8_t)type;
+  if (length >= 12)
+    le(p + 4, order_id, 8);
+}
+
+/* counters and RESP_STATE bits of the response stream, each change against the cycle of its beat */
+static void test_resp_state(void)
+{
+  enum { RESPONSES = 12 };
+  uint8_t pay[64];
+  int kinds[2];
+  int64_t at, start, rise, set;
+  long long messages, misses, responses, malformed, bad_verdicts;
+
+  setup_engine();
+  host(A(SESSION, 0, LOCAL_IP), 0x0A010002u);
+  host(A(SESSION, 0, REMOTE_IP), 0x0A010003u);
+  host(A(SESSION, 0, PORTS), 50000u | 8080u << 16);
+  host(A(SESSION, 0, RCV_PTR), 0u);
+  host(A(SESSION, 0, CONTROL), 1u);
+
+  /* a fill of extent 12 for type 0x30 in template 1 */
+  host(A(DECODER, 2, TMPL_KIND), KIND_FILL);
+  host(A(DECODER, 2, TMPL_ID), 0u);
+  host(A(DECODER, 2, TMPL_PRICE), 0u);
+  host(A(DECODER, 2, TMPL_SIZE), 0u);
+  host(A(DECODER, 2, TMPL_SIDE), 0u);
+  host(A(DECODER, 2, TMPL_ORDER_ID), 4u | 1u << 31);
+  host(A(DECODER, 2, TMPL_CMD), 1u);
+  run(10);
+  host(A(DECODER, 2, TYPE_1), 0x30u | 1u << 8);
+  run(20);
+  messages = lpt_model_session_counter(now, PORT_MESSAGES);
+  misses = lpt_model_session_counter(now, PORT_TYPE_MISSES);
+  responses = lpt_model_session_counter(now, RESPONSES);
+  malformed = lpt_model_session_counter(now, PORT_MALFORMED);
+  bad_verdicts = lpt_model_session_counter(now, PORT_BAD_VERDICTS);
+
+  /* payload from frame byte 54 (lane 6): a fill ending in beat 8, a type miss ending in beat 9 and five bytes of
+     the next fill, so the stream turns partial after beat 6, three cycles before the response is on resp_o */
+  put_message(pay, 12, 0x30, 0x41);
+  put_message(pay + 12, 8, 0x7B, 0);
+  put_message(pay + 20, 12, 0x30, 0x42);
+  start = now;
+  EXPECT(session_payload(0, 0x18, pay, 25, 0, kinds, &at) == 2 && kinds[0] == 0 && kinds[1] == 7,
+         "segment of two messages and a partial one committed");
+  rise = counter_rises(RESPONSES, responses, start);
+  set = state_reaches(1, start);
+  EXPECT(rise > 0 && set == rise - 5 && lpt_model_resp_state(set - 1) == 0,
+         "partial from beat 6 + 1 (cycle %lld), response counted at beat 8 + 4 (cycle %lld)", (long long)set,
+         (long long)rise);
+  EXPECT(lpt_model_session_counter(now, RESPONSES) == responses + 1, "one response counted");
+  EXPECT(lpt_model_session_counter(now, PORT_MESSAGES) == messages &&
+             lpt_model_session_counter(now, PORT_TYPE_MISSES) == misses,
+         "response stream messages not counted as messages (%lld) or type misses (%lld)",
+         lpt_model_session_counter(now, PORT_MESSAGES), lpt_model_session_counter(now, PORT_TYPE_MISSES));
+  EXPECT(lpt_model_resp_state(now) == 1, "partial after the segment (state %d)", lpt_model_resp_state(now));
+
+  /* the rest of the fill ends in beat 7, where a message of length 4 is found short: the finding keeps partial
+     from before beat 7, the response leaves and the segment's flag restores the stream of the first segment */
+  put_message(pay, 12, 0x30, 0x42);
+  memmove(pay, pay + 5, 7);
+  le(pay + 7, 4, 2);
+  pay[9] = 0x30;
+  start = now;
+  EXPECT(session_payload(25, 0x18, pay, 10, 0, kinds, &at) == 2 && kinds[0] == 0 && kinds[1] == 6,
+         "malformed segment dropped by its verdict");
+  rise = counter_rises(RESPONSES, responses + 1, start);
+  set = state_reaches(5, start);
+  EXPECT(rise > 0 && set == rise - 3 && lpt_model_resp_state(set - 1) == 1,
+         "malformed from beat 7 + 1 with partial kept (cycle %lld), response at beat 7 + 4 (cycle %lld)",
+         (long long)set, (long long)rise);
+  EXPECT(counter_rises(PORT_MALFORMED, malformed, start) == set + 1,
+         "malformed stream counted in the cycle after the finding (cycle %lld, finding %lld)",
+         (long long)counter_rises(PORT_MALFORMED, malformed, start), (long long)set);
+  EXPECT(lpt_model_session_counter(now, PORT_BAD_VERDICTS) == bad_verdicts, "bad segment verdict not counted");
+  EXPECT(lpt_model_resp_state(now) == 1, "restored to the committed partial message (state %d)",
+         lpt_model_resp_state(now));
+
+  /* after RESP_RESET and a clear of the halt, a message of length 4 at the segment's start is found in beat 6,
+     with partial 0 before it */
+  host(A(DECODER, 2, RESP_RESET), 1u);
+  host(A(SESSION, 0, CONTROL), 3u);
+  run(10);
+  EXPECT(lpt_model_resp_state(now) == 0, "RESP_RESET clears the stream (state %d)", lpt_model_resp_state(now));
+  le(pay, 4, 2);
+  pay[2] = 0x30;
+  start = now;
+  EXPECT(session_payload(25, 0x18, pay, 8, 0, kinds, &at) == 2 && kinds[1] == 6, "short message dropped");
+  set = state_reaches(4, start);
+  EXPECT(set > 0 && lpt_model_resp_state(set - 1) == 0 && counter_rises(PORT_MALFORMED, malformed + 1, start) == set + 1,
+         "malformed without partial from cycle %lld", (long long)set);
+  EXPECT(lpt_model_resp_state(now) == 0, "restored to the empty stream (state %d)", lpt_model_resp_state(now));
+  EXPECT(lpt_model_session_counter(now, PORT_MESSAGES) == messages &&
+             lpt_model_session_counter(now, PORT_TYPE_MISSES) == misses &&
+             lpt_model_session_counter(now, PORT_BAD_VERDICTS) == bad_verdicts,
+         "decoder message and verdict counters untouched by the stream");
 }
 
 /* the frame's fcs again after an edit, over its first n bytes */
@@ -2038,6 +2172,7 @@ int main(int argc, char **argv)
   test_host_frames();
   test_random_decode();
   test_session();
+  test_resp_state();
   test_port_counters();
   failures += kal_selftest();
   if (failures) {

@@ -280,7 +280,6 @@ endfunction
 `ifdef TB_MODEL
 import "DPI-C" function longint lpt_model_session_counter(input longint now, input int id);
 import "DPI-C" function int lpt_model_resp_state(input longint now);
-import "DPI-C" function int lpt_model_resp_state_open(input longint now);
 import "DPI-C" function void lpt_model_drop_done(input int port, input int id);
 `endif
 
@@ -323,11 +322,6 @@ task automatic session_model_counters(input string what);
   foreach (session_port_counters[i]) begin
     reg_read(session_port_counters[i][0], session_port_counters[i][1], value, FutPort);
     expected = lpt_model_session_counter(cycle - 2, 17 + i);
-    // the model gives -1 where the specification leaves the count open
-    if (expected < 0) begin
-      seen = {seen, $sformatf(" %0d?", value)};
-      continue;
-    end
     if (longint'(value) != expected)
       fail($sformatf("%s: %s.%s of port 2 reads %0d, model %0d", what, session_port_counters[i][0],
                      session_port_counters[i][1], value, expected));
@@ -337,16 +331,13 @@ task automatic session_model_counters(input string what);
 `endif
 endtask
 
-// RESP_STATE of port 2 against the model, in any cycle. The model leaves out the bits that the specification does
-// not give in that cycle (see the reference model document).
+// RESP_STATE of port 2 against the model, in any cycle
 task automatic session_model_resp_state(input string what, output logic [31:0] value);
   reg_read("decoder", "RESP_STATE", value, FutPort);
 `ifdef TB_MODEL
   if (model_on) begin
     logic [31:0] expected = 32'(lpt_model_resp_state(cycle - 2));
-    logic [31:0] mask = 32'hF & ~32'(lpt_model_resp_state_open(cycle - 2));
-    if ((value & mask) !== (expected & mask))
-      fail($sformatf("%s: RESP_STATE %b, model %b (mask %b)", what, value[3:0], expected[3:0], mask[3:0]));
+    if (value !== expected) fail($sformatf("%s: RESP_STATE %b, model %b", what, value[3:0], expected[3:0]));
   end
 `endif
 endtask
