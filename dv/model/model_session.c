@@ -491,6 +491,10 @@ static struct {
   rstream_t live;
   rstream_t committed;
   rstream_t held;
+  rstream_t waiting;
+  int waiting_capture;
+  int64_t waiting_frame;
+  int64_t waiting_cycle;
   int64_t beat;
   int beat_partial;
   int64_t reset_at;
@@ -539,6 +543,8 @@ void resp_reset(void)
   R.lost_cycle = -1;
 }
 
+static void resp_waiting_resolve(int force);
+
 static void state_change(int64_t from, int bits, int value)
 {
   if (R.changes_len == R.changes_cap) {
@@ -583,6 +589,7 @@ void resp_host_write(int64_t a, int offset, uint32_t data)
 {
   (void)data;
   if (offset == REG(DECODER_RESP_RESET)) {
+    resp_waiting_resolve(1);
     R.reset_at = a;
     state_change(a + 1, STATE_PARTIAL | STATE_MALFORMED | STATE_STOPPED, 0);
     for (int i = 0; i < CAPTURE_RING; i++)
@@ -708,6 +715,8 @@ static int resp_capture_resolve(int64_t x)
   int good;
   if (!R.capture)
     return 1;
+  if (R.waiting_capture)
+    return 0;
   if (!front_holder_verdict(FUT_PORT, R.capture_frame, R.capture_cycle, &at, &good) || at > x)
     return 0;
   R.capture = 0;
@@ -730,6 +739,47 @@ static int resp_stopped(int64_t x)
   return R.stopped_from >= 0 && R.stopped_from <= x;
 }
 
+static void capture_hold(int64_t frame, int64_t c, const rstream_t *state)
+{
+  R.capture = 1;
+  R.capture_frame = frame;
+  R.capture_cycle = c;
+  memcpy(&R.held, state, sizeof *state);
+  R.captures[R.captures_len % CAPTURE_RING].frame = frame;
+  R.captures[R.captures_len % CAPTURE_RING].c = c;
+  R.captures[R.captures_len % CAPTURE_RING].end = -1;
+  R.captures_len++;
+}
+
+/* a capture made while another is held takes the held one's place unless its own verdict is known in its cycle.
+   That verdict can reach the model after the segment's ending beat, so the choice waits until the model has passed
+   the capture cycle, or until `force`. A stopped stream decodes nothing meanwhile. */
+static void resp_waiting_resolve(int force)
+{
+  int64_t at;
+  int good;
+  int64_t c = R.waiting_cycle;
+  if (!R.waiting_capture)
+    return;
+  if (!front_holder_verdict(FUT_PORT, R.waiting_frame, c, &at, &good)) {
+    if (M->input_cycle < c && !force)
+      return;
+    at = c + 1;
+  }
+  R.waiting_capture = 0;
+  if (at <= c) {
+    if (good) {
+      memcpy(&R.committed, &R.waiting, sizeof R.waiting);
+    } else {
+      memcpy(&R.live, &R.committed, sizeof R.live);
+      stream_replaced(c);
+    }
+    return;
+  }
+  R.captures[(R.captures_len - 1) % CAPTURE_RING].end = c + 1;
+  capture_hold(R.waiting_frame, c, &R.waiting);
+}
+
 void session_payload_open(int64_t frame, int pay_start, int last_pay, int64_t first_cycle)
 {
   /* RESP_RESET drops both copies of the stream, any held capture and a stop */
@@ -744,6 +794,7 @@ void session_payload_open(int64_t frame, int pay_start, int last_pay, int64_t fi
   }
 
   /* a verdict still missing here is looked for again when this segment is captured */
+  resp_waiting_resolve(1);
   resp_capture_resolve(first_cycle);
   R.open_frame = frame;
   R.open_start = pay_start;
@@ -847,12 +898,11 @@ void session_payload_end(int64_t frame, int last_byte, int ending_beat)
   R.open_frame = -1;
   fid = pt->ring[frame % FRAME_RING].id;
   capture = pt->beat_cycle[ending_beat] + 4;
+  resp_waiting_resolve(1);
 
   /* a capture still held when this one is made, with no verdict on the broadcast in its cycle, stops the stream.
      Every response of this segment has left by then, and its frame ID goes to the session in the next cycle. */
   if (R.capture && !resp_capture_resolve(capture)) {
-    int64_t at;
-    int good;
     if (R.reset_at >= 0 && R.reset_at <= capture) {
       R.capture = 0;
       return;
@@ -864,27 +914,13 @@ void session_payload_end(int64_t frame, int last_byte, int ending_beat)
       state_change(capture + 1, STATE_STOPPED, STATE_STOPPED);
       session_lost(capture + 1, fid, 7);
     }
-
-    /* one capture is held: this one takes the place of the held one unless its own verdict is known now */
-    if (front_holder_verdict(FUT_PORT, frame, capture, &at, &good) && at <= capture) {
-      if (good) {
-        memcpy(&R.committed, &R.live, sizeof R.live);
-      } else {
-        memcpy(&R.live, &R.committed, sizeof R.live);
-        stream_replaced(capture);
-      }
-      return;
-    }
-    R.captures[(R.captures_len - 1) % CAPTURE_RING].end = capture + 1;
+    R.waiting_capture = 1;
+    R.waiting_frame = frame;
+    R.waiting_cycle = capture;
+    memcpy(&R.waiting, &R.live, sizeof R.live);
+    return;
   }
-  R.capture = 1;
-  R.capture_frame = frame;
-  R.capture_cycle = capture;
-  memcpy(&R.held, &R.live, sizeof R.live);
-  R.captures[R.captures_len % CAPTURE_RING].frame = frame;
-  R.captures[R.captures_len % CAPTURE_RING].c = capture;
-  R.captures[R.captures_len % CAPTURE_RING].end = -1;
-  R.captures_len++;
+  capture_hold(frame, capture, &R.live);
 }
 
 /* RESP_STATE as a read in cycle x returns it */
@@ -894,6 +930,7 @@ static int resp_state(int64_t x)
   int good;
   int value = 0;
   int64_t best[4] = {INT64_MIN, INT64_MIN, INT64_MIN, INT64_MIN};
+  resp_waiting_resolve(0);
   if (R.capture && front_holder_verdict(FUT_PORT, R.capture_frame, R.capture_cycle, &at, &good) && at < x)
     resp_capture_resolve(at);
 
