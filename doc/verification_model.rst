@@ -501,7 +501,10 @@ input. An ``EvMalformed`` event of the response stream that falls in the cycle
 of another decoder event of port 2 is logged beside it, not in its place, and
 is not counted in ``CNT_EVENT_DROPS``. A held capture whose verdict arrives after
 the next segment's first beat and no later than that segment's capture is
-reported as a model error. The response stream takes the templates as they stand
+applied when that segment ends. A good one commits the state of its own
+capture, as the decoder does, but a bad one restores the committed copy over
+the whole of the next segment, where the decoder restores it in the verdict's
+cycle and decodes the later beats from it. The response stream takes the templates as they stand
 when a segment ends, not when each type byte arrives. It takes whole-word writes only,
 so a write with partial byte strobes changes nothing in the model. Two cases
 that the specification shows cannot arise in normal traffic are simplified: a
