@@ -205,8 +205,9 @@ own copy of the stream state, which a good verdict commits. A capture whose
 verdict is not known in its cycle takes the place of the held one, also in the
 cycle of a stop and while the stream is stopped, and the held capture's entry
 then ends. A capture whose verdict is known in its cycle, while another one is
-held, applies its verdict at once. The testbench compares every bit of each
-read.
+held, applies its verdict at once. That verdict can reach the model after the
+segment's ending beat, so the model makes this choice once it has passed the
+capture cycle. The testbench compares every bit of each read.
 
 Arithmetic
 ~~~~~~~~~~
@@ -590,15 +591,16 @@ model against hand-worked cases before it is trusted.
        counters, and a segment that ends inside a message, with one change
        of ``PARTIAL``
    * - response stream
-     - a fill, a type miss and five bytes of a second fill in one segment:
-       ``PARTIAL`` set five cycles before ``CNT_RESPONSES`` moves (beat 6 + 1
-       against beat 8 + 4), neither message in ``CNT_MESSAGES`` or
-       ``CNT_TYPE_MISSES``; the rest of the fill and a message of length 4 in
-       one beat: ``MALFORMED`` three cycles before the response is counted,
-       with ``PARTIAL`` kept, ``CNT_MALFORMED`` one cycle later, the restore
-       to the partial message and no count in ``CNT_BAD_VERDICTS``; after
-       ``RESP_RESET`` a message of length 4 at the segment's start, with
-       ``PARTIAL`` kept at 0
+     - A segment holds a fill, a type miss and five bytes of a second fill.
+       ``PARTIAL`` is set five cycles before ``CNT_RESPONSES`` moves (beat
+       6 + 1 against beat 8 + 4), and neither message counts in
+       ``CNT_MESSAGES`` or ``CNT_TYPE_MISSES``. The next segment holds the
+       rest of the fill and a message of length 4 in one beat. ``MALFORMED``
+       is set three cycles before the response is counted, with ``PARTIAL``
+       kept, ``CNT_MALFORMED`` moves one cycle later, the verdict restores
+       the partial message and ``CNT_BAD_VERDICTS`` stays. After
+       ``RESP_RESET`` a message of length 4 at a segment's start leaves
+       ``PARTIAL`` at 0
    * - port 2 counters
      - a packet of two futures messages and a type miss, the same packet as a
        duplicate, a gap, a count one short, a message cut in the beat of its
