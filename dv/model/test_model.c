@@ -2011,7 +2011,8 @@ static void test_resp_state(void)
   start = now;
   EXPECT(session_payload(25, 0x18, pay, 8, 0, kinds, &at) == 2 && kinds[1] == 6, "short message dropped");
   set = state_reaches(4, start);
-  EXPECT(set > 0 && lpt_model_resp_state(set - 1) == 0 && counter_rises(PORT_MALFORMED, malformed + 1, start) == set + 1,
+  EXPECT(set > 0 && lpt_model_resp_state(set - 1) == 0 &&
+             counter_rises(PORT_MALFORMED, malformed + 1, start) == set + 1,
          "malformed without partial from cycle %lld", (long long)set);
   EXPECT(lpt_model_resp_state(now) == 0, "restored to the empty stream (state %d)", lpt_model_resp_state(now));
   EXPECT(lpt_model_session_counter(now, PORT_MESSAGES) == messages &&
