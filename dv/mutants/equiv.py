@@ -19,10 +19,37 @@ def packages(root="."):
         return [path for path in handle.read().split() if path.endswith("_pkg.sv")]
 
 
-def source_digest(root, path):
-    """Digest of the packages and the module that a proof reads, to tie the proof to the sources."""
+CONTEXT_KEYS = ("top", "list", "match", "nomatch", "blackbox", "wrapper", "lemma", "driver")
+
+
+def read_list(path):
+    """Rows of the list of equivalent mutants, as (id, builds, context)."""
+    proofs = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split("#")[0].split()
+            if fields:
+                context = dict(field.split("=", 1) for field in fields[1:]
+                               if "=" in field and field.split("=", 1)[0] in CONTEXT_KEYS)
+                builds = [field for field in fields[1:] if field.split("=", 1)[0] not in context]
+                proofs.append((fields[0], builds, context))
+    return proofs
+
+
+def proof_files(root, context):
+    """Files other than the module that a proof reads: wrapper, lemma and the units' lists."""
+    files = [context[key] for key in ("wrapper", "lemma") if key in context]
+    for key in ("list", "driver"):
+        if key in context:
+            with open(os.path.join(root, context[key])) as handle:
+                files += [path for path in handle.read().split() if path.startswith("rtl/")]
+    return files
+
+
+def source_digest(root, path, context=None):
+    """Digest of the packages and the files that a proof reads, to tie the proof to the sources."""
     digest = hashlib.sha256()
-    for name in packages(root) + [path]:
+    for name in packages(root) + [path] + proof_files(root, context or {}):
         with open(os.path.join(root, name), "rb") as handle:
             digest.update(handle.read())
     return digest.hexdigest()
@@ -52,6 +79,67 @@ def prepare(side, source, row, mutate):
         handle.write(text)
 
 
+def strip_assertions(text, path):
+    """Cut the concurrent assertions at the end of a module, and fail if anything else would go."""
+    lines = text.split("\n")
+    first = next((index for index, line in enumerate(lines) if "assert property" in line), None)
+    if first is None:
+        return text
+    if first > 0 and re.match(r"^\s*\w+\s*:\s*$", lines[first - 1]):
+        first -= 1
+    end = max(index for index, line in enumerate(lines) if line.strip() == "endmodule")
+    removed = re.sub(r"//[^\n]*", "", "\n".join(lines[first:end]))
+    if any(part.strip() and "assert property" not in part for part in removed.split(";")):
+        sys.exit(f"{path}: code follows the first concurrent assertion, which the lemma cannot cut")
+    return "\n".join(lines[:first] + lines[end:])
+
+
+def run_bounded(command, folder, log, timeout):
+    """Run a solver in a process group of its own, so a time-out stops all of it; None on time-out."""
+    with open(log, "w") as handle:
+        # abc can hang with a long TMPDIR
+        process = subprocess.Popen(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True, env=dict(os.environ, TMPDIR="/tmp"))
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def prove_lemma(lemma, driver, defines, folder, timeout):
+    """Prove with abc pdr that the unchanged unit driving the module keeps the wrapper's rule."""
+    top = os.path.basename(lemma)[:-3]
+    os.makedirs(folder)
+    with open(driver) as handle:
+        sources = [path for path in handle.read().split() if path.startswith("rtl/")]
+    names = []
+    for path in sources + [lemma]:
+        with open(path) as handle:
+            text = handle.read()
+        if path != lemma:
+            text = strip_assertions(text, path)
+            text = text.replace("parameter cfg_t Cfg = DefaultCfg", "parameter cfg_t Cfg = BuildCfg")
+        names.append(os.path.basename(path))
+        with open(os.path.join(folder, names[-1]), "w") as handle:
+            handle.write(text)
+    flags = "".join(f" -D {define}" for define in defines)
+    with open(os.path.join(folder, "lemma.sby"), "w") as handle:
+        handle.write("[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n")
+        handle.write(f"read_slang{flags} --top {top} {' '.join(names)}\n")
+        handle.write(f"prep -flatten -top {top}\n\n[files]\n" + "\n".join(names) + "\n")
+    log = os.path.join(folder, "sby.log")
+    code = run_bounded(["sby", "-f", "lemma.sby"], folder, log, timeout)
+    with open(log) as handle:
+        text = handle.read()
+    if code is None:
+        return False, f"lemma time-out after {timeout} s, see {log}"
+    if code != 0 or "DONE (PASS, rc=0)" not in text:
+        return False, f"lemma not proved (exit {code}), see {log}"
+    return True, f"lemma {top} proved, see {log}"
+
+
 def prove(row, defines, folder, jobs, timeout, context):
     source = row["file"]
     module = os.path.basename(source)[:-3]
@@ -65,6 +153,10 @@ def prove(row, defines, folder, jobs, timeout, context):
                        if path.startswith("rtl/") and not path.endswith("_pkg.sv")]
         if source not in sources:
             sys.exit(f"{row['id']}: {source} is not in {context['list']}")
+    elif "wrapper" in context:
+        # the wrapper holds the module and keeps its inputs to the rule of the unit that drives it
+        top = os.path.basename(context["wrapper"])[:-3]
+        sources = [source, context["wrapper"]]
     elif re.search(r"^\s*lpt_\w+\s*(#|\w+\s*\()", body, re.M):
         sys.exit(f"{row['id']}: {module} instantiates other modules, which this proof does not read")
     if os.path.exists(folder):
@@ -88,7 +180,7 @@ def prove(row, defines, folder, jobs, timeout, context):
                 # unchanged submodules stay cells, which the proof matches by name
                 handle.write("blackbox " + " ".join(f"{name}*" for name in context["blackbox"].split(","))
                              + f"\nprep -top {top}\n\n")
-            elif "list" in context:
+            elif "list" in context or "wrapper" in context:
                 handle.write(f"prep -flatten -top {top}\n\n")
             else:
                 handle.write(f"prep -top {top}\n\n")
@@ -97,7 +189,7 @@ def prove(row, defines, folder, jobs, timeout, context):
         # enclosing unit needs in one partition
         target = re.match(r"^\s*(?:\w+\s*:\s*)?(?:assign\s+)?([A-Za-z_]\w*)", row["old"])
         unmatched = context["nomatch"].split(",") if "nomatch" in context else []
-        if target and ("list" not in context or "blackbox" in context):
+        if target and ("list" not in context and "wrapper" not in context or "blackbox" in context):
             unmatched.append(target.group(1))
         kept = context["match"].split(",") if "match" in context else []
         if unmatched:
@@ -112,22 +204,17 @@ def prove(row, defines, folder, jobs, timeout, context):
         handle.write("[strategy sat]\nuse sat\ndepth 5\ntimeout 60\n\n")
         handle.write("[strategy pdr]\nuse sby\nengine abc pdr\ntimeout 600\n")
     log = os.path.join(folder, "eqy.log")
-    with open(log, "w") as handle:
-        # the solvers run in a process group of their own, so a time-out stops all of them
-        process = subprocess.Popen(["eqy", "-j", str(jobs), "-f", "proof.eqy"], cwd=folder,
-                                   stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
+    code = run_bounded(["eqy", "-j", str(jobs), "-f", "proof.eqy"], folder, log, timeout)
     with open(log) as handle:
         text = handle.read()
     if code is None:
         return False, f"time-out after {timeout} s, see {log}"
     if code != 0 or "Successfully proved designs equivalent" not in text:
         return False, f"not proved (exit {code}), see {log}"
+    if "lemma" in context:
+        proved, detail = prove_lemma(context["lemma"], context["driver"], defines,
+                                     os.path.join(folder, "lemma"), timeout)
+        return proved, f"proved, see {log}; {detail}" if proved else detail
     return True, f"proved, see {log}"
 
 
@@ -143,15 +230,7 @@ def main():
 
     with open(args.table) as handle:
         rows = {row["id"]: row for row in csv.DictReader(handle)}
-    proofs = []
-    with open(args.list) as handle:
-        for line in handle:
-            fields = line.split("#")[0].split()
-            if fields:
-                context = dict(field.split("=", 1) for field in fields[1:] if "=" in field
-                               and field.split("=", 1)[0] in ("top", "list", "match", "nomatch", "blackbox"))
-                builds = [field for field in fields[1:] if field.split("=", 1)[0] not in context]
-                proofs.append((fields[0], builds, context))
+    proofs = read_list(args.list)
     if args.only:
         proofs = [proof for proof in proofs if proof[0] in args.only.split(",")]
         if not proofs:
@@ -182,7 +261,7 @@ def main():
         if proved_all:
             with open(record, "w") as handle:
                 handle.write(" ".join(builds or ["default"]) + "\n")
-                handle.write(source_digest(".", rows[name]["file"]) + "\n")
+                handle.write(source_digest(".", rows[name]["file"], context) + "\n")
     if failed:
         print(f"not proved: {' '.join(failed)}")
         sys.exit(1)

@@ -281,22 +281,18 @@ def main():
     proved = {}
     listed = os.path.join(os.path.dirname(args.table), "equivalent.txt")
     if os.path.exists(listed) and not args.test:
-        with open(listed) as handle:
-            for line in handle:
-                fields = line.split("#")[0].split()
-                if not fields or fields[0] not in {result["id"] for result in results}:
-                    continue
-                record = os.path.join(build, "equiv", f"{fields[0]}.proved")
-                builds = " ".join([field for field in fields[1:]
-                                   if field.split("=", 1)[0] not in ("top", "list", "match", "nomatch", "blackbox")]
-                                  or ["default"])
-                source = next((row["file"] for row in rows if row["id"] == fields[0]), None)
-                expected = [builds, equiv.source_digest(root, source)] if source else None
-                if expected and os.path.exists(record) and open(record).read().split("\n")[:2] == expected:
-                    proved[fields[0]] = builds
-                else:
-                    print(f"{fields[0]} is listed as equivalent, but {record} does not record a proof "
-                          f"of every build ({builds}) on these sources")
+        for name, listed_builds, context in equiv.read_list(listed):
+            if name not in {result["id"] for result in results}:
+                continue
+            record = os.path.join(build, "equiv", f"{name}.proved")
+            builds = " ".join(listed_builds or ["default"])
+            source = next((row["file"] for row in rows if row["id"] == name), None)
+            expected = [builds, equiv.source_digest(root, source, context)] if source else None
+            if expected and os.path.exists(record) and open(record).read().split("\n")[:2] == expected:
+                proved[name] = builds
+            else:
+                print(f"{name} is listed as equivalent, but {record} does not record a proof "
+                      f"of every build ({builds}) on these sources")
 
     counts = {}
     for result in results:

@@ -1,0 +1,2 @@
+rtl/lpt_pkg.sv
+rtl/lpt_tx_frame.sv
