@@ -6,7 +6,7 @@ MUTANTS_ONLY ?=
 MUTANTS_JOBS ?= 4
 MUTANTS_TIMEOUT ?= 900
 
-.PHONY: mutants mutants-list mutants-equiv
+.PHONY: mutants mutants-list mutants-equiv mutants-tx-extra mutants-tx-extra-equiv
 
 # the rows listed as equivalent are proved again first, on the sources as they are
 mutants: mutants-equiv
@@ -22,3 +22,16 @@ mutants-list:
 mutants-equiv:
 	python3 dv/mutants/equiv.py --build $(BUILD)/mutants/equiv --jobs $(MUTANTS_JOBS) \
 	  $(if $(MUTANTS_ONLY),--only $(MUTANTS_ONLY))
+
+# the further draw in the order transmitter, a table of its own judged by the whole unit testbench
+MUTANTS_TX_DIR := dv/mutants/order_tx_extra
+MUTANTS_TX_BUILD = $(BUILD)/mutants_tx
+
+mutants-tx-extra: mutants-tx-extra-equiv
+	python3 dv/mutants/run.py --table $(MUTANTS_TX_DIR)/mutants.csv --build $(MUTANTS_TX_BUILD) \
+	  --jobs $(MUTANTS_JOBS) --timeout $(MUTANTS_TIMEOUT) --slang $(SLANG) \
+	  $(if $(MUTANTS_ONLY),--only $(MUTANTS_ONLY))
+
+mutants-tx-extra-equiv:
+	python3 dv/mutants/equiv.py --table $(MUTANTS_TX_DIR)/mutants.csv --list $(MUTANTS_TX_DIR)/equivalent.txt \
+	  --build $(MUTANTS_TX_BUILD)/equiv --jobs $(MUTANTS_JOBS) $(if $(MUTANTS_ONLY),--only $(MUTANTS_ONLY))
