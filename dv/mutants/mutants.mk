@@ -1,5 +1,5 @@
-# Mutation run, outside CI. Each mutant of the table is applied to its own copy
-# of the sources under $(BUILD)/mutants and run against its test.
+# Mutation runs. Each mutant of a table is applied to its own copy
+# of the sources in the build folder and run against its test.
 
 MUTANTS_TABLE ?= dv/mutants/mutants.csv
 MUTANTS_ONLY ?=
