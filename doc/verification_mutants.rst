@@ -235,10 +235,29 @@ flattened, with the changed module in it. The unmatched signals are those
 that carry the sequence, so that one partition holds both the cause and the
 changed line.
 
+Such a row can instead be proved on its own module inside a wrapper
+(``wrapper=``), which turns the rule that the enclosing unit keeps on the
+module's inputs into logic. An input sequence that breaks the rule is changed
+into one that keeps it, and a sequence that keeps it passes unchanged, so the
+module sees exactly the sequences that keep the rule and every other input
+is free. The wrapper's register and the signals that carry the rule are left
+unmatched. Because the proof then holds only for inputs that keep the rule,
+the rule is also proved as a lemma (``lemma=``) on the unchanged unit that
+drives those inputs (``driver=`` names its file list). The lemma is an
+immediate assertion in a formal top that holds the driving unit with all of
+its inputs free and a reset in the first cycle, and SymbiYosys proves it with
+abc pdr. The reader of the lemma takes no concurrent assertion, so they are cut
+from copies of the unit's files, and the script stops if anything other than
+an assertion follows the first of them. The row is proved only when both the
+equivalence and the lemma hold.
+
 A proof that fails, times out or cannot read the module leaves the row open.
 A time-out stops every solver of the proof. ``make mutants`` accepts a
 survivor as equivalent only when the proof of every listed build is recorded
-in ``$(BUILD)/mutants/equiv``.
+in ``$(BUILD)/mutants/equiv``. The record holds a digest of every file that
+the proof reads (the packages, the module, and the wrapper, lemma and unit
+files where a row names them), so an edit of any of them calls for a new
+proof.
 
 Results
 -------
@@ -331,8 +350,28 @@ Three mutants survive their test and are proved equivalent.
   1 minute.
 
 The proof of ``m05`` was repeated after the strategy order changed and still
-holds (5 minutes). That of ``m10`` was not repeated: its first build had
-settled 750 of about 5,000 partitions after 4 minutes when it was stopped.
+holds (5 minutes). That of ``m10`` was repeated with the current script at
+all three builds on commit 6e4cd3c (``equiv.py --only m10 --jobs 3 --timeout
+900``) and holds.
+
+.. list-table:: Repeated proof of m10
+   :header-rows: 1
+
+   * - Build
+     - Partitions proved
+     - Time
+   * - ``LPT_NUM_CONTRACTS=1``
+     - 2,483
+     - 3 min 7 s
+   * - ``LPT_NUM_CONTRACTS=2``
+     - 2,357
+     - 4 min 40 s
+   * - ``LPT_NUM_CONTRACTS=8``
+     - 1,613
+     - 3 min 28 s
+
+The three builds took 11 min 17 s in all, with eight engineers' jobs on the
+machine.
 
 Two mutants are waived, the most the table allows, each with the reason in
 its ``waiver`` column.
@@ -404,7 +443,9 @@ it was run. Its 30 control and 30 data rows keep their own ids (``x01`` to
      --build $(BUILD)/mutants_tx
 
 Of the 60 rows, 56 are killed, one does not build (``x19``, a constant
-assigned to an enum field) and three survive. Each survivor is judged below.
+assigned to an enum field) and three survive. Row ``x19`` has since left the
+set, as a row that does not build leaves the main table, so the set holds 59
+rows. Each survivor is judged below.
 
 .. list-table:: Survivors of the further transmitter draw
    :header-rows: 1
@@ -415,26 +456,92 @@ assigned to an enum field) and three survive. Each survivor is judged below.
    * - ``x32``
      - ``lpt_tx_frame.sv`` line 255, ``pad_max_q <= '0`` to ``'1`` at the start
        of a host frame
-     - survived, equivalence not proved
+     - proved equivalent within the transmitter
    * - ``x37``
      - ``lpt_tx_pcs.sv`` line 67, ``fcs_lane_i - 3'd4`` to ``+ 3'd4``
      - proved equivalent (``lpt_tx_pcs`` alone)
    * - ``x38``
      - ``lpt_tx_pcs.sv`` line 117, ``beat_valid_i && beat_fcs_i`` to ``||``
-     - survived, equivalence not proved
+     - proved equivalent within the transmitter
 
 ``x37`` changes a 3-bit sum, in which adding 4 and subtracting 4 give the
 same value. ``x32`` lets a host frame pad up to 255 beats while its verdict is
 missing, but a host frame never waits for a verdict: ``flight_resolved`` is
 set while ``cur_host_q`` is, and both follow the same start, so the pad limit
 of a host frame is never read. ``x38`` also loads the FCS tail on data beats,
-but the tail is read only by the terminate block, which always follows the
-beat that carries the FCS and loaded it there. Both are therefore equivalent
-only within the transmitter, and no test can kill them. Their proofs read the
-whole transmitter, flattened, with the signals that carry the sequence left
-unmatched. The proof of ``x32`` was stopped by its 15-minute limit with about
-170 of some thousands of partitions settled, all of them equal, and a second
-form with only the ports matched was refused by eqy. The proof of ``x38`` was
-not run. Both rows stay open
-(``make`` has no target for this set, and ``run.py`` on its table fails on
-them).
+but the tail is read only by a terminate block without the FCS, which always
+follows the beat that carries the FCS and loaded it there.
+
+Neither can be killed from the transmitter's ports, because the lemmas below
+show that the transmitter never gives its frame builder or its encoder the
+inputs under which the change shows. Each is therefore proved on its module
+alone inside a wrapper, and the wrapper's rule is proved as a lemma on the
+unit that drives the module. Every other input of the module is free, and
+every input of the driving unit is free in its lemma. An earlier proof of
+``x32`` that read the whole transmitter, flattened, was stopped by its
+15-minute limit with about 170 of some thousands of partitions settled.
+
+.. list-table:: Proofs of x32 and x38
+   :header-rows: 1
+
+   * - Mutant
+     - Module read
+     - Free inputs
+     - Wrapper rule
+     - Lemma, on the unit
+   * - ``x32``
+     - ``lpt_tx_frame`` in ``lpt_tx_frame_env``
+     - all but ``resolved_i``
+     - ``resolved_i`` is held high from a start with ``start_host_i`` to the
+       next start
+     - ``a_host_resolved``, on ``lpt_order_tx``: the frame builder's
+       ``resolved_i`` is high from a host start to the next start
+   * - ``x38``
+     - ``lpt_tx_pcs`` in ``lpt_tx_pcs_env``
+     - all but ``beat_term_i``
+     - a valid terminate beat without the FCS is dropped unless the beat of
+       the cycle before was valid and carried the FCS
+     - ``a_term_after_fcs``, on ``lpt_tx_frame``: a valid terminate beat
+       without the FCS comes only in the cycle after a valid beat with it
+
+The wrappers and lemmas are in ``dv/mutants/miter``. The eqy proofs use the
+strategies of the table's proofs (SAT-based induction, then abc pdr).
+
+``make mutants-tx-extra`` runs the set. It first proves the rows of
+``dv/mutants/order_tx_extra/equivalent.txt`` (``make mutants-tx-extra-equiv``)
+and then runs every row against the whole unit testbench with the runner of
+the table, under ``$(BUILD)/mutants_tx``. It fails when a row is neither
+killed nor proved equivalent at every listed build.
+
+``make mutants-tx-extra MUTANTS_JOBS=2`` on commit 86787a2 passed in 11 min
+8 s, with 56 rows killed and the three survivors proved equivalent at the
+default build. The baseline of the testbench took 9 s, and so did each
+survivor, while every killed row failed within its first run.
+
+.. list-table:: Proofs of the further draw in the make run
+   :header-rows: 1
+
+   * - Mutant
+     - Partitions
+     - Equivalence
+     - Lemma
+   * - ``x32``
+     - 4,390
+     - 6 min 30 s
+     - 5 s
+   * - ``x37``
+     - 198
+     - 1 min 31 s
+     - none
+   * - ``x38``
+     - 336
+     - 1 min 25 s
+     - under 1 s
+
+Three checks were run by hand on copies to show that these proofs can fail.
+With the rule taken out of the wrapper (the input passed straight through),
+the proof of ``x38`` fails at the partition of the encoder's payload and that
+of ``x32`` at the partition of ``fcs_now``, where pdr finds a difference in
+both. With its assertion inverted, the lemma of ``x38`` fails at step 4, so a
+terminate beat without the FCS is reached, and so does the lemma of ``x32``
+with ``a_host_resolved`` replaced by the assertion that no host frame starts.
