@@ -205,6 +205,7 @@ def main():
     os.makedirs(build, exist_ok=True)
     with open(args.table) as handle:
         rows = list(csv.DictReader(handle))
+    files = {row["id"]: row["file"] for row in rows}
     waived = {row["id"]: row["waiver"].strip() for row in rows if row.get("waiver", "").strip()}
     if len(waived) > MAX_WAIVERS:
         sys.exit(f"{len(waived)} waivers in {args.table}, at most {MAX_WAIVERS} are allowed")
@@ -286,7 +287,8 @@ def main():
                 continue
             record = os.path.join(build, "equiv", f"{name}.proved")
             builds = " ".join(listed_builds or ["default"])
-            source = next((row["file"] for row in rows if row["id"] == name), None)
+            # rows of an earlier run that --only left out count too
+            source = files.get(name)
             expected = [builds, equiv.source_digest(root, source, context)] if source else None
             if expected and os.path.exists(record) and open(record).read().split("\n")[:2] == expected:
                 proved[name] = builds
