@@ -504,7 +504,7 @@ every input of the driving unit is free in its lemma. An earlier proof of
      - ``a_term_after_fcs``, on ``lpt_tx_frame``: a valid terminate beat
        without the FCS comes only in the cycle after a valid beat with it
 
-The wrappers and lemmas are in ``dv/mutants/miter``. The eqy proofs use the
+The wrappers and lemmas are in ``dv/mutants/wrappers``. The eqy proofs use the
 strategies of the table's proofs (SAT-based induction, then abc pdr).
 
 ``make mutants-tx-extra`` runs the set. It first proves the rows of
