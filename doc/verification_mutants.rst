@@ -251,10 +251,11 @@ from copies of the unit's files, and the script stops if anything other than
 an assertion follows the first of them. The row is proved only when both the
 equivalence and the lemma hold.
 
-A proof that fails, times out or cannot read the module leaves the row open.
-A time-out stops every solver of the proof. ``make mutants`` accepts a
-survivor as equivalent only when the proof of every listed build is recorded
-in ``$(BUILD)/mutants/equiv``. The record holds a digest of every file that
+A proof or lemma that fails, times out or cannot read its sources leaves the
+row open. A time-out stops every solver of the proof. ``make mutants`` accepts
+a survivor as equivalent only when the proof of every listed build is
+recorded in ``$(BUILD)/mutants/equiv`` (``$(BUILD)/mutants_tx/equiv`` for the
+further transmitter draw below). The record holds a digest of every file that
 the proof reads (the packages, the module, and the wrapper, lemma and unit
 files where a row names them), so an edit of any of them calls for a new
 proof.
