@@ -517,7 +517,10 @@ killed nor proved equivalent at every listed build.
 ``make mutants-tx-extra MUTANTS_JOBS=2`` on commit 86787a2 passed in 11 min
 8 s, with 56 rows killed and the three survivors proved equivalent at the
 default build. The baseline of the testbench took 9 s, and so did each
-survivor, while every killed row failed within its first run.
+survivor, while every killed row failed within its first run. The same
+target on commit 38901b2, after the wrappers had moved to their own folder,
+passed again in 8 min 22 s, with the proof of ``x32`` in 4 min 50 s. The
+times vary with the other jobs on the machine.
 
 .. list-table:: Proofs of the further draw in the make run
    :header-rows: 1
