@@ -23,7 +23,7 @@ all: ci
 # and one PASS or FAIL line. A step that fails does not stop the others.
 CI_JOBS ?= 10
 CI_LOGS = $(BUILD)/ci
-CI_STEPS := lint doc elab unit tb tb-random builds coverage mutants formal
+CI_STEPS := lint doc elab unit tb tb-random builds coverage mutants mutants-tx formal
 CI_TARGETS_lint := lint
 CI_TARGETS_doc := doc
 CI_TARGETS_elab := elab
@@ -32,7 +32,8 @@ CI_TARGETS_tb := tb-test tb-pcap-check kalman-accuracy
 CI_TARGETS_tb-random := tb-test-random
 CI_TARGETS_builds := test-builds
 CI_TARGETS_coverage := coverage
-CI_TARGETS_mutants := mutants mutants-tx-extra
+CI_TARGETS_mutants := mutants
+CI_TARGETS_mutants-tx := mutants-tx-extra
 CI_TARGETS_formal := formal
 CI_FLAGS_formal := -j3
 CI_FLAGS_builds = -j$(words $(TB_VARIANTS)) -O

@@ -546,10 +546,8 @@ times vary with the other jobs on the machine.
 gives the mutation runs, proved the three rows in 6 min 16 s (``x32`` in
 3 min 50 s, ``x37`` in 1 min 7 s and ``x38`` in 1 min 10 s). The whole target
 was not timed at four jobs. With the 70 s that the runs of the rows took at
-two jobs, it should take about 7 to 8 minutes, so it runs in ``make ci`` in
-the step of ``make mutants``, which took 890 s in the last CI run. Make may
-run the two targets of the step one after the other, and the step then takes
-about 22 minutes.
+two jobs, it should take about 7 to 8 minutes. It runs in ``make ci`` as a
+step of its own (``mutants-tx``), side by side with ``make mutants``.
 
 Three checks were run by hand on copies to show that these proofs can fail.
 With the rule taken out of the wrapper (the input passed straight through),
