@@ -813,6 +813,7 @@ endtask
 `include "tb_trading.svh"
 `include "tb_session.svh"
 `include "tb_session_regs.svh"
+`include "tb_session_reach.svh"
 `include "tb_host.svh"
 `include "tb_risk.svh"
 `include "tb_kalman.svh"
@@ -882,6 +883,7 @@ task automatic run_test(input string name);
     "session_full_request": test_session_full_request();
     "session_kill_judgment": test_session_kill_judgment();
     "session_lost_unfollowed": test_session_lost_unfollowed();
+    "session_lost_group": test_session_lost_group();
     "orders_host_sweep": test_orders_host_sweep();
     "orders_host_random": test_orders_host_random();
     "orders_host_cases": test_orders_host_cases();

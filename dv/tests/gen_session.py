@@ -393,6 +393,25 @@ def lost_unfollowed(path):
     w.write()
 
 
+# a 33rd frame group: one long segment of shortest responses ends one byte short of a message, and the
+# missing byte then comes in short segments cut by the next frame's start, each a bad frame of its own
+LOST_GROUP_COUNT = 256
+
+
+def lost_group(path):
+    w = SessionWriter(path)
+    w.templates()
+    o0 = order_id(0, 0)
+    last = response("accepted_short", o0)
+    payload = b"".join(response("accepted_short", o0) for _ in range(LOST_GROUP_COUNT)) + last[:-1]
+    w.segment("backlog", payload)
+    seq = w.next_seq
+    w.segment("last_byte", last[-1:], seq=seq, advance=False)
+    w.segment("other_port", b"", sport=VENUE_PORT + 1, advance=False)
+    w.segment("rest", last[-1:] + fill(o0, CLIP, 0) + done(o0), seq=seq)
+    w.write()
+
+
 # check 2: a segment ahead of the pointer, sent again in every round of a sweep against a trigger
 def halt_request(path):
     w = SessionWriter(path)
@@ -607,6 +626,7 @@ def main():
     split_bad(out / "session_split_bad.txt")
     cr8_stopped(out / "session_cr8.txt")
     lost_unfollowed(out / "session_lost_unfollowed.txt")
+    lost_group(out / "session_lost_group.txt")
     halt_request(out / "session_halt_request.txt")
     full_request(out / "session_full_request.txt")
     kill_judgment(out / "session_kill_judgment.txt")
