@@ -1,12 +1,15 @@
 Formal verification
 ===================
 
-Four properties of the trigger and order paths are proved with SymbiYosys:
+Five properties of the trigger and order paths are proved with SymbiYosys:
 the fixed lookup latency, the risk limits of every passed order, the inverted
-FCS of an order whose trigger frame failed, and the order and verdict of the
-responses in the risk gate's response queue. Each is proved on one unit, with
-the unit's ports driven freely except for the assumptions listed under each
-unit. The risk gate and the order transmitter are built with ``ReducedCfg``
+FCS of an order whose trigger frame failed, the order and verdict of the
+responses in the risk gate's response queue, and that no traffic on port 2
+stops the decoder's response stream or puts a session segment behind one that
+awaits its verdict. Each is proved on one unit, with the unit's ports driven
+freely except for the assumptions listed under each unit. The last property
+is split across four units, and every assumption of one of them is an
+assertion proved on another. The risk gate and the order transmitter are built with ``ReducedCfg``
 (two contracts), the response queue with two or four entries through its
 parameters, and the lookup has the same size in every build. The order table
 has 64 entries in every proof, because its size is a package constant and
@@ -65,8 +68,8 @@ one as soon as it is free.
      - ``lpt_order_tx``
      - top level, order transmitter
 
-The feed decoder and the filter have no proved property, so their
-testbenches bind no checker. With the checkers bound, every test of
+The filter has no proved property, and the response stream proof of the
+feed decoder has no checker module, so their testbenches bind no checker. With the checkers bound, every test of
 ``make tb-test`` (96 runs), ``make test-order-tx`` (5 runs of 35 tests) and
 ``make test-index-est`` (45 runs) passed on the design before the host release
 by client order ID and the new filter engine. On the current design the
@@ -163,6 +166,45 @@ for a free slot.
      - bounded, 12 steps
      - 1.5 min
      - reached at step 6
+   * - ``resp_reach`` ``mac``
+     - ``a_scoreboard``, ``a_sof_starts``, ``a_start_has_sof``,
+       ``a_frame_opens``, ``a_frame_closes``, ``a_same_frame``,
+       ``a_whole_beats``, ``a_verdict_in_time``, ``a_no_early_verdict``,
+       ``a_body_pending``, ``a_body_open``, ``a_body_open_next``,
+       ``a_no_reuse``
+     - abc pdr
+     - unbounded
+     - 51 s
+     - proved
+   * - ``resp_reach`` ``parser``
+     - ``a_beat_delay``, ``a_payload_late``, ``a_one_payload``,
+       ``a_header_beat``
+     - abc pdr
+     - unbounded
+     - 20 s
+     - proved
+   * - ``resp_reach`` ``decoder``
+     - ``a_never_stopped``
+     - abc pdr
+     - unbounded
+     - 18 s
+     - proved
+   * - ``resp_reach`` ``decoder_reach``
+     - ``c_held_again`` (cover)
+     - smtbmc yices
+     - bounded, 24 steps
+     - 34 s
+     - reached at step 21
+   * - ``resp_reach`` ``session``
+     - ``a_one_segment``
+     - abc pdr
+     - unbounded
+     - 5 s
+     - proved
+
+The ``resp_reach`` rows come from one run of ``make formal-resp_reach``,
+which ran its five tasks side by side in 52 s on the shared machine. They
+were not part of the ``make -j3 formal`` run above.
 
 Instrument lookup
 -----------------
@@ -421,6 +463,106 @@ task ``reach`` releases the followed response after the two-entry queue was
 full at step 6. On a copy of the queue whose ``head_o.frame_id`` has its
 lowest bit inverted, ``queue_wide`` fails ``a_in_order`` at step 4.
 
+Response stream and session segments
+------------------------------------
+
+The port 2 decoder stops its response stream (cause 7, ``RESP_STATE.STOPPED``)
+when a segment is captured while an earlier capture still waits for its
+verdict, and the order session asserts that no segment header arrives while
+it follows a segment without a verdict. The proofs of ``resp_reach.sby`` show
+that neither can happen, whatever bytes, block types, sync headers, link
+status, verdict flags and register writes reach the receive MAC of port 2,
+and whatever the host writes to the parser, the decoder and the session.
+
+The chain has four links. The MAC is proved with its inputs free and
+``MAX_FRAME_LENGTH`` free in every cycle. The parser of port 2 is proved with
+its input beats constrained to the frame structure that the MAC guarantees,
+and its session registers and register bus free. The decoder's response unit
+(``lpt_feed_resp``) and the session (``lpt_tcp_session``) are proved with
+inputs constrained to the MAC's guarantees delayed by the parser's one cycle
+and to the parser's guarantees, and every other input free (``RESP_RESET``,
+templates, lost responses, pointer writes). A beat is late when it is beat 6
+or later of its frame (frame byte 48 on). The MAC gives a frame an ID of its
+own only once it passes 40 bytes, so only such a frame has late beats.
+
+.. list-table:: Guarantees and where they are assumed
+   :header-rows: 1
+
+   * - Proved on
+     - Assertion
+     - Holds
+     - Assumed by
+   * - MAC
+     - ``a_scoreboard``
+     - the pending bits of ``vsb_o`` follow ``start`` and ``done`` of
+       ``vbus_o``
+     - decoder, session
+   * - MAC
+     - ``a_sof_starts``, ``a_start_has_sof``
+     - a ``start`` is broadcast exactly in the cycle of a ``sof`` beat, with
+       its frame ID
+     - decoder, session
+   * - MAC
+     - ``a_frame_opens``, ``a_frame_closes``, ``a_same_frame``,
+       ``a_whole_beats``
+     - beats come only between a ``sof`` and an ``eof`` beat, a ``sof`` beat
+       only after an ``eof`` beat, every beat of a frame carries its frame ID,
+       and every beat but the ``eof`` beat has all lanes
+     - parser, decoder, session
+   * - MAC
+     - ``a_verdict_in_time``, ``a_no_early_verdict``
+     - a frame whose ``eof`` beat is late has its ``done`` within 5 cycles
+       after that beat and not in its cycle
+     - decoder, session (within 6 cycles)
+   * - MAC
+     - ``a_body_pending``, ``a_body_open``, ``a_body_open_next``
+     - in the cycle of a beat after the ``sof`` beat and in the cycle after
+       it, the frame is pending and its ``done`` is not broadcast
+     - session
+   * - MAC
+     - ``a_no_reuse``
+     - no ``start`` of a frame ID within 8 cycles after a late beat with that
+       ID
+     - decoder, session (within 6 cycles)
+   * - parser
+     - ``a_beat_delay``
+     - ``pbeat_o`` repeats ``valid``, ``sof``, ``eof`` and the frame ID of
+       ``beat_i`` one cycle later
+     - decoder, session
+   * - parser
+     - ``a_payload_late``, ``a_one_payload``
+     - a TCP payload beat is late, and a frame has at most one ``pay_first``
+       beat
+     - decoder
+   * - parser
+     - ``a_header_beat``
+     - ``segment_o`` comes at most once a frame, with a late beat of the same
+       frame on ``pbeat_o``
+     - session
+
+The decoder proof asserts ``a_never_stopped``, that ``STOPPED`` is never set.
+A held capture waits for a frame that has late beats, so its ``done`` or a
+``start`` of its ID comes within 6 cycles of its ``eof`` beat. The next segment's first payload beat is a late beat of
+a later frame, at least 7 cycles after that ``eof`` beat, so the held capture
+is resolved before the next capture. The session proof asserts
+``a_one_segment``, the RTL assertion of the same name, on the session's
+``pending_q``, which the script connects to the wrapper after flattening. It
+also covers ``a_verdict_after_header``, whose verdict needs ``pending_q``.
+
+The cover ``c_held_again`` of ``decoder_reach`` holds a capture, resolves it
+and holds a second one, so the decoder's assumptions leave held captures
+possible. With the verdict-time assumption removed from a copy of the
+wrappers, ``decoder`` fails ``a_never_stopped`` at step 21 and ``session``
+fails ``a_one_segment`` at step 23.
+
+The wiring between the units was read, not proved: ``lpt_top`` connects the
+MAC's ``beat_o``, ``vbus_o`` and ``vsb_o``, the parser's ``pbeat_o`` and
+``segment_o`` and the session without logic between them, and
+``lpt_feed_decoder`` passes ``pbeat_i``, ``vbus_i`` and ``vsb_i`` unchanged
+to ``lpt_feed_resp``. The parser proof reads ``lpt_hdr_parser.sv``,
+``lpt_hdr_tcp.sv`` and ``lpt_hdr_groups.sv``, with the group table's answers
+left free, so its file list follows any change of the parser's files.
+
 Coverage
 --------
 
@@ -489,3 +631,7 @@ Limitations
   CRC bits of the blocks on ``tx_block_o``.
 * The risk gate proof does not cover the token bucket, and its quantities
   are below 256.
+* The response stream and session proofs hold for the units as connected in
+  ``lpt_top``, which was read and not proved. They say nothing of the
+  response queue, whose loss at a 33rd frame group is reached by the
+  top-level test ``session_lost_group``.
