@@ -174,26 +174,26 @@ for a free slot.
        ``a_no_reuse``
      - abc pdr
      - unbounded
-     - 51 s
+     - 70 s
      - proved
    * - ``resp_reach`` ``parser``
      - ``a_beat_delay``, ``a_payload_late``, ``a_one_payload``,
        ``a_header_beat``
      - abc pdr
      - unbounded
-     - 20 s
+     - 19 s
      - proved
    * - ``resp_reach`` ``decoder``
      - ``a_never_stopped``
      - abc pdr
      - unbounded
-     - 18 s
+     - 16 s
      - proved
    * - ``resp_reach`` ``decoder_reach``
      - ``c_held_again`` (cover)
      - smtbmc yices
      - bounded, 24 steps
-     - 34 s
+     - 27 s
      - reached at step 21
    * - ``resp_reach`` ``session``
      - ``a_one_segment``
@@ -201,9 +201,15 @@ for a free slot.
      - unbounded
      - 5 s
      - proved
+   * - ``resp_reach`` ``session_reach``
+     - ``c_second_segment`` (cover)
+     - smtbmc yices
+     - bounded, 24 steps
+     - 3 s
+     - reached at step 15
 
 The ``resp_reach`` rows come from one run of ``make formal-resp_reach``,
-which ran its five tasks side by side in 52 s on the shared machine. They
+which ran its six tasks side by side in 71 s on the shared machine. They
 were not part of the ``make -j3 formal`` run above.
 
 Instrument lookup
@@ -551,7 +557,8 @@ also covers ``a_verdict_after_header``, whose verdict needs ``pending_q``.
 
 The cover ``c_held_again`` of ``decoder_reach`` holds a capture, resolves it
 and holds a second one, so the decoder's assumptions leave held captures
-possible. With the verdict-time assumption removed from a copy of the
+possible, and ``c_second_segment`` of ``session_reach`` gives the session a
+second segment header while it is not halted. With the verdict-time assumption removed from a copy of the
 wrappers, ``decoder`` fails ``a_never_stopped`` at step 21 and ``session``
 fails ``a_one_segment`` at step 23.
 

@@ -201,4 +201,21 @@ module lpt_tcp_session_reach_formal
     end
   end
 
+  // reach: a second segment followed after a verdict
+  logic [1:0] header_count_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_count_q <= '0;
+    end else if (segment_i.valid && (header_count_q != '1)) begin
+      header_count_q <= header_count_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      c_second_segment : cover ((header_count_q == 2'd1) && segment_i.valid && !session_o.halted);
+    end
+  end
+
 endmodule

@@ -4,15 +4,25 @@ parser
 decoder
 decoder_reach
 session
+session_reach
 
 [options]
-~decoder_reach: mode prove
+mac: mode prove
+parser: mode prove
+decoder: mode prove
+session: mode prove
 decoder_reach: mode cover
 decoder_reach: depth 24
+session_reach: mode cover
+session_reach: depth 24
 
 [engines]
-~decoder_reach: abc pdr
+mac: abc pdr
+parser: abc pdr
+decoder: abc pdr
+session: abc pdr
 decoder_reach: smtbmc yices
+session_reach: smtbmc yices
 
 [script]
 # receive mac
@@ -44,13 +54,22 @@ decoder_reach: prep -top lpt_feed_resp_reach_formal
 
 # order session
 session: read_slang --ignore-assertions lpt_pkg.sv lpt_tcp_session.sv --top lpt_tcp_session
+session_reach: read_slang --ignore-assertions lpt_pkg.sv lpt_tcp_session.sv --top lpt_tcp_session
 session: read_slang lpt_pkg.sv lpt_tcp_session_reach_formal.sv --top lpt_tcp_session_reach_formal
+session_reach: read_slang lpt_pkg.sv lpt_tcp_session_reach_formal.sv --top lpt_tcp_session_reach_formal
 session: hierarchy -top lpt_tcp_session_reach_formal
+session_reach: hierarchy -top lpt_tcp_session_reach_formal
 session: flatten
+session_reach: flatten
 session: cd lpt_tcp_session_reach_formal
+session_reach: cd lpt_tcp_session_reach_formal
 session: connect -set pending u_dut.pending_q
+session_reach: connect -set pending u_dut.pending_q
 session: cd ..
+session_reach: cd ..
 session: prep -top lpt_tcp_session_reach_formal
+session_reach: chformal -assert -remove
+session_reach: prep -top lpt_tcp_session_reach_formal
 
 [files]
 rtl/lpt_pkg.sv
