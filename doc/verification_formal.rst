@@ -560,7 +560,7 @@ and holds a second one, so the decoder's assumptions leave held captures
 possible, and ``c_second_segment`` of ``session_reach`` gives the session a
 second segment header while it is not halted. With the verdict-time assumption removed from a copy of the
 wrappers, ``decoder`` fails ``a_never_stopped`` at step 21 and ``session``
-fails ``a_one_segment`` at step 23.
+fails ``a_one_segment`` at step 16.
 
 The wiring between the units was read, not proved: ``lpt_top`` connects the
 MAC's ``beat_o``, ``vbus_o`` and ``vsb_o``, the parser's ``pbeat_o`` and
