@@ -5,6 +5,7 @@ package lpt_pkg;
     int unsigned NumIndices;
     int unsigned NumConstituents;
     int unsigned NumSlots;
+    int unsigned NumOrderEntries;
     int unsigned NumContracts;
   } cfg_t;
 
@@ -12,6 +13,7 @@ package lpt_pkg;
     NumIndices: 4,
     NumConstituents: 512,
     NumSlots: 4096,
+    NumOrderEntries: 64,
     NumContracts: 8
   };
 
@@ -19,6 +21,7 @@ package lpt_pkg;
     NumIndices: 1,
     NumConstituents: 64,
     NumSlots: 4096,
+    NumOrderEntries: 64,
     NumContracts: 2
   };
 
@@ -37,6 +40,7 @@ package lpt_pkg;
     NumIndices: `LPT_NUM_INDICES,
     NumConstituents: `LPT_NUM_CONSTITUENTS,
     NumSlots: 4096,
+    NumOrderEntries: 64,
     NumContracts: `LPT_NUM_CONTRACTS
   };
 
@@ -52,7 +56,7 @@ package lpt_pkg;
   localparam int unsigned NumFrameIds = 16;
   localparam int unsigned NumTemplates = 16;
   localparam int unsigned NumGroups = 64;
-  localparam int unsigned NumOrderEntries = 64;
+  localparam int unsigned MaxOrderEntries = 64;
 
   // field widths
   localparam int unsigned PortW = 2;

@@ -32,7 +32,8 @@ module lpt_risk_gate
 );
 
   localparam int unsigned NumContracts = Cfg.NumContracts;
-  localparam int unsigned NumEntries = NumOrderEntries;
+  localparam int unsigned NumEntries = Cfg.NumOrderEntries;
+  localparam int unsigned TableIndexW = $clog2(NumEntries);
   localparam int unsigned CounterW = OrderIdW - EntryW;
   localparam int unsigned PosW = 48;
   localparam int unsigned OpenW = 40;
@@ -147,6 +148,7 @@ module lpt_risk_gate
   logic [NumChecks-1:0] failed;
   logic pass;
   logic refuse;
+  logic [TableIndexW-1:0] alloc_index;
   logic [EntryW-1:0] alloc_entry;
   logic [7:0] refuse_code;
 
@@ -181,13 +183,15 @@ module lpt_risk_gate
   assign refuse = req_valid_q && (failed != '0);
 
   always_comb begin
-    alloc_entry = '0;
+    alloc_index = '0;
     for (int e = NumEntries - 1; e >= 0; e--) begin
       if (free[e]) begin
-        alloc_entry = EntryW'(e);
+        alloc_index = TableIndexW'(e);
       end
     end
   end
+
+  assign alloc_entry = EntryW'(alloc_index);
 
   always_comb begin
     refuse_code = '0;
@@ -238,14 +242,30 @@ module lpt_risk_gate
   logic stray_tx;
   logic stray_host;
 
+  // an entry named from outside can lie past a table of fewer than 64
+  // entries, so each such entry is checked before its index is used
+  logic host_release_in_table;
+  logic tx_in_table;
+  logic sent_in_table;
+  logic host_in_table;
+  logic [TableIndexW-1:0] host_release_index;
+  logic [TableIndexW-1:0] tx_index;
+  logic [TableIndexW-1:0] sent_index;
+  logic [TableIndexW-1:0] host_index;
+  logic tx_open;
+  logic host_open;
+
   assign host_release_entry = host_release_id[EntryW-1:0];
   assign host_release_counter = host_release_id[OrderIdW-1:EntryW];
+  assign host_release_in_table = (32'(host_release_entry) < NumEntries);
+  assign host_release_index = host_release_entry[TableIndexW-1:0];
 
   // the entry's counter as it will stand in the next cycle, with this
   // cycle's allocation taken last because pass is late
-  assign host_match = (pass && (alloc_entry == host_release_entry))
+  assign host_match = host_release_in_table
+                    && ((pass && (alloc_entry == host_release_entry))
                     ? (order_count_q == host_release_counter)
-                    : (entry_counter_q[host_release_entry] == host_release_counter);
+                    : (entry_counter_q[host_release_index] == host_release_counter));
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -269,18 +289,28 @@ module lpt_risk_gate
     end
   end
 
+  assign tx_in_table = (32'(tx_release_entry_q) < NumEntries);
+  assign sent_in_table = (32'(sent_entry_q) < NumEntries);
+  assign host_in_table = (32'(host_release_entry_q) < NumEntries);
+  assign tx_index = tx_release_entry_q[TableIndexW-1:0];
+  assign sent_index = sent_entry_q[TableIndexW-1:0];
+  assign host_index = host_release_entry_q[TableIndexW-1:0];
+  assign tx_open = tx_in_table && open_q[tx_index];
+  assign host_open = host_in_table && open_q[host_index];
+
   assign host_named = host_release_q && host_match_q;
   assign mismatch = host_release_q && !host_match_q;
-  assign tx_release = tx_release_q && open_q[tx_release_entry_q];
-  assign stray_tx = tx_release_q && !open_q[tx_release_entry_q];
-  assign host_release_ok = host_named && open_q[host_release_entry_q]
+  assign tx_release = tx_release_q && tx_open;
+  assign stray_tx = tx_release_q && !tx_open;
+  assign host_release_ok = host_named && host_open
                         && !(tx_release_q && (tx_release_entry_q == host_release_entry_q));
-  assign stray_host = host_named && !open_q[host_release_entry_q]
+  assign stray_host = host_named && !host_open
                    && !(tx_release_q && (tx_release_entry_q == host_release_entry_q));
 
   // responses
   logic [NumEntries-1:0] release_named;
   logic [EntryW-1:0] resp_entry;
+  logic [TableIndexW-1:0] resp_index;
   logic [SizeW-1:0] resp_remaining;
   logic resp_fill;
   logic resp_close;
@@ -292,15 +322,18 @@ module lpt_risk_gate
 
   always_comb begin
     release_named = '0;
-    if (tx_release_q) begin
-      release_named[tx_release_entry_q] = 1'b1;
+    if (tx_release_q && tx_in_table) begin
+      release_named[tx_index] = 1'b1;
     end
     if (host_named) begin
-      release_named[host_release_entry_q] = 1'b1;
+      release_named[host_index] = 1'b1;
     end
   end
 
+  assign resp_index = resp_entry[TableIndexW-1:0];
+
   lpt_risk_resp #(
+      .Cfg   (Cfg),
       .resp_t(resp_t),
       .rec_t (rec_t)
   ) u_resp (
@@ -343,20 +376,20 @@ module lpt_risk_gate
     open_clear  = '0;
     in_tx_clear = '0;
     if (pass) begin
-      alloc_mask[alloc_entry] = 1'b1;
+      alloc_mask[alloc_index] = 1'b1;
     end
-    if (tx_release_q) begin
-      open_clear[tx_release_entry_q]  = 1'b1;
-      in_tx_clear[tx_release_entry_q] = 1'b1;
+    if (tx_release_q && tx_in_table) begin
+      open_clear[tx_index]  = 1'b1;
+      in_tx_clear[tx_index] = 1'b1;
     end
     if (host_named) begin
-      open_clear[host_release_entry_q] = 1'b1;
+      open_clear[host_index] = 1'b1;
     end
     if (resp_close) begin
-      open_clear[resp_entry] = 1'b1;
+      open_clear[resp_index] = 1'b1;
     end
-    if (sent_q) begin
-      in_tx_clear[sent_entry_q] = 1'b1;
+    if (sent_q && sent_in_table) begin
+      in_tx_clear[sent_index] = 1'b1;
     end
   end
 
@@ -373,14 +406,14 @@ module lpt_risk_gate
       open_q  <= (open_q & ~open_clear) | alloc_mask;
       in_tx_q <= (in_tx_q & ~in_tx_clear) | alloc_mask;
       if (pass) begin
-        entry_contract_q[alloc_entry] <= contract;
-        entry_sell_q[alloc_entry] <= sell;
-        entry_qty_q[alloc_entry] <= req_q.qty;
-        entry_counter_q[alloc_entry] <= order_count_q;
+        entry_contract_q[alloc_index] <= contract;
+        entry_sell_q[alloc_index] <= sell;
+        entry_qty_q[alloc_index] <= req_q.qty;
+        entry_counter_q[alloc_index] <= order_count_q;
         order_count_q <= order_count_q + 1'b1;
       end
       if (resp_fill) begin
-        entry_qty_q[resp_entry] <= resp_remaining;
+        entry_qty_q[resp_index] <= resp_remaining;
       end
     end
   end
@@ -393,13 +426,13 @@ module lpt_risk_gate
       for (int s = 0; s < 2; s++) begin
         logic [OpenW-1:0] removed;
         removed = '0;
-        if (tx_release && (entry_contract_q[tx_release_entry_q] == ContractW'(c))
-            && (entry_sell_q[tx_release_entry_q] == 1'(s))) begin
-          removed += OpenW'(entry_qty_q[tx_release_entry_q]);
+        if (tx_release && (entry_contract_q[tx_index] == ContractW'(c))
+            && (entry_sell_q[tx_index] == 1'(s))) begin
+          removed += OpenW'(entry_qty_q[tx_index]);
         end
-        if (host_release_ok && (entry_contract_q[host_release_entry_q] == ContractW'(c))
-            && (entry_sell_q[host_release_entry_q] == 1'(s))) begin
-          removed += OpenW'(entry_qty_q[host_release_entry_q]);
+        if (host_release_ok && (entry_contract_q[host_index] == ContractW'(c))
+            && (entry_sell_q[host_index] == 1'(s))) begin
+          removed += OpenW'(entry_qty_q[host_index]);
         end
         if (total_valid_q && (total_contract_q == ContractW'(c)) && (total_sell_q == 1'(s))) begin
           removed += OpenW'(total_open_q);
@@ -631,12 +664,17 @@ module lpt_risk_gate
   /* verilator lint_on UNUSEDSIGNAL */
 
   // assertions
+  initial begin
+    assert ((NumEntries >= 2) && (NumEntries <= MaxOrderEntries) && (NumEntries == (1 << TableIndexW)))
+    else $fatal(1, "order table size not a power of two from 2 to 64");
+  end
+
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_ni) pass |-> free[alloc_entry])
+  assert property (@(posedge clk) disable iff (!rst_ni) pass |-> free[alloc_index])
   else $error("order took a busy entry");
   a_alloc_lowest :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    pass |-> ((free & ((NumEntries'(1) << alloc_entry) - 1'b1)) == '0))
+    pass |-> ((free & ((NumEntries'(1) << alloc_index) - 1'b1)) == '0))
   else $error("order did not take the lowest free entry");
   a_limit_kept :
   assert property (@(posedge clk) disable iff (!rst_ni) pass |-> excess <= 0 && !overfill_here)
@@ -665,17 +703,17 @@ module lpt_risk_gate
   else $error("kill event not in the cycle after the pulse");
   a_alloc_not_cleared :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    pass |-> !open_clear[alloc_entry] || !open_q[alloc_entry])
+    pass |-> !open_clear[alloc_index] || !open_q[alloc_index])
   else $error("entry allocated and released in one cycle");
   a_fill_open_entry :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    (resp_fill || resp_close) |-> open_q[resp_entry] && !alloc_mask[resp_entry])
+    (resp_fill || resp_close) |-> open_q[resp_index] && !alloc_mask[resp_index])
   else $error("response applied to an entry that is not open");
   a_mismatch_no_change :
   assert property (@(posedge clk) disable iff (!rst_ni)
     mismatch && !(tx_release_q && (tx_release_entry_q == host_release_entry_q))
     && !(resp_close && (resp_entry == host_release_entry_q))
-    |-> !open_clear[host_release_entry_q])
+    |-> !host_in_table || !open_clear[host_index])
   else $error("release of an older order ID changed the entry");
   a_mismatch_event :
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -686,13 +724,13 @@ module lpt_risk_gate
   else $error("kill and release mismatch events in one cycle");
   a_release_matches :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    host_release_ok |-> entry_counter_q[host_release_entry_q] == $past(
+    host_release_ok |-> entry_counter_q[host_index] == $past(
       host_release_counter
   ))
   else $error("host release of an entry whose order counter differs");
   a_remaining_kept :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    resp_fill |-> resp_remaining <= entry_qty_q[resp_entry])
+    resp_fill |-> resp_remaining <= entry_qty_q[resp_index])
   else $error("fill raised the remaining quantity");
 
 endmodule

@@ -4,7 +4,7 @@ module lpt_risk_regs
     parameter cfg_t Cfg = DefaultCfg,
     parameter type req_t = lpt_pkg::reg_req_t,
     parameter type rsp_t = lpt_pkg::reg_rsp_t,
-    localparam int unsigned NumEntries = NumOrderEntries,
+    localparam int unsigned NumEntries = Cfg.NumOrderEntries,
     localparam int unsigned CounterW = OrderIdW - EntryW,
     localparam int unsigned PosW = 48,
     localparam int unsigned OpenW = 40,
@@ -170,7 +170,10 @@ module lpt_risk_regs
   logic shadow_load;
   logic [31:0] shadow_value;
   logic [31:0] shadow_q;
+  logic [MaxOrderEntries-1:0] free_word;
 
+  // entries past a smaller table read as busy
+  assign free_word = MaxOrderEntries'(free_i);
   assign reg_answer = reg_req_i.valid && !rsp_q.ack;
   assign reg_read = reg_answer && !reg_req_i.write;
   assign in_global = (reg_req_i.addr[13:8] == 6'h00) && (reg_req_i.addr[7] == 1'b0);
@@ -198,9 +201,9 @@ module lpt_risk_regs
         WordDepth: reg_rdata = 32'(depth_q);
         WordTokens: reg_rdata = 32'(tokens_i);
         WordFreeLo: begin
-          reg_rdata = free_i[31:0];
+          reg_rdata = free_word[31:0];
           shadow_load = 1'b1;
-          shadow_value = free_i[63:32];
+          shadow_value = free_word[63:32];
         end
         WordFreeHi, WordCountHi: reg_rdata = shadow_q;
         WordReleaseLo, WordReleaseHi: reg_rdata = '0;

@@ -1,9 +1,11 @@
 module lpt_risk_resp
   import lpt_pkg::*;
 #(
+    parameter cfg_t Cfg = DefaultCfg,
     parameter type resp_t = lpt_pkg::resp_t,
     parameter type rec_t = lpt_pkg::resp_rec_t,
-    localparam int unsigned NumEntries = NumOrderEntries,
+    localparam int unsigned NumEntries = Cfg.NumOrderEntries,
+    localparam int unsigned TableIndexW = $clog2(NumEntries),
     localparam int unsigned CounterW = OrderIdW - EntryW,
     localparam int unsigned LevelW = 9
 ) (
@@ -67,6 +69,7 @@ module lpt_risk_resp
 
   // response judged against the order table in cycle u
   logic [EntryW-1:0] resp_entry;
+  logic [TableIndexW-1:0] resp_index;
   logic [CounterW-1:0] resp_counter;
   logic resp_is_response;
   logic resp_open;
@@ -79,12 +82,14 @@ module lpt_risk_resp
   logic resp_close;
 
   assign resp_entry = resp_head.order_id[EntryW-1:0];
+  assign resp_index = resp_entry[TableIndexW-1:0];
   assign resp_counter = resp_head.order_id[OrderIdW-1:EntryW];
   assign resp_is_response = (resp_head.kind == KindAccepted) || (resp_head.kind == KindFill)
                          || (resp_head.kind == KindDone) || (resp_head.kind == KindCancel)
                          || (resp_head.kind == KindReject);
-  assign resp_open = open_i[resp_entry];
-  assign remaining = entry_qty_i[resp_entry];
+  // an order ID past the table is never open
+  assign resp_open = (32'(resp_entry) < NumEntries) && open_i[resp_index];
+  assign remaining = entry_qty_i[resp_index];
   assign resp_over = (resp_head.size > remaining);
   assign moved = resp_over ? remaining : resp_head.size;
 
@@ -95,7 +100,7 @@ module lpt_risk_resp
       outcome = RespNotResponse;
     end else if (!resp_open) begin
       outcome = RespUnknown;
-    end else if (entry_counter_i[resp_entry] != resp_counter) begin
+    end else if (entry_counter_i[resp_index] != resp_counter) begin
       outcome = RespStale;
     end else if ((resp_head.kind == KindFill) && resp_over) begin
       outcome = RespOverfill;
@@ -124,8 +129,8 @@ module lpt_risk_resp
   end
 
   always_ff @(posedge clk) begin
-    total_contract_q <= entry_contract_i[resp_entry];
-    total_sell_q <= entry_sell_i[resp_entry];
+    total_contract_q <= entry_contract_i[resp_index];
+    total_sell_q <= entry_sell_i[resp_index];
     total_open_q <= resp_fill ? moved : remaining;
     total_size_q <= resp_head.size;
   end

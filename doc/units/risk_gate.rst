@@ -208,7 +208,17 @@ zero, so no order passes until the host sets them.
 Order table
 ^^^^^^^^^^^
 
-Each of the 64 entries has two flags. *Open* means that the order's remaining
+The table size is the ``NumOrderEntries`` field of the build configuration
+``cfg_t``, a power of two from 2 to 64, and every shipped build has 64
+entries. The entry field of an order, of its order ID and of the transmitter's
+reports keeps its six bits in every build, so a smaller table uses only the
+low entry numbers. An entry number at or above the table size that arrives
+from outside names no entry. ``release_i`` with such an entry is counted in
+``STRAY_RELEASES``, a host release of it is a mismatch, a response to it is an
+unknown order, and an order report of it changes nothing. ``FREE_LO`` and
+``FREE_HI`` read the bits past the table as zero (busy).
+
+Each entry has two flags. *Open* means that the order's remaining
 quantity is counted in the open quantity. *In transmitter* means that the
 order has not yet left the transmitter. An entry is free when both flags are
 clear, and only a free entry is allocated. The flags are set together when an

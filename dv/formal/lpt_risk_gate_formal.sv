@@ -1,6 +1,7 @@
 module lpt_risk_gate_formal
   import lpt_pkg::*;
 #(
+    parameter cfg_t Cfg = ReducedCfg,
     parameter bit BoundEntries = 1'b0
 ) (
     input logic       clk,
@@ -25,7 +26,7 @@ module lpt_risk_gate_formal
   event_t event_o;
   reg_rsp_t reg_rsp_o;
 
-  // built with Cfg set to the reduced build by the proof script
+  // built with the same Cfg as this wrapper by the proof script
   lpt_risk_gate u_dut (
       .clk          (clk),
       .rst_ni       (rst_ni),
@@ -138,8 +139,8 @@ module lpt_risk_gate_formal
 
   // state of the unit and of the checker, connected by the proof script after
   // flattening, because a hierarchical name cannot cross the two reads
-  localparam int unsigned NumEntries = NumOrderEntries;
-  localparam int unsigned NumContracts = ReducedCfg.NumContracts;
+  localparam int unsigned NumEntries = Cfg.NumOrderEntries;
+  localparam int unsigned NumContracts = Cfg.NumContracts;
   localparam int unsigned PosW = 48;
   localparam int unsigned OpenW = 40;
 

@@ -23,7 +23,7 @@ module lpt_risk_gate_props
     output logic       entry_free_o
 );
 
-  localparam int unsigned NumEntries = NumOrderEntries;
+  localparam int unsigned NumEntries = Cfg.NumOrderEntries;
   localparam int unsigned CounterW = OrderIdW - EntryW;
   localparam int unsigned PosW = 48;
   localparam int unsigned OpenW = 40;

@@ -6,11 +6,11 @@ module lpt_risk_resp_formal
     input resp_t                                 resp_i,
     input vbus_t                                 vbus_i,
     input vsb_t                                  vsb_i,
-    input logic  [NumOrderEntries-1:0]                open_i,
-    input logic  [NumOrderEntries-1:0][ContractW-1:0] entry_contract_i,
-    input logic  [NumOrderEntries-1:0]                entry_sell_i,
-    input logic  [NumOrderEntries-1:0][    SizeW-1:0] entry_qty_i,
-    input logic  [NumOrderEntries-1:0][OrderIdW-EntryW-1:0] entry_counter_i
+    input logic  [DefaultCfg.NumOrderEntries-1:0]                open_i,
+    input logic  [DefaultCfg.NumOrderEntries-1:0][ContractW-1:0] entry_contract_i,
+    input logic  [DefaultCfg.NumOrderEntries-1:0]                entry_sell_i,
+    input logic  [DefaultCfg.NumOrderEntries-1:0][    SizeW-1:0] entry_qty_i,
+    input logic  [DefaultCfg.NumOrderEntries-1:0][OrderIdW-EntryW-1:0] entry_counter_i
 );
 
   resp_rec_t resp_rec_o;

@@ -12,6 +12,7 @@ module tb;
     NumIndices: `ESTTB_INDICES,
     NumConstituents: `ESTTB_CONSTITUENTS,
     NumSlots: 4096,
+    NumOrderEntries: 64,
     NumContracts: 8
   };
   localparam int NumIdx = Cfg.NumIndices;

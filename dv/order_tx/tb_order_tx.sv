@@ -12,6 +12,7 @@ module tb;
     NumIndices: 4,
     NumConstituents: 512,
     NumSlots: 4096,
+    NumOrderEntries: 64,
     NumContracts: `TXTB_CONTRACTS
   };
   localparam int NumContractsBuilt = `TXTB_CONTRACTS;

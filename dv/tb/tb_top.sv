@@ -22,6 +22,7 @@ module tb;
     NumConstituents: BaseCfg.NumConstituents,
 `endif
     NumSlots: BaseCfg.NumSlots,
+    NumOrderEntries: BaseCfg.NumOrderEntries,
 `ifdef TB_NUM_CONTRACTS
     NumContracts: `TB_NUM_CONTRACTS
 `else
