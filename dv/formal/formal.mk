@@ -17,7 +17,7 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 	@TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(FORMAL_BUILD)/$* $(FORMAL_DIR)/$*.sby \
 	  > $(FORMAL_BUILD)/$*.log 2>&1 && status=0 || status=$$?; \
 	[ $$status -ne 124 ] || echo "TIMEOUT formal $* after $(FORMAL_TIMEOUT) s"; \
-	tasks=$$(sed -n '/^\[tasks\]/,/^\[/p' $(FORMAL_DIR)/$*.sby | grep -v -E '^(\[|#|$$)' || true); \
+	tasks=$$(sed -n '/^\[tasks\]/,/^\[/p' $(FORMAL_DIR)/$*.sby | grep -v -E '^(\[|#|$$)' | cut -d: -f1 || true); \
 	dirs=$(FORMAL_BUILD)/$*; \
 	[ -z "$$tasks" ] || dirs=$$(for task in $$tasks; do echo $(FORMAL_BUILD)/$*_$$task; done); \
 	failed=0; \

@@ -2,7 +2,8 @@ module lpt_risk_gate_formal
   import lpt_pkg::*;
 #(
     parameter cfg_t Cfg = ReducedCfg,
-    parameter bit BoundEntries = 1'b0
+    parameter bit BoundEntries = 1'b0,
+    parameter bit TableCovers = 1'b0
 ) (
     input logic       clk,
     input logic       rst_ni,
@@ -270,14 +271,18 @@ module lpt_risk_gate_formal
 
   // response leaving the queue. Within the bound of the limit task at most
   // four orders pass, which take entries 0 to 3, so responses, reports and
-  // releases are held to those entries there
-  localparam int unsigned EntryLimit = 4;
+  // releases are held to those entries there. On a smaller table they are
+  // held to the table, and its responses may name any entry, past the table
+  // included.
+  localparam int unsigned EntryLimit = (NumEntries < 4) ? NumEntries : 4;
   resp_t unit_head;
 
   always_comb begin
     if (BoundEntries) begin
       assume (unit_head.size < SizeW'(1 << QtyW));
-      assume (32'(unit_head.order_id[EntryW-1:0]) < EntryLimit);
+      if (NumEntries > EntryLimit) begin
+        assume (32'(unit_head.order_id[EntryW-1:0]) < EntryLimit);
+      end
       assume (32'(release_i.entry) < EntryLimit);
       assume (32'(sent_i.order.entry) < EntryLimit);
       assume (!(reg_req_i.valid && reg_req_i.write && (reg_req_i.addr == 14'h020))
@@ -300,6 +305,63 @@ module lpt_risk_gate_formal
   always_comb begin
     if (rst_ni) begin
       c_order_after_fill : cover (order_o.req.valid && fill_seen_q);
+    end
+  end
+
+  // reach on a small table: every entry open and the next order refused by
+  // the table alone, then one order filled and closed and its entry taken by
+  // a new order
+  localparam int unsigned FailedLsb = 8;
+  localparam int unsigned ChkTable = 9;
+
+  logic table_refusal;
+  logic rec_applied;
+  logic rec_closes;
+  logic all_open_q;
+  logic full_seen_q;
+  logic filled_q;
+  logic closed_q;
+  logic [OrderIdW-1:0] tracked_id_q;
+
+  assign table_refusal = event_o.valid && (event_o.code == EvRiskRefuse)
+                      && (event_o.data[FailedLsb+:10] == 10'(1 << ChkTable));
+  assign rec_applied = resp_rec_o.valid
+                    && ((resp_rec_o.outcome == RespApplied) || (resp_rec_o.outcome == RespOverfill));
+  assign rec_closes = rec_applied && ((resp_rec_o.kind == KindDone)
+                   || (resp_rec_o.kind == KindCancel) || (resp_rec_o.kind == KindReject));
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      all_open_q <= 1'b0;
+      full_seen_q <= 1'b0;
+      filled_q <= 1'b0;
+      closed_q <= 1'b0;
+      tracked_id_q <= '0;
+    end else begin
+      all_open_q <= (unit_open == '1);
+      if (table_refusal && all_open_q) begin
+        full_seen_q <= 1'b1;
+      end
+      if (!filled_q && rec_applied && (resp_rec_o.kind == KindFill)) begin
+        filled_q <= 1'b1;
+        tracked_id_q <= resp_rec_o.order_id;
+      end
+      if (filled_q && rec_closes && (resp_rec_o.order_id == tracked_id_q)) begin
+        closed_q <= 1'b1;
+      end
+    end
+  end
+
+  if (TableCovers) begin : gen_table_covers
+    always_comb begin
+      if (rst_ni) begin
+        c_table_full : cover (table_refusal && all_open_q);
+        c_order_filled : cover (rec_applied && (resp_rec_o.kind == KindFill));
+        c_order_closed : cover (filled_q && rec_closes && (resp_rec_o.order_id == tracked_id_q));
+        c_entry_reused :
+        cover (order_o.req.valid && closed_q && full_seen_q
+               && (order_o.entry == tracked_id_q[EntryW-1:0]));
+      end
     end
   end
 

@@ -3,6 +3,9 @@ checks
 limit
 state
 reach
+table_limit: table
+table_state: table
+table_reach: table
 
 [options]
 checks: mode bmc
@@ -13,16 +16,27 @@ state: mode bmc
 state: depth 13
 reach: mode cover
 reach: depth 13
+table_limit: mode bmc
+table_limit: depth 14
+table_state: mode bmc
+table_state: depth 14
+table_reach: mode cover
+table_reach: depth 14
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions -G Cfg=lpt_pkg::ReducedCfg lpt_pkg.sv lpt_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv lpt_resp_queue.sv lpt_risk_regs.sv lpt_risk_resp.sv lpt_risk_gate.sv lpt_risk_gate_props.sv --top lpt_risk_gate --top lpt_risk_gate_props
+~table: read_slang --ignore-assertions -G Cfg=lpt_pkg::ReducedCfg lpt_pkg.sv lpt_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv lpt_resp_queue.sv lpt_risk_regs.sv lpt_risk_resp.sv lpt_risk_gate.sv lpt_risk_gate_props.sv --top lpt_risk_gate --top lpt_risk_gate_props
 checks: read_slang lpt_pkg.sv lpt_risk_gate_formal.sv --top lpt_risk_gate_formal
 limit: read_slang -G BoundEntries=1 lpt_pkg.sv lpt_risk_gate_formal.sv --top lpt_risk_gate_formal
 state: read_slang -G BoundEntries=1 lpt_pkg.sv lpt_risk_gate_formal.sv --top lpt_risk_gate_formal
 reach: read_slang -G BoundEntries=1 lpt_pkg.sv lpt_risk_gate_formal.sv --top lpt_risk_gate_formal
+# the table tasks build the reduced build with an order table of two entries
+table: read_slang --ignore-assertions -G Cfg=lpt_risk_gate_formal_pkg::SmallTableCfg lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv lpt_resp_queue.sv lpt_risk_regs.sv lpt_risk_resp.sv lpt_risk_gate.sv lpt_risk_gate_props.sv --top lpt_risk_gate --top lpt_risk_gate_props
+table_limit: read_slang -G Cfg=lpt_risk_gate_formal_pkg::SmallTableCfg -G BoundEntries=1 lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_risk_gate_formal.sv --top lpt_risk_gate_formal
+table_state: read_slang -G Cfg=lpt_risk_gate_formal_pkg::SmallTableCfg -G BoundEntries=1 lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_risk_gate_formal.sv --top lpt_risk_gate_formal
+table_reach: read_slang -G Cfg=lpt_risk_gate_formal_pkg::SmallTableCfg -G BoundEntries=1 -G TableCovers=1 lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_risk_gate_formal.sv --top lpt_risk_gate_formal
 hierarchy -top lpt_risk_gate_formal
 # the response contents are free at the ports anyway, so the queue's macros
 # are cut out and their read data left free
@@ -95,6 +109,9 @@ checks: chformal -remove lpt_risk_gate_formal/a_limit_kept lpt_risk_gate_formal/
 limit: chformal -remove lpt_risk_gate_formal/a_kill_clear lpt_risk_gate_formal/a_halt_clear lpt_risk_gate_formal/a_room lpt_risk_gate_formal/a_qty_nonzero lpt_risk_gate_formal/a_size_kept lpt_risk_gate_formal/a_collar_kept lpt_risk_gate_formal/a_same_* lpt_risk_gate_formal/*a_unused_contract lpt_risk_gate_formal/*a_same_entry lpt_risk_gate_formal/a_same_write
 state: chformal -remove lpt_risk_gate_formal/a_kill_clear lpt_risk_gate_formal/a_halt_clear lpt_risk_gate_formal/a_room lpt_risk_gate_formal/a_qty_nonzero lpt_risk_gate_formal/a_size_kept lpt_risk_gate_formal/a_collar_kept lpt_risk_gate_formal/a_limit_kept lpt_risk_gate_formal/a_entry_free
 reach: chformal -assert -remove
+table_limit: chformal -remove lpt_risk_gate_formal/a_kill_clear lpt_risk_gate_formal/a_halt_clear lpt_risk_gate_formal/a_room lpt_risk_gate_formal/a_qty_nonzero lpt_risk_gate_formal/a_size_kept lpt_risk_gate_formal/a_collar_kept lpt_risk_gate_formal/a_same_* lpt_risk_gate_formal/*a_unused_contract lpt_risk_gate_formal/*a_same_entry lpt_risk_gate_formal/a_same_write
+table_state: chformal -remove lpt_risk_gate_formal/a_kill_clear lpt_risk_gate_formal/a_halt_clear lpt_risk_gate_formal/a_room lpt_risk_gate_formal/a_qty_nonzero lpt_risk_gate_formal/a_size_kept lpt_risk_gate_formal/a_collar_kept lpt_risk_gate_formal/a_limit_kept lpt_risk_gate_formal/a_entry_free
+table_reach: chformal -assert -remove
 prep -top lpt_risk_gate_formal
 
 [files]
@@ -108,4 +125,5 @@ rtl/lpt_risk_regs.sv
 rtl/lpt_risk_resp.sv
 rtl/lpt_risk_gate.sv
 dv/formal/lpt_risk_gate_props.sv
+dv/formal/lpt_risk_gate_formal_pkg.sv
 dv/formal/lpt_risk_gate_formal.sv
