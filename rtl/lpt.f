@@ -45,6 +45,7 @@ rtl/lpt_decision.sv
 rtl/lpt_resp_queue.sv
 rtl/lpt_risk_regs.sv
 rtl/lpt_risk_resp.sv
+rtl/lpt_risk_events.sv
 rtl/lpt_risk_gate.sv
 rtl/lpt_tx_regs.sv
 rtl/lpt_tx_csum.sv

@@ -94,12 +94,12 @@ module lpt_risk_gate
   logic [CounterW-1:0] order_count_q;
 
   // halts
-  logic session_halt_q;
-  logic queue_full_q;
+  logic session_halt;
+  logic queue_full;
   logic halt_any;
 
   assign free = ~open_q & ~in_tx_q;
-  assign halt_any = halt_q || session_halt_q || queue_full_q;
+  assign halt_any = halt_q || session_halt || queue_full;
 
   // stage 0: checks on the request alone
   order_req_t req_q;
@@ -519,87 +519,31 @@ module lpt_risk_gate
     end
   end
 
-  // halts
-  logic queue_full_rise_q;
-  logic [FrameIdW-1:0] lost_frame_id_q;
-  msg_kind_e lost_kind_q;
+  // halts and events
+  lpt_risk_events u_events (
+      .clk               (clk),
+      .rst_ni            (rst_ni),
+      .session_halt_i    (session_halt_i),
+      .resp_lost_i       (resp_lost),
+      .resp_frame_id_i   (resp_i.frame_id),
+      .resp_kind_i       (resp_i.kind),
+      .queue_full_clear_i(queue_full_clear),
+      .refuse_i          (refuse),
+      .sell_i            (sell),
+      .contract_i        (contract),
+      .failed_i          (failed),
+      .refuse_code_i     (refuse_code),
+      .kill_set_i        (kill_set),
+      .mismatch_i        (mismatch),
+      .release_data_i    (host_release_data_q),
+      .session_halt_o    (session_halt),
+      .queue_full_o      (queue_full),
+      .event_o           (event_o),
+      .alert_o           (alert_o),
+      .kill_o            (kill_o)
+  );
 
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      session_halt_q <= 1'b0;
-      queue_full_q <= 1'b0;
-      queue_full_rise_q <= 1'b0;
-      lost_frame_id_q <= '0;
-      lost_kind_q <= KindIgnore;
-    end else begin
-      session_halt_q <= session_halt_i;
-      queue_full_q <= resp_lost || (queue_full_q && !queue_full_clear);
-      queue_full_rise_q <= resp_lost && !queue_full_q;
-      if (resp_lost && !queue_full_q) begin
-        lost_frame_id_q <= resp_i.frame_id;
-        lost_kind_q <= resp_i.kind;
-      end
-    end
-  end
-
-  // refusal events in q + 2
-  event_t event_q;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_q <= '0;
-    end else begin
-      event_q <= '0;
-      if (refuse) begin
-        event_q.valid  <= 1'b1;
-        event_q.code   <= EvRiskRefuse;
-        event_q.source <= 8'(EvSrcRisk);
-        event_q.data   <= {26'h0, sell, contract, failed, refuse_code};
-      end
-    end
-  end
-
-  assign event_o = event_q;
-
-  // kill and mismatch events at fixed offsets, a queue-full event behind
-  // either waits one cycle
-  logic   kill_pulse_q;
-  logic   full_event_wait_q;
-  logic   full_event;
-  event_t alert_q;
-
-  assign full_event = queue_full_rise_q || full_event_wait_q;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      kill_pulse_q <= 1'b0;
-      full_event_wait_q <= 1'b0;
-      alert_q <= '0;
-    end else begin
-      kill_pulse_q <= kill_set;
-      full_event_wait_q <= full_event && (kill_pulse_q || mismatch);
-      alert_q <= '0;
-      if (kill_pulse_q) begin
-        alert_q.valid  <= 1'b1;
-        alert_q.code   <= EvKill;
-        alert_q.source <= 8'(EvSrcRisk);
-      end else if (mismatch) begin
-        alert_q.valid  <= 1'b1;
-        alert_q.code   <= EvReleaseMismatch;
-        alert_q.source <= 8'(EvSrcRisk);
-        alert_q.data   <= host_release_data_q;
-      end else if (full_event) begin
-        alert_q.valid  <= 1'b1;
-        alert_q.code   <= EvRespQueueFull;
-        alert_q.source <= 8'(EvSrcRisk);
-        alert_q.data   <= {37'h0, lost_kind_q, 4'h0, lost_frame_id_q};
-      end
-    end
-  end
-
-  assign alert_o = alert_q;
-  assign kill_o  = kill_pulse_q;
-  assign halt_o  = halt_any;
+  assign halt_o = halt_any;
 
   // registers and counters
   logic [NumCounts-1:0] count_events;
@@ -632,8 +576,8 @@ module lpt_risk_gate
       .tokens_i           (tokens_q),
       .position_i         (position_q),
       .open_i             (open_total_q),
-      .session_halt_i     (session_halt_q),
-      .queue_full_i       (queue_full_q),
+      .session_halt_i     (session_halt),
+      .queue_full_i       (queue_full),
       .resp_level_i       (resp_level),
       .refusal_i          ({failed, refuse_code}),
       .refuse_i           (refuse),
@@ -694,13 +638,6 @@ module lpt_risk_gate
   a_room :
   assert property (@(posedge clk) disable iff (!rst_ni) pass |-> order_room_i && report_room_i)
   else $error("order passed without room downstream");
-  a_kill_pulse :
-  assert property (@(posedge clk) disable iff (!rst_ni) kill_o |=> !kill_o)
-  else $error("kill pulse longer than a cycle");
-  a_kill_event :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-    kill_o |=> alert_o.valid && (alert_o.code == EvKill))
-  else $error("kill event not in the cycle after the pulse");
   a_alloc_not_cleared :
   assert property (@(posedge clk) disable iff (!rst_ni)
     pass |-> !open_clear[alloc_index] || !open_q[alloc_index])
@@ -715,13 +652,6 @@ module lpt_risk_gate
     && !(resp_close && (resp_entry == host_release_entry_q))
     |-> !host_in_table || !open_clear[host_index])
   else $error("release of an older order ID changed the entry");
-  a_mismatch_event :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-    mismatch |=> alert_o.valid && (alert_o.code == EvReleaseMismatch))
-  else $error("mismatch event not in the cycle after the release was judged");
-  a_no_host_event_clash :
-  assert property (@(posedge clk) disable iff (!rst_ni) !(kill_pulse_q && mismatch))
-  else $error("kill and release mismatch events in one cycle");
   a_release_matches :
   assert property (@(posedge clk) disable iff (!rst_ni)
     host_release_ok |-> entry_counter_q[host_index] == $past(

@@ -27,13 +27,13 @@ table_reach: depth 14
 smtbmc bitwuzla
 
 [script]
-~table: read_slang --ignore-assertions -G Cfg=lpt_pkg::ReducedCfg lpt_pkg.sv lpt_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv lpt_resp_queue.sv lpt_risk_regs.sv lpt_risk_resp.sv lpt_risk_gate.sv lpt_risk_gate_props.sv --top lpt_risk_gate --top lpt_risk_gate_props
+~table: read_slang --ignore-assertions -G Cfg=lpt_pkg::ReducedCfg lpt_pkg.sv lpt_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv lpt_resp_queue.sv lpt_risk_regs.sv lpt_risk_resp.sv lpt_risk_events.sv lpt_risk_gate.sv lpt_risk_gate_props.sv --top lpt_risk_gate --top lpt_risk_gate_props
 checks: read_slang lpt_pkg.sv lpt_risk_gate_formal.sv --top lpt_risk_gate_formal
 limit: read_slang -G BoundEntries=1 lpt_pkg.sv lpt_risk_gate_formal.sv --top lpt_risk_gate_formal
 state: read_slang -G BoundEntries=1 lpt_pkg.sv lpt_risk_gate_formal.sv --top lpt_risk_gate_formal
 reach: read_slang -G BoundEntries=1 lpt_pkg.sv lpt_risk_gate_formal.sv --top lpt_risk_gate_formal
 # the table tasks build the reduced build with an order table of two entries
-table: read_slang --ignore-assertions -G Cfg=lpt_risk_gate_formal_pkg::SmallTableCfg lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv lpt_resp_queue.sv lpt_risk_regs.sv lpt_risk_resp.sv lpt_risk_gate.sv lpt_risk_gate_props.sv --top lpt_risk_gate --top lpt_risk_gate_props
+table: read_slang --ignore-assertions -G Cfg=lpt_risk_gate_formal_pkg::SmallTableCfg lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv lpt_resp_queue.sv lpt_risk_regs.sv lpt_risk_resp.sv lpt_risk_events.sv lpt_risk_gate.sv lpt_risk_gate_props.sv --top lpt_risk_gate --top lpt_risk_gate_props
 table_limit: read_slang -G Cfg=lpt_risk_gate_formal_pkg::SmallTableCfg -G BoundEntries=1 lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_risk_gate_formal.sv --top lpt_risk_gate_formal
 table_state: read_slang -G Cfg=lpt_risk_gate_formal_pkg::SmallTableCfg -G BoundEntries=1 lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_risk_gate_formal.sv --top lpt_risk_gate_formal
 table_reach: read_slang -G Cfg=lpt_risk_gate_formal_pkg::SmallTableCfg -G BoundEntries=1 -G TableCovers=1 lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_risk_gate_formal.sv --top lpt_risk_gate_formal
@@ -126,6 +126,7 @@ rtl/macros/fakeregfile_32x46.sv
 rtl/lpt_resp_queue.sv
 rtl/lpt_risk_regs.sv
 rtl/lpt_risk_resp.sv
+rtl/lpt_risk_events.sv
 rtl/lpt_risk_gate.sv
 dv/formal/lpt_risk_gate_props.sv
 dv/formal/lpt_risk_gate_formal_pkg.sv
