@@ -8,9 +8,11 @@ responses in the risk gate's response queue. Each is proved on one unit, with
 the unit's ports driven freely except for the assumptions listed under each
 unit. The risk gate and the order transmitter are built with ``ReducedCfg``
 (two contracts), the response queue with two or four entries through its
-parameters, and the lookup has the same size in every build. The order table
-has 64 entries in every proof, because its size is a package constant and
-not a parameter.
+parameters, and the lookup has the same size in every build. The risk gate's
+order table has 64 entries in its first four tasks and two entries in the
+tasks ``table_limit``, ``table_state``, ``table_totals`` and ``table_reach``,
+whose build is ``SmallTableCfg`` (``ReducedCfg`` with ``NumOrderEntries`` set
+to 2).
 
 Yosys reads the design through ``read_slang``. Its proofs take immediate
 assertions and clocked assertions of one expression only, and it refuses the
@@ -90,7 +92,10 @@ the stated number of cycles from reset and nothing beyond it.
 The times are the wall-clock times of each task in one run of
 ``make -j3 formal``, which took 14.6 minutes in all, on a machine shared with
 other jobs. The tasks share the three job slots, so a time includes any wait
-for a free slot.
+for a free slot. The four ``table_`` tasks were added later and timed in runs
+of ``sby`` of one task each, two at a time, on the same machine under a load
+of about 14 on its 8 cores. They are not part of the 14.6 minutes, and they
+add about 10 minutes of solver time to ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -132,6 +137,33 @@ for a free slot.
      - bounded, 13 steps
      - 9.5 min
      - reached at step 12
+   * - ``risk_gate`` ``table_limit``
+     - ``a_limit_kept``, ``a_entry_free`` (two entries, under the state
+       assertions)
+     - smtbmc bitwuzla
+     - bounded, 14 steps
+     - 1.9 min
+     - no counterexample
+   * - ``risk_gate`` ``table_state``
+     - ``a_same_*`` but ``a_same_totals`` (two entries)
+     - smtbmc bitwuzla
+     - bounded, 14 steps
+     - 0.6 min
+     - no counterexample
+   * - ``risk_gate`` ``table_totals``
+     - ``a_same_totals``, ``a_unused_contract`` (two entries, under
+       ``table_state``)
+     - smtbmc bitwuzla
+     - bounded, 13 steps
+     - 3.3 min
+     - no counterexample
+   * - ``risk_gate`` ``table_reach``
+     - ``c_order_filled``, ``c_order_closed``, ``c_table_full``,
+       ``c_entry_reused``, ``c_order_after_fill`` (covers, two entries)
+     - smtbmc bitwuzla
+     - bounded, 14 steps
+     - 4.0 min
+     - reached at steps 11, 12, 12, 13 and 12
    * - ``order_tx``
      - ``a_bad_trigger_poisons``, ``a_pending_trigger_poisons``
      - abc bmc3
@@ -299,13 +331,98 @@ entry that the checker kept. The second attempt added the staged ID
 a pending host release and the decoded register write held for its
 acknowledge (``a_same_write``). It passed the base case and had not finished
 the first induction step when it was stopped after 40 minutes, so the
-induction is not run and the limit is proved to 13 steps only. The missing
-step is the induction over the open quantities and positions of both contracts
-and sides, with the release, fill, close and order of one cycle applied in the
-unit and in the checker. The bounded proof does not reach a full order table,
-an order filled and closed, or a reused entry: the table has 64 entries, and
-its size is a package constant rather than a parameter, so a smaller table
-cannot be built for the proof without a change to the RTL.
+induction is not run on the 64-entry table, where the limit is proved to 13
+steps only. The missing step is the induction over the open quantities and
+positions of both contracts and sides, with the release, fill, close and order
+of one cycle applied in the unit and in the checker. Within 13 steps the
+64-entry table never fills, and no entry is closed and reused.
+
+A third attempt used the table of two entries of the tasks below
+(``SmallTableCfg``, depth 3, smtbmc with bitwuzla), with every state
+assertion, ``a_limit_kept`` and ``a_entry_free`` together and the assumptions
+of those tasks. It passed its base case and failed the induction step after
+30 seconds. In its counterexample a pending host release names entry 63, past
+the table. The unit takes such an ID as a mismatch, while the checker reads
+its two-entry table past the end, which the solver leaves undefined, and finds
+a match, so ``a_same_pending`` fails. The assumption that host releases name
+entries of the table holds only the written value, not the staged ID of a
+free start state. An invariant that
+bounds the staged entry, or a checker that treats an entry past its table as
+a mismatch as the unit does, would be needed next. No further attempt was
+run, and the induction is not part of ``make formal``.
+
+Small order table
+^^^^^^^^^^^^^^^^^
+
+The four ``table_`` tasks build the unit with an order table of two entries, so that a short bound holds a full table,
+a filled and closed order and the reuse of its entry. The state assertions of
+``state`` are split over two tasks. ``table_state`` asserts every
+``a_same_*`` but ``a_same_totals``, and ``a_same_entry``, to 14 steps.
+``table_totals`` asserts ``a_same_totals`` and ``a_unused_contract`` to 13
+steps and takes the assertions of ``table_state`` as assumptions, which holds
+because ``table_state`` proves them to a greater depth. ``table_limit``
+asserts ``a_limit_kept`` and ``a_entry_free`` to 14 steps and takes every
+state assertion as an assumption. The assumed equality of the unit's state
+and the checker's turns the limit at each step into a check of one cycle.
+Without it, ``table_limit`` had not finished its last step (step 13) after 6
+minutes on it, 8.5 minutes in all, when it was stopped.
+
+The open quantities and positions (``a_same_totals``) are therefore proved for
+steps 0 to 12 only, and ``table_limit`` assumes them without a proof at step
+13. A single task with every state assertion to 14 steps had not finished
+step 13 after 31 minutes on it (37 minutes in all) and was stopped. The limit
+of the order checked at step 12, which leaves at step 13, depends on the state
+of step 12 and not on the totals of step 13, but the proof does not show that
+the assumption at step 13 removes no trace that breaks the limit.
+
+The assumptions are those of ``limit``, with ``release_i``,
+``sent_i`` and host releases held to the two entries of the table. The
+responses leaving the queue may name any of the 64 entry numbers, so a
+response to an entry past the table is judged as well. The response queue
+keeps the size of the build (256 responses and 32 frame groups), because no
+parameter of the risk gate reaches it, and its register-file macros are cut
+out as in the other tasks.
+
+.. list-table:: Covers of ``table_reach``
+   :header-rows: 1
+
+   * - Cover
+     - Reached by
+     - Step
+   * - ``c_order_filled``
+     - a fill applied to an open order (its response record)
+     - 11
+   * - ``c_order_closed``
+     - a done, cancel or reject applied to the order of the first fill
+     - 12
+   * - ``c_table_full``
+     - a refusal whose only failed check is the order table, of a request
+       checked while both entries were open
+     - 12
+   * - ``c_entry_reused``
+     - an order on ``order_o`` that took the entry of the closed order, after
+       ``c_table_full``
+     - 13
+   * - ``c_order_after_fill``
+     - as in ``reach``
+     - 12
+
+In the trace of ``c_entry_reused`` two orders leave at steps 10 and 11 on
+entries 0 and 1, the order on entry 0 is filled (record at step 11), the
+third request is refused by the table alone (event at step 12), the close of
+the first order is judged at step 11, and a new order leaves on entry 0 at
+step 13. Every cover is reached within 14 steps (0 to 13), and no smaller
+bound holds ``c_entry_reused``, so the tasks run to a depth of 14, apart from
+``table_totals`` (above).
+
+A table of four entries was tried first. Its covers need 16 steps (the full
+table at step 14 and the reuse at step 15), and ``table_limit``, then without
+the assumed state, had not finished step 13 after 31 minutes in all with
+bitwuzla.
+With yices, and with abc bmc3, the same task was slower than with bitwuzla on
+the steps that each reached. The two-entry table was chosen then, before the
+assumed state was added. The first four tasks stay, because they check the
+64-entry table of the shipped builds.
 
 Order transmitter
 -----------------
@@ -474,12 +591,11 @@ Limitations
 -----------
 
 * The risk gate and order transmitter proofs are bounded, and their depths
-  are those of the results table. The risk gate bounds reach only the first
-  three orders, so a full order table, a reused entry and the open quantity
-  of many orders are not exercised by the proof, and the induction that
-  would cover them does not finish.
-* The order table keeps its 64 entries in every proof, because its size is
-  not a parameter.
+  are those of the results table. On the 64-entry table the risk gate bounds
+  reach only the first three orders. A full table, a closed order and the
+  reuse of its entry are reached on the table of two entries only, within
+  14 steps, where the open quantities and positions are proved to 13 steps
+  and assumed at the last one. No induction proof of the limit has closed.
 * The unbounded response queue proof has two entries, two frame groups and
   one bit of each stored field. Four entries with every bit free are checked
   for 10 steps only.
