@@ -32,7 +32,8 @@ module lpt_risk_gate
 );
 
   localparam int unsigned NumContracts = Cfg.NumContracts;
-  localparam int unsigned NumEntries = NumOrderEntries;
+  localparam int unsigned NumEntries = Cfg.NumOrderEntries;
+  localparam int unsigned TableIndexW = $clog2(NumEntries);
   localparam int unsigned CounterW = OrderIdW - EntryW;
   localparam int unsigned PosW = 48;
   localparam int unsigned OpenW = 40;
@@ -93,12 +94,12 @@ module lpt_risk_gate
   logic [CounterW-1:0] order_count_q;
 
   // halts
-  logic session_halt_q;
-  logic queue_full_q;
+  logic session_halt;
+  logic queue_full;
   logic halt_any;
 
   assign free = ~open_q & ~in_tx_q;
-  assign halt_any = halt_q || session_halt_q || queue_full_q;
+  assign halt_any = halt_q || session_halt || queue_full;
 
   // stage 0: checks on the request alone
   order_req_t req_q;
@@ -147,6 +148,7 @@ module lpt_risk_gate
   logic [NumChecks-1:0] failed;
   logic pass;
   logic refuse;
+  logic [TableIndexW-1:0] alloc_index;
   logic [EntryW-1:0] alloc_entry;
   logic [7:0] refuse_code;
 
@@ -181,13 +183,15 @@ module lpt_risk_gate
   assign refuse = req_valid_q && (failed != '0);
 
   always_comb begin
-    alloc_entry = '0;
+    alloc_index = '0;
     for (int e = NumEntries - 1; e >= 0; e--) begin
       if (free[e]) begin
-        alloc_entry = EntryW'(e);
+        alloc_index = TableIndexW'(e);
       end
     end
   end
+
+  assign alloc_entry = EntryW'(alloc_index);
 
   always_comb begin
     refuse_code = '0;
@@ -238,14 +242,30 @@ module lpt_risk_gate
   logic stray_tx;
   logic stray_host;
 
+  // an entry named from outside can lie past a table of fewer than 64
+  // entries, so each such entry is checked before its index is used
+  logic host_release_in_table;
+  logic tx_in_table;
+  logic sent_in_table;
+  logic host_in_table;
+  logic [TableIndexW-1:0] host_release_index;
+  logic [TableIndexW-1:0] tx_index;
+  logic [TableIndexW-1:0] sent_index;
+  logic [TableIndexW-1:0] host_index;
+  logic tx_open;
+  logic host_open;
+
   assign host_release_entry = host_release_id[EntryW-1:0];
   assign host_release_counter = host_release_id[OrderIdW-1:EntryW];
+  assign host_release_in_table = (32'(host_release_entry) < NumEntries);
+  assign host_release_index = host_release_entry[TableIndexW-1:0];
 
   // the entry's counter as it will stand in the next cycle, with this
   // cycle's allocation taken last because pass is late
-  assign host_match = (pass && (alloc_entry == host_release_entry))
+  assign host_match = host_release_in_table
+                    && ((pass && (alloc_entry == host_release_entry))
                     ? (order_count_q == host_release_counter)
-                    : (entry_counter_q[host_release_entry] == host_release_counter);
+                    : (entry_counter_q[host_release_index] == host_release_counter));
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -269,18 +289,28 @@ module lpt_risk_gate
     end
   end
 
+  assign tx_in_table = (32'(tx_release_entry_q) < NumEntries);
+  assign sent_in_table = (32'(sent_entry_q) < NumEntries);
+  assign host_in_table = (32'(host_release_entry_q) < NumEntries);
+  assign tx_index = tx_release_entry_q[TableIndexW-1:0];
+  assign sent_index = sent_entry_q[TableIndexW-1:0];
+  assign host_index = host_release_entry_q[TableIndexW-1:0];
+  assign tx_open = tx_in_table && open_q[tx_index];
+  assign host_open = host_in_table && open_q[host_index];
+
   assign host_named = host_release_q && host_match_q;
   assign mismatch = host_release_q && !host_match_q;
-  assign tx_release = tx_release_q && open_q[tx_release_entry_q];
-  assign stray_tx = tx_release_q && !open_q[tx_release_entry_q];
-  assign host_release_ok = host_named && open_q[host_release_entry_q]
+  assign tx_release = tx_release_q && tx_open;
+  assign stray_tx = tx_release_q && !tx_open;
+  assign host_release_ok = host_named && host_open
                         && !(tx_release_q && (tx_release_entry_q == host_release_entry_q));
-  assign stray_host = host_named && !open_q[host_release_entry_q]
+  assign stray_host = host_named && !host_open
                    && !(tx_release_q && (tx_release_entry_q == host_release_entry_q));
 
   // responses
   logic [NumEntries-1:0] release_named;
   logic [EntryW-1:0] resp_entry;
+  logic [TableIndexW-1:0] resp_index;
   logic [SizeW-1:0] resp_remaining;
   logic resp_fill;
   logic resp_close;
@@ -292,15 +322,18 @@ module lpt_risk_gate
 
   always_comb begin
     release_named = '0;
-    if (tx_release_q) begin
-      release_named[tx_release_entry_q] = 1'b1;
+    if (tx_release_q && tx_in_table) begin
+      release_named[tx_index] = 1'b1;
     end
     if (host_named) begin
-      release_named[host_release_entry_q] = 1'b1;
+      release_named[host_index] = 1'b1;
     end
   end
 
+  assign resp_index = resp_entry[TableIndexW-1:0];
+
   lpt_risk_resp #(
+      .Cfg   (Cfg),
       .resp_t(resp_t),
       .rec_t (rec_t)
   ) u_resp (
@@ -343,20 +376,20 @@ module lpt_risk_gate
     open_clear  = '0;
     in_tx_clear = '0;
     if (pass) begin
-      alloc_mask[alloc_entry] = 1'b1;
+      alloc_mask[alloc_index] = 1'b1;
     end
-    if (tx_release_q) begin
-      open_clear[tx_release_entry_q]  = 1'b1;
-      in_tx_clear[tx_release_entry_q] = 1'b1;
+    if (tx_release_q && tx_in_table) begin
+      open_clear[tx_index]  = 1'b1;
+      in_tx_clear[tx_index] = 1'b1;
     end
     if (host_named) begin
-      open_clear[host_release_entry_q] = 1'b1;
+      open_clear[host_index] = 1'b1;
     end
     if (resp_close) begin
-      open_clear[resp_entry] = 1'b1;
+      open_clear[resp_index] = 1'b1;
     end
-    if (sent_q) begin
-      in_tx_clear[sent_entry_q] = 1'b1;
+    if (sent_q && sent_in_table) begin
+      in_tx_clear[sent_index] = 1'b1;
     end
   end
 
@@ -373,14 +406,14 @@ module lpt_risk_gate
       open_q  <= (open_q & ~open_clear) | alloc_mask;
       in_tx_q <= (in_tx_q & ~in_tx_clear) | alloc_mask;
       if (pass) begin
-        entry_contract_q[alloc_entry] <= contract;
-        entry_sell_q[alloc_entry] <= sell;
-        entry_qty_q[alloc_entry] <= req_q.qty;
-        entry_counter_q[alloc_entry] <= order_count_q;
+        entry_contract_q[alloc_index] <= contract;
+        entry_sell_q[alloc_index] <= sell;
+        entry_qty_q[alloc_index] <= req_q.qty;
+        entry_counter_q[alloc_index] <= order_count_q;
         order_count_q <= order_count_q + 1'b1;
       end
       if (resp_fill) begin
-        entry_qty_q[resp_entry] <= resp_remaining;
+        entry_qty_q[resp_index] <= resp_remaining;
       end
     end
   end
@@ -393,13 +426,13 @@ module lpt_risk_gate
       for (int s = 0; s < 2; s++) begin
         logic [OpenW-1:0] removed;
         removed = '0;
-        if (tx_release && (entry_contract_q[tx_release_entry_q] == ContractW'(c))
-            && (entry_sell_q[tx_release_entry_q] == 1'(s))) begin
-          removed += OpenW'(entry_qty_q[tx_release_entry_q]);
+        if (tx_release && (entry_contract_q[tx_index] == ContractW'(c))
+            && (entry_sell_q[tx_index] == 1'(s))) begin
+          removed += OpenW'(entry_qty_q[tx_index]);
         end
-        if (host_release_ok && (entry_contract_q[host_release_entry_q] == ContractW'(c))
-            && (entry_sell_q[host_release_entry_q] == 1'(s))) begin
-          removed += OpenW'(entry_qty_q[host_release_entry_q]);
+        if (host_release_ok && (entry_contract_q[host_index] == ContractW'(c))
+            && (entry_sell_q[host_index] == 1'(s))) begin
+          removed += OpenW'(entry_qty_q[host_index]);
         end
         if (total_valid_q && (total_contract_q == ContractW'(c)) && (total_sell_q == 1'(s))) begin
           removed += OpenW'(total_open_q);
@@ -486,87 +519,31 @@ module lpt_risk_gate
     end
   end
 
-  // halts
-  logic queue_full_rise_q;
-  logic [FrameIdW-1:0] lost_frame_id_q;
-  msg_kind_e lost_kind_q;
+  // halts and events
+  lpt_risk_events u_events (
+      .clk               (clk),
+      .rst_ni            (rst_ni),
+      .session_halt_i    (session_halt_i),
+      .resp_lost_i       (resp_lost),
+      .resp_frame_id_i   (resp_i.frame_id),
+      .resp_kind_i       (resp_i.kind),
+      .queue_full_clear_i(queue_full_clear),
+      .refuse_i          (refuse),
+      .sell_i            (sell),
+      .contract_i        (contract),
+      .failed_i          (failed),
+      .refuse_code_i     (refuse_code),
+      .kill_set_i        (kill_set),
+      .mismatch_i        (mismatch),
+      .release_data_i    (host_release_data_q),
+      .session_halt_o    (session_halt),
+      .queue_full_o      (queue_full),
+      .event_o           (event_o),
+      .alert_o           (alert_o),
+      .kill_o            (kill_o)
+  );
 
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      session_halt_q <= 1'b0;
-      queue_full_q <= 1'b0;
-      queue_full_rise_q <= 1'b0;
-      lost_frame_id_q <= '0;
-      lost_kind_q <= KindIgnore;
-    end else begin
-      session_halt_q <= session_halt_i;
-      queue_full_q <= resp_lost || (queue_full_q && !queue_full_clear);
-      queue_full_rise_q <= resp_lost && !queue_full_q;
-      if (resp_lost && !queue_full_q) begin
-        lost_frame_id_q <= resp_i.frame_id;
-        lost_kind_q <= resp_i.kind;
-      end
-    end
-  end
-
-  // refusal events in q + 2
-  event_t event_q;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_q <= '0;
-    end else begin
-      event_q <= '0;
-      if (refuse) begin
-        event_q.valid  <= 1'b1;
-        event_q.code   <= EvRiskRefuse;
-        event_q.source <= 8'(EvSrcRisk);
-        event_q.data   <= {26'h0, sell, contract, failed, refuse_code};
-      end
-    end
-  end
-
-  assign event_o = event_q;
-
-  // kill and mismatch events at fixed offsets, a queue-full event behind
-  // either waits one cycle
-  logic   kill_pulse_q;
-  logic   full_event_wait_q;
-  logic   full_event;
-  event_t alert_q;
-
-  assign full_event = queue_full_rise_q || full_event_wait_q;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      kill_pulse_q <= 1'b0;
-      full_event_wait_q <= 1'b0;
-      alert_q <= '0;
-    end else begin
-      kill_pulse_q <= kill_set;
-      full_event_wait_q <= full_event && (kill_pulse_q || mismatch);
-      alert_q <= '0;
-      if (kill_pulse_q) begin
-        alert_q.valid  <= 1'b1;
-        alert_q.code   <= EvKill;
-        alert_q.source <= 8'(EvSrcRisk);
-      end else if (mismatch) begin
-        alert_q.valid  <= 1'b1;
-        alert_q.code   <= EvReleaseMismatch;
-        alert_q.source <= 8'(EvSrcRisk);
-        alert_q.data   <= host_release_data_q;
-      end else if (full_event) begin
-        alert_q.valid  <= 1'b1;
-        alert_q.code   <= EvRespQueueFull;
-        alert_q.source <= 8'(EvSrcRisk);
-        alert_q.data   <= {37'h0, lost_kind_q, 4'h0, lost_frame_id_q};
-      end
-    end
-  end
-
-  assign alert_o = alert_q;
-  assign kill_o  = kill_pulse_q;
-  assign halt_o  = halt_any;
+  assign halt_o = halt_any;
 
   // registers and counters
   logic [NumCounts-1:0] count_events;
@@ -599,8 +576,8 @@ module lpt_risk_gate
       .tokens_i           (tokens_q),
       .position_i         (position_q),
       .open_i             (open_total_q),
-      .session_halt_i     (session_halt_q),
-      .queue_full_i       (queue_full_q),
+      .session_halt_i     (session_halt),
+      .queue_full_i       (queue_full),
       .resp_level_i       (resp_level),
       .refusal_i          ({failed, refuse_code}),
       .refuse_i           (refuse),
@@ -631,12 +608,17 @@ module lpt_risk_gate
   /* verilator lint_on UNUSEDSIGNAL */
 
   // assertions
+  initial begin
+    assert ((NumEntries >= 2) && (NumEntries <= MaxOrderEntries) && (NumEntries == (1 << TableIndexW)))
+    else $fatal(1, "order table size not a power of two from 2 to 64");
+  end
+
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_ni) pass |-> free[alloc_entry])
+  assert property (@(posedge clk) disable iff (!rst_ni) pass |-> free[alloc_index])
   else $error("order took a busy entry");
   a_alloc_lowest :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    pass |-> ((free & ((NumEntries'(1) << alloc_entry) - 1'b1)) == '0))
+    pass |-> ((free & ((NumEntries'(1) << alloc_index) - 1'b1)) == '0))
   else $error("order did not take the lowest free entry");
   a_limit_kept :
   assert property (@(posedge clk) disable iff (!rst_ni) pass |-> excess <= 0 && !overfill_here)
@@ -656,43 +638,29 @@ module lpt_risk_gate
   a_room :
   assert property (@(posedge clk) disable iff (!rst_ni) pass |-> order_room_i && report_room_i)
   else $error("order passed without room downstream");
-  a_kill_pulse :
-  assert property (@(posedge clk) disable iff (!rst_ni) kill_o |=> !kill_o)
-  else $error("kill pulse longer than a cycle");
-  a_kill_event :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-    kill_o |=> alert_o.valid && (alert_o.code == EvKill))
-  else $error("kill event not in the cycle after the pulse");
   a_alloc_not_cleared :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    pass |-> !open_clear[alloc_entry] || !open_q[alloc_entry])
+    pass |-> !open_clear[alloc_index] || !open_q[alloc_index])
   else $error("entry allocated and released in one cycle");
   a_fill_open_entry :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    (resp_fill || resp_close) |-> open_q[resp_entry] && !alloc_mask[resp_entry])
+    (resp_fill || resp_close) |-> open_q[resp_index] && !alloc_mask[resp_index])
   else $error("response applied to an entry that is not open");
   a_mismatch_no_change :
   assert property (@(posedge clk) disable iff (!rst_ni)
     mismatch && !(tx_release_q && (tx_release_entry_q == host_release_entry_q))
     && !(resp_close && (resp_entry == host_release_entry_q))
-    |-> !open_clear[host_release_entry_q])
+    |-> !host_in_table || !open_clear[host_index])
   else $error("release of an older order ID changed the entry");
-  a_mismatch_event :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-    mismatch |=> alert_o.valid && (alert_o.code == EvReleaseMismatch))
-  else $error("mismatch event not in the cycle after the release was judged");
-  a_no_host_event_clash :
-  assert property (@(posedge clk) disable iff (!rst_ni) !(kill_pulse_q && mismatch))
-  else $error("kill and release mismatch events in one cycle");
   a_release_matches :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    host_release_ok |-> entry_counter_q[host_release_entry_q] == $past(
+    host_release_ok |-> entry_counter_q[host_index] == $past(
       host_release_counter
   ))
   else $error("host release of an entry whose order counter differs");
   a_remaining_kept :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    resp_fill |-> resp_remaining <= entry_qty_q[resp_entry])
+    resp_fill |-> resp_remaining <= entry_qty_q[resp_index])
   else $error("fill raised the remaining quantity");
 
 endmodule
