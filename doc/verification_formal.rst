@@ -89,7 +89,7 @@ Results
 ``make formal`` runs every ``.sby`` file of ``dv/formal`` with all of its
 tasks, each in its own folder under ``$(BUILD)/formal``, and fails on any
 status other than a pass, including an error, a time-out (``FORMAL_TIMEOUT``,
-1,800 s per file) or an unknown result. A bounded proof covers every trace of
+3,600 s per file) or an unknown result. A bounded proof covers every trace of
 the stated number of cycles from reset and nothing beyond it.
 
 The times are the wall-clock times of each task in one run of
