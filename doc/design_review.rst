@@ -283,8 +283,9 @@ the test or run that would fail on the old behaviour. A bare name is a test of
      - The model follows the stopped stream with the specification's cycles,
        and the test takes one ``done`` of port 2 off the broadcast to reach
        it. The design met the specification on this path, so the RTL is
-       unchanged.
-     - ``review_cr8_stopped_responses``
+       unchanged. A proof shows that port traffic and host writes never
+       reach the stopped stream, so the guard stays as a defence.
+     - ``review_cr8_stopped_responses``, ``make formal`` (``resp_reach``)
    * - CR-9
      - The testbench did not give ``m_axis_tready`` to the C model, and the
        model let a record start during the clearing. Drops and refusals for
@@ -295,7 +296,9 @@ the test or run that would fail on the old behaviour. A bare name is a test of
      - The testbench gives ``tready`` of every cycle to the model, whose
        queues, drop counts and report room follow it, and the model starts
        no record before ``ready``.
-     - ``review_cr9_stream_backpressure``, ``make model-test``
+     - ``review_cr9_stream_backpressure``, ``session_full_queue``, every
+       session and filter test at a random ``tready`` rate, ``make
+       model-test``
    * - CR-10
      - The latest path of synthesis ran from the register bus address
        through the risk gate's write decode into the position registers,

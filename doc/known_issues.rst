@@ -26,7 +26,8 @@ Targets not met
        and hold 20.1 ps).
    * - layout of the current design
      - The layouts were run on the design before the filter engine was
-       rebuilt and before the CR-5 to CR-10 fixes. The current RTL has not
+       rebuilt, before the CR-5 to CR-10 fixes and before the header parser
+       and the risk gate were split into more files. The current RTL has not
        been laid out.
    * - routed netlist equivalence
      - ``make pnr-eq`` gives no answer within its 50-minute budget on the
@@ -38,17 +39,27 @@ Targets not met
        unit and risk gate do not shrink with the index and contract counts.
        The layout is therefore far past the 40,000-cell size.
    * - risk limit induction
-     - The induction proof of the risk limit (k = 3, full order table) does
-       not close after two attempts. The first gave an induction
-       counterexample on the staged release ID. The second, with invariants
-       for the staged ID, entry counters, host release match and the early
-       write decode, passed its base case and had not finished the induction
-       step after 40 minutes. The limit is proved to 13 steps only, which
-       holds three orders and an order after a fill.
-   * - order table size in proofs
-     - The order table size (64) is a package constant, so no proof uses a
-       smaller table, and no bounded proof fills the table or fills, closes
-       and reuses an entry.
+     - There is no induction proof of the risk limit. On the 64-entry table
+       (k = 3) the first attempt gave an induction counterexample on the
+       staged release ID, and the second, with invariants for the staged ID,
+       entry counters, host release match and the early write decode, passed
+       its base case and had not finished the induction step after 40
+       minutes. A further attempt on the two-entry table (k = 3) gave a
+       counterexample on ``a_same_pending``, because the checker reads past
+       its two-entry table for a host release that names entry 63. The limit
+       is proved by bounded runs only (``make formal``): 13 steps with the
+       64-entry table, and 14 steps with a two-entry table.
+   * - bounded proof of the small order table
+     - The two-entry table proof reaches a full table, a fill, the close of
+       the filled order and the reuse of its entry within 14 steps, and the
+       limit and state comparison hold to 14 steps. The open quantity and
+       position totals (``a_same_totals``) are proved to 13 steps only, and
+       the limit task assumes them in step 14. A depth-14 run of the totals
+       had not finished step 13 after 37 minutes. A four-entry table needs 16
+       steps, and its limit task had not finished step 13 after 31 minutes.
+       The risk gate proofs keep the response queue at its build size (256
+       entries, 32 frame groups), because no parameter of the risk gate
+       reaches it.
 
 Verification not complete
 -------------------------
@@ -92,29 +103,62 @@ Verification not complete
    * - stopped response stream
      - ``review_cr8_stopped_responses`` and ``session_lost_unfollowed`` reach
        a stream stopped by a missing verdict only by forcing the port 2
-       verdict broadcast in the testbench, because every frame that carries a
-       segment gets its verdict before the next segment is captured.
-       ``RESP_STATE.HELD`` is not compared while ``STOPPED`` is set, because
-       the specification does not say which capture is then held.
-   * - order session coverage
-     - A response lost at a 33rd frame group is argued out of reach of port 2
-       traffic in the test plan, not shown. The loss of an unmarked
-       lost-response halt event to another session event in its cycle is not
-       covered. The model predicts ``RESP_STATE`` only between segments and
-       does not predict the port 2 parser and decoder counters other than
-       the TCP drops.
+       verdict broadcast in the testbench. The proofs of ``resp_reach`` show
+       that no port traffic or host write reaches it. They cover the MAC, the
+       port 2 parser, ``lpt_feed_resp`` and ``lpt_tcp_session`` each on its
+       own, and the wiring that joins them in ``lpt_top`` and
+       ``lpt_feed_decoder`` was read, not proved.
+   * - held capture after a stop
+     - Which response capture stays held after a stop is compared with the
+       design only at the single reads of ``review_cr8_stopped_responses`` and
+       ``session_lost_unfollowed``. ``make model-test`` covers only the
+       replacement of the held capture.
+   * - response stream state while malformed
+     - No top-level test reads ``RESP_STATE`` while ``MALFORMED`` is set. The
+       frozen ``PARTIAL`` bit and the cycle in which ``MALFORMED`` is set were
+       compared with the design by a temporary probe on ``session_malformed``
+       only, which showed a frozen value of 1. The frozen value of 0 is
+       checked by ``make model-test`` only.
+   * - 33rd frame group
+     - ``session_lost_group`` loses a response at a 33rd frame group with
+       ``MAX_FRAME_LENGTH`` of port 2 raised to 9,000, because the segment
+       ahead of the cut frames must carry at least 255 shortest responses.
+       Whether the loss can be reached at the reset limit of 1,522 bytes
+       (at most 132 shortest responses in a segment) is neither shown nor
+       proved.
+   * - unmarked lost-response halt event
+     - The loss of an unmarked lost-response halt event to another session
+       event in its cycle is argued out of reach of the ports in the test
+       plan, not shown.
+   * - malformed response event in a busy cycle
+     - The model does not follow an ``EvMalformed`` event of the response
+       stream that falls in the cycle of another port 2 decoder event. It
+       logs it beside the other event and does not count it in
+       ``CNT_EVENT_DROPS``. No test reaches this.
+   * - held verdict inside the next segment
+     - When a bad verdict of a held response capture arrives inside the next
+       segment, the model restores the committed stream state over that
+       whole segment, while the design restores it in the verdict's cycle and
+       decodes the later beats from it. No test reaches this.
+   * - alert order sweep
+     - ``session_full_mismatch`` puts a release mismatch in the cycle of the
+       queue-full alert in one round of 40 on seeds 1 to 3. A change in the
+       register write latency could move it out of the sweep, and the test
+       would then fail.
    * - session tests and backpressure
-     - The session tests still run with ``m_axis_tready`` always high. Only
-       ``review_cr9_stream_backpressure`` runs the session set-up with random
-       ``tready``.
+     - The session and filter tests run under random ``m_axis_tready`` at one
+       rate per seed, from 300 to 900 per mille, drawn afresh in each cycle.
+       Long stretches of low ``tready`` are reached only by the stalls of
+       ``review_cr9_stream_backpressure``. ``kalman_all_contracts``,
+       ``kalman_snapshot_order``, ``kalman_dense`` and ``kalman_host_timing``
+       compare every record with the model but not the event log's drop
+       counters, and no filter test dropped a record on seeds 1 to 3 and
+       153.
    * - stream hold after reset
      - The first cycle in which the model lets a record start after reset is
        its reading of the specification (the ready cycle). No test can
        present a record during the clearing from the pins, so this is
        checked by ``make model-test`` only.
-   * - alert order
-     - A queue-full alert yielding its cycle to a release mismatch event is
-       modelled, but no top-level test reaches it.
    * - review tests on the old design
      - ``review_cr1_link_loss_count`` to ``review_cr4_write_bound`` and
        ``review_rr3_snapshot_cycle`` were not run on the design before their
@@ -148,16 +192,22 @@ Verification not complete
        control and data split of the draw is by pattern, not by a parser. No
        session, response or host frame line had changed since the previous
        draw, so the last draw holds filter and estimator lines only.
-   * - transmitter mutants outside the table
-     - The seven survivors of an earlier blind draw were not recorded. A new
-       blind draw of 60 faults in the order transmitter left 3 alive. ``x37``
-       is proved equivalent. ``x32`` and ``x38`` are equivalent within the
-       transmitter by reasoning only: the proof of ``x32`` reached its
-       15-minute limit with every settled partition equal, and that of
-       ``x38`` was not run.
-   * - equivalence of m10
-     - Mutant row m10 was not proved equivalent again after the order of the
-       equivalence script's solvers changed.
+   * - further transmitter draw
+     - The seven survivors of an earlier blind draw were not recorded. Of the
+       new draw of 60 transmitter faults, ``x19`` did not build and left the
+       set. ``x37`` is proved equivalent on ``lpt_tx_pcs`` alone. ``x32`` and
+       ``x38`` are proved equivalent only within the transmitter: each proof
+       holds its module in a wrapper that keeps a rule of the driving unit,
+       and the rule is a lemma proved on that unit. These proofs cover the
+       default build only (``make mutants-tx-extra``). The checks that the
+       wrapper proofs and lemmas can fail (rule removed, assertion inverted)
+       were run by hand on copies and are not part of any target.
+   * - parser split equivalence
+     - The split of the header parser was proved equal to the earlier RTL
+       (``make eq-rtl``) for ports 0 and 2 with registers matched freely,
+       because the check with registers paired gave no answer (synthesis
+       drops 10 of the reference's registers). Port 1 differs from port 0
+       only in a parameter value and was not run.
 
 Weaknesses
 ----------
@@ -198,8 +248,10 @@ Weaknesses
    * - response stream after a bad segment
      - The decoder returns its response stream to the last good segment on a
        bad verdict and relies on the session making every segment accepted
-       behind a bad one bad too. If a segment's verdict is still missing when
-       the next segment is captured, the stream stops until ``RESP_RESET``.
+       behind a bad one bad too. If a segment's verdict were still missing when
+       the next segment is captured, the stream would stop until
+       ``RESP_RESET``. The proofs of ``resp_reach`` show that port traffic
+       and host writes cannot cause this.
    * - timing margin
      - ``make synth`` meets 2.560 ns by 39 ps only, by the synthesis estimate
        of the layout. The latest path runs from the position write select
@@ -251,6 +303,8 @@ Weaknesses
    * - frame groups of the response queue
      - The response queue follows at most 32 frames with queued responses. A
        response of a 33rd frame is lost and halts trading like a full queue.
+       ``session_lost_group`` reaches this with frames cut short by the next
+       start block behind one long segment of short responses.
    * - report room margin
      - The report queue keeps 8 entries for orders already past the risk gate,
        which holds for the transmitter queue of 4, one frame in flight and the
@@ -263,11 +317,9 @@ Weaknesses
    * - session reset at any sequence number
      - A RST or SYN halts the session whatever its sequence number, because
        the session keeps no receive window. A good verdict is still needed.
-   * - one session segment in flight
-     - The rule that at most one session segment awaits its verdict rests on
-       the cycle bound in the session section and on an assertion in
-       simulation. No formal proof of it was run.
-   * - unit size
-     - ``lpt_hdr_parser.sv`` is about 700 lines with the TCP decision, and
-       ``lpt_risk_gate.sv`` about 615 lines of logic, above the 600-line
-       guide. The TCP fields and checksum are in ``lpt_hdr_tcp.sv``.
+   * - proof checker of the order table
+     - The checker ``lpt_risk_gate_props`` indexes past its order table for
+       host releases and for ``release_i`` and ``sent_i`` entries outside a
+       table of fewer than 64 entries. The bounded proofs keep those entries
+       inside the table by assumption, and the induction attempt on the
+       two-entry table failed on it.
