@@ -19,7 +19,6 @@ module lpt_feed_resp_reach_formal
 );
 
   localparam int unsigned CountW = 3;
-  localparam logic [CountW-1:0] CountMax = '1;
   localparam logic [CountW-1:0] PayloadBeat = CountW'(6);
 
   vsb_t vsb_i;
@@ -70,120 +69,60 @@ module lpt_feed_resp_reach_formal
     end
   end
 
-  // pending bits as the mac keeps them, bad bits free
+  // frames at the input, one parser cycle behind the mac's beats and starts,
+  // with pending bits as the mac keeps them and bad bits free
   logic [NumFrameIds-1:0] pending_q;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_q <= '0;
-    end else begin
-      if (vbus_i.start) begin
-        pending_q[vbus_i.start_id] <= 1'b1;
-      end
-      if (vbus_i.done) begin
-        pending_q[vbus_i.done_id] <= 1'b0;
-      end
-    end
-  end
-
-  assign vsb_i.pending = pending_q;
-  assign vsb_i.bad = bad_i;
-
-  // frames at the input, one parser cycle behind the mac's beats and starts
   logic sof;
   logic start_q;
   logic [FrameIdW-1:0] start_id_q;
   logic [FrameIdW-1:0] sof_id_q;
-  logic [CountW-1:0] beat_count_q;
   logic [CountW-1:0] beat_index;
   logic in_frame_q;
-
-  assign sof = pbeat_i.valid && pbeat_i.sof;
-  assign beat_index = pbeat_i.sof ? '0 : beat_count_q;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      start_q <= 1'b0;
-      start_id_q <= '0;
-      sof_id_q <= '0;
-      beat_count_q <= '0;
-      in_frame_q <= 1'b0;
-    end else begin
-      start_q <= vbus_i.start;
-      start_id_q <= vbus_i.start_id;
-      if (sof) begin
-        sof_id_q <= pbeat_i.frame_id;
-      end
-      if (pbeat_i.valid) begin
-        beat_count_q <= (beat_index == CountMax) ? CountMax : beat_index + 1'b1;
-        in_frame_q   <= !pbeat_i.eof;
-      end
-    end
-  end
-
-  // last beat from frame byte 48 on, which only a frame that claimed its ID reaches
   logic late_beat;
   logic late_seen_q;
   logic [FrameIdW-1:0] late_id_q;
   logic [CountW:0] since_late_q;
-
-  assign late_beat = pbeat_i.valid && (beat_index >= PayloadBeat);
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      late_seen_q <= 1'b0;
-      late_id_q <= '0;
-      since_late_q <= '0;
-    end else if (late_beat) begin
-      late_seen_q <= 1'b1;
-      late_id_q <= pbeat_i.frame_id;
-      since_late_q <= (CountW + 1)'(1);
-    end else if (since_late_q != '1) begin
-      since_late_q <= since_late_q + 1'b1;
-    end
-  end
-
-  // verdict of the last frame that ended from byte 48 on
-  logic late_end;
   logic waiting_q;
-  logic [FrameIdW-1:0] waiting_id_q;
   logic [CountW-1:0] waiting_for_q;
   logic waiting_done;
-
-  assign late_end = late_beat && pbeat_i.eof;
-  assign waiting_done = waiting_q && vbus_i.done && (vbus_i.done_id == waiting_id_q);
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      waiting_q <= 1'b0;
-      waiting_id_q <= '0;
-      waiting_for_q <= '0;
-    end else if (late_end) begin
-      waiting_q <= 1'b1;
-      waiting_id_q <= pbeat_i.frame_id;
-      waiting_for_q <= CountW'(1);
-    end else if (waiting_done) begin
-      waiting_q <= 1'b0;
-    end else if (waiting_q && (waiting_for_q != CountMax)) begin
-      waiting_for_q <= waiting_for_q + 1'b1;
-    end
-  end
-
-  // payload start seen in the frame
-  logic tcp;
   logic pay_seen_q;
+  logic tcp;
 
+  lpt_frame_monitor_formal #(
+      .CountW     (CountW),
+      .PayloadBeat(PayloadBeat)
+  ) u_monitor (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .beat_valid_i  (pbeat_i.valid),
+      .beat_sof_i    (pbeat_i.sof),
+      .beat_eof_i    (pbeat_i.eof),
+      .beat_id_i     (pbeat_i.frame_id),
+      .vbus_i        (vbus_i),
+      .pay_first_i   (pbeat_i.valid && pbeat_i.pay && pbeat_i.pay_first),
+      .header_i      (1'b0),
+      .pending_o     (pending_q),
+      .start_o       (start_q),
+      .start_id_o    (start_id_q),
+      .sof_o         (sof),
+      .sof_id_o      (sof_id_q),
+      .beat_index_o  (beat_index),
+      .in_frame_o    (in_frame_q),
+      .late_beat_o   (late_beat),
+      .late_seen_o   (late_seen_q),
+      .late_id_o     (late_id_q),
+      .since_late_o  (since_late_q),
+      .late_end_o    (),
+      .waiting_o     (waiting_q),
+      .waiting_for_o (waiting_for_q),
+      .waiting_done_o(waiting_done),
+      .pay_seen_o    (pay_seen_q),
+      .header_seen_o ()
+  );
+
+  assign vsb_i.pending = pending_q;
+  assign vsb_i.bad = bad_i;
   assign tcp = pbeat_i.valid && pbeat_i.pay && (pbeat_i.kind == PayTcp);
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pay_seen_q <= 1'b0;
-    end else if (sof) begin
-      pay_seen_q <= 1'b0;
-    end else if (pbeat_i.valid && pbeat_i.pay && pbeat_i.pay_first) begin
-      pay_seen_q <= 1'b1;
-    end
-  end
 
   // the mac's guarantees, one cycle later
   always_comb begin

@@ -9,7 +9,6 @@ module lpt_hdr_parser_reach_formal
 );
 
   localparam int unsigned CountW = 3;
-  localparam logic [CountW-1:0] CountMax = '1;
   localparam logic [CountW-1:0] PayloadBeat = CountW'(6);
 
   pbeat_t   pbeat_o;
@@ -47,15 +46,37 @@ module lpt_hdr_parser_reach_formal
   logic in_frame_q;
   logic [FrameIdW-1:0] frame_id_q;
 
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_frame_q <= 1'b0;
-      frame_id_q <= '0;
-    end else if (beat_i.valid) begin
-      in_frame_q <= !beat_i.eof;
-      frame_id_q <= beat_i.frame_id;
-    end
-  end
+  lpt_frame_monitor_formal #(
+      .CountW     (CountW),
+      .PayloadBeat(PayloadBeat)
+  ) u_in_monitor (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .beat_valid_i  (beat_i.valid),
+      .beat_sof_i    (beat_i.sof),
+      .beat_eof_i    (beat_i.eof),
+      .beat_id_i     (beat_i.frame_id),
+      .vbus_i        ('0),
+      .pay_first_i   (1'b0),
+      .header_i      (1'b0),
+      .pending_o     (),
+      .start_o       (),
+      .start_id_o    (),
+      .sof_o         (),
+      .sof_id_o      (frame_id_q),
+      .beat_index_o  (),
+      .in_frame_o    (in_frame_q),
+      .late_beat_o   (),
+      .late_seen_o   (),
+      .late_id_o     (),
+      .since_late_o  (),
+      .late_end_o    (),
+      .waiting_o     (),
+      .waiting_for_o (),
+      .waiting_done_o(),
+      .pay_seen_o    (),
+      .header_seen_o ()
+  );
 
   always_comb begin
     if (rst_ni) begin
@@ -87,39 +108,44 @@ module lpt_hdr_parser_reach_formal
   end
 
   // output beats since the frame's sof beat
-  logic out_sof;
-  logic [CountW-1:0] beat_count_q;
   logic [CountW-1:0] beat_index;
   logic pay_seen_q;
   logic header_seen_q;
   logic tcp;
 
-  assign out_sof = pbeat_o.valid && pbeat_o.sof;
-  assign beat_index = pbeat_o.sof ? '0 : beat_count_q;
-  assign tcp = pbeat_o.valid && pbeat_o.pay && (pbeat_o.kind == PayTcp);
+  lpt_frame_monitor_formal #(
+      .CountW     (CountW),
+      .PayloadBeat(PayloadBeat)
+  ) u_out_monitor (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .beat_valid_i  (pbeat_o.valid),
+      .beat_sof_i    (pbeat_o.sof),
+      .beat_eof_i    (pbeat_o.eof),
+      .beat_id_i     (pbeat_o.frame_id),
+      .vbus_i        ('0),
+      .pay_first_i   (pbeat_o.valid && pbeat_o.pay && pbeat_o.pay_first),
+      .header_i      (segment_o.valid),
+      .pending_o     (),
+      .start_o       (),
+      .start_id_o    (),
+      .sof_o         (),
+      .sof_id_o      (),
+      .beat_index_o  (beat_index),
+      .in_frame_o    (),
+      .late_beat_o   (),
+      .late_seen_o   (),
+      .late_id_o     (),
+      .since_late_o  (),
+      .late_end_o    (),
+      .waiting_o     (),
+      .waiting_for_o (),
+      .waiting_done_o(),
+      .pay_seen_o    (pay_seen_q),
+      .header_seen_o (header_seen_q)
+  );
 
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_count_q <= '0;
-      pay_seen_q <= 1'b0;
-      header_seen_q <= 1'b0;
-    end else begin
-      if (pbeat_o.valid) begin
-        beat_count_q <= (beat_index == CountMax) ? CountMax : beat_index + 1'b1;
-      end
-      if (out_sof) begin
-        pay_seen_q <= 1'b0;
-        header_seen_q <= 1'b0;
-      end else begin
-        if (pbeat_o.valid && pbeat_o.pay && pbeat_o.pay_first) begin
-          pay_seen_q <= 1'b1;
-        end
-        if (segment_o.valid) begin
-          header_seen_q <= 1'b1;
-        end
-      end
-    end
-  end
+  assign tcp = pbeat_o.valid && pbeat_o.pay && (pbeat_o.kind == PayTcp);
 
   always_comb begin
     if (rst_ni) begin

@@ -15,7 +15,6 @@ module lpt_rx_mac_reach_formal
 );
 
   localparam int unsigned CountW = 3;
-  localparam logic [CountW-1:0] CountMax = '1;
   localparam logic [CountW-1:0] PayloadBeat = CountW'(6);
 
   beat_t beat_o;
@@ -51,96 +50,52 @@ module lpt_rx_mac_reach_formal
     end
   end
 
-  // Pending bits rebuilt from the broadcast. The bad bits follow the frame check
-  // sequence, which no property here needs, so they are left out.
+  // frames on the mac's output
   logic [NumFrameIds-1:0] pending_q;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_q <= '0;
-    end else begin
-      if (vbus_o.start) begin
-        pending_q[vbus_o.start_id] <= 1'b1;
-      end
-      if (vbus_o.done) begin
-        pending_q[vbus_o.done_id] <= 1'b0;
-      end
-    end
-  end
-
-  // beat index in the frame, and the frame's ID
   logic sof;
   logic [FrameIdW-1:0] sof_id_q;
-  logic [CountW-1:0] beat_count_q;
   logic [CountW-1:0] beat_index;
   logic in_frame_q;
-
-  assign sof = beat_o.valid && beat_o.sof;
-  assign beat_index = beat_o.sof ? '0 : beat_count_q;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sof_id_q <= '0;
-      beat_count_q <= '0;
-      in_frame_q <= 1'b0;
-    end else begin
-      if (sof) begin
-        sof_id_q <= beat_o.frame_id;
-      end
-      if (beat_o.valid) begin
-        beat_count_q <= (beat_index == CountMax) ? CountMax : beat_index + 1'b1;
-        in_frame_q   <= !beat_o.eof;
-      end
-    end
-  end
-
-  // last beat from frame byte 48 on, which only a frame that claimed its ID reaches
   logic late_beat;
   logic late_seen_q;
   logic [FrameIdW-1:0] late_id_q;
   logic [CountW:0] since_late_q;
-
-  assign late_beat = beat_o.valid && (beat_index >= PayloadBeat);
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      late_seen_q <= 1'b0;
-      late_id_q <= '0;
-      since_late_q <= '0;
-    end else if (late_beat) begin
-      late_seen_q <= 1'b1;
-      late_id_q <= beat_o.frame_id;
-      since_late_q <= (CountW + 1)'(1);
-    end else if (since_late_q != '1) begin
-      since_late_q <= since_late_q + 1'b1;
-    end
-  end
-
-  // verdict of the last frame that ended from byte 48 on
   logic late_end;
   logic waiting_q;
-  logic [FrameIdW-1:0] waiting_id_q;
   logic [CountW-1:0] waiting_for_q;
   logic waiting_done;
 
-  assign late_end = late_beat && beat_o.eof;
-  assign waiting_done = waiting_q && vbus_o.done && (vbus_o.done_id == waiting_id_q);
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      waiting_q <= 1'b0;
-      waiting_id_q <= '0;
-      waiting_for_q <= '0;
-    end else if (late_end) begin
-      waiting_q <= 1'b1;
-      waiting_id_q <= beat_o.frame_id;
-      waiting_for_q <= CountW'(1);
-    end else if (waiting_done) begin
-      waiting_q <= 1'b0;
-    end else if (waiting_q && (waiting_for_q != CountMax)) begin
-      waiting_for_q <= waiting_for_q + 1'b1;
-    end
-  end
+  lpt_frame_monitor_formal #(
+      .CountW     (CountW),
+      .PayloadBeat(PayloadBeat)
+  ) u_monitor (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .beat_valid_i  (beat_o.valid),
+      .beat_sof_i    (beat_o.sof),
+      .beat_eof_i    (beat_o.eof),
+      .beat_id_i     (beat_o.frame_id),
+      .vbus_i        (vbus_o),
+      .pay_first_i   (1'b0),
+      .header_i      (1'b0),
+      .pending_o     (pending_q),
+      .start_o       (),
+      .start_id_o    (),
+      .sof_o         (sof),
+      .sof_id_o      (sof_id_q),
+      .beat_index_o  (beat_index),
+      .in_frame_o    (in_frame_q),
+      .late_beat_o   (late_beat),
+      .late_seen_o   (late_seen_q),
+      .late_id_o     (late_id_q),
+      .since_late_o  (since_late_q),
+      .late_end_o    (late_end),
+      .waiting_o     (waiting_q),
+      .waiting_for_o (waiting_for_q),
+      .waiting_done_o(waiting_done),
+      .pay_seen_o    (),
+      .header_seen_o ()
+  );
 
   // frame ID of a beat after its start cycle
   logic body_beat_q;

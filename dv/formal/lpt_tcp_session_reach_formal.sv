@@ -19,7 +19,6 @@ module lpt_tcp_session_reach_formal
 );
 
   localparam int unsigned CountW = 3;
-  localparam logic [CountW-1:0] CountMax = '1;
   localparam logic [CountW-1:0] PayloadBeat = CountW'(6);
 
   sess_cfg_t session_o;
@@ -61,114 +60,55 @@ module lpt_tcp_session_reach_formal
     end
   end
 
-  // pending bits as the mac keeps them
+  // frames on the parser's output, one cycle behind the mac's beats and starts,
+  // with pending bits as the mac keeps them
   logic [NumFrameIds-1:0] pending_q;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_q <= '0;
-    end else begin
-      if (vbus_i.start) begin
-        pending_q[vbus_i.start_id] <= 1'b1;
-      end
-      if (vbus_i.done) begin
-        pending_q[vbus_i.done_id] <= 1'b0;
-      end
-    end
-  end
-
-  // frames on the parser's output, one cycle behind the mac's beats and starts
   logic sof;
   logic start_q;
   logic [FrameIdW-1:0] start_id_q;
   logic [FrameIdW-1:0] sof_id_q;
-  logic [CountW-1:0] beat_count_q;
   logic [CountW-1:0] beat_index;
   logic in_frame_q;
-
-  assign sof = beat_valid_i && beat_sof_i;
-  assign beat_index = beat_sof_i ? '0 : beat_count_q;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      start_q <= 1'b0;
-      start_id_q <= '0;
-      sof_id_q <= '0;
-      beat_count_q <= '0;
-      in_frame_q <= 1'b0;
-    end else begin
-      start_q <= vbus_i.start;
-      start_id_q <= vbus_i.start_id;
-      if (sof) begin
-        sof_id_q <= beat_id_i;
-      end
-      if (beat_valid_i) begin
-        beat_count_q <= (beat_index == CountMax) ? CountMax : beat_index + 1'b1;
-        in_frame_q   <= !beat_eof_i;
-      end
-    end
-  end
-
-  // last beat from frame byte 48 on, which only a frame that claimed its ID reaches
   logic late_beat;
   logic late_seen_q;
   logic [FrameIdW-1:0] late_id_q;
   logic [CountW:0] since_late_q;
-
-  assign late_beat = beat_valid_i && (beat_index >= PayloadBeat);
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      late_seen_q <= 1'b0;
-      late_id_q <= '0;
-      since_late_q <= '0;
-    end else if (late_beat) begin
-      late_seen_q <= 1'b1;
-      late_id_q <= beat_id_i;
-      since_late_q <= (CountW + 1)'(1);
-    end else if (since_late_q != '1) begin
-      since_late_q <= since_late_q + 1'b1;
-    end
-  end
-
-  // verdict of the last frame that ended from byte 48 on
-  logic late_end;
   logic waiting_q;
-  logic [FrameIdW-1:0] waiting_id_q;
   logic [CountW-1:0] waiting_for_q;
   logic waiting_done;
-
-  assign late_end = late_beat && beat_eof_i;
-  assign waiting_done = waiting_q && vbus_i.done && (vbus_i.done_id == waiting_id_q);
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      waiting_q <= 1'b0;
-      waiting_id_q <= '0;
-      waiting_for_q <= '0;
-    end else if (late_end) begin
-      waiting_q <= 1'b1;
-      waiting_id_q <= beat_id_i;
-      waiting_for_q <= CountW'(1);
-    end else if (waiting_done) begin
-      waiting_q <= 1'b0;
-    end else if (waiting_q && (waiting_for_q != CountMax)) begin
-      waiting_for_q <= waiting_for_q + 1'b1;
-    end
-  end
-
-  // segment header seen in the frame
   logic header_seen_q;
 
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      header_seen_q <= 1'b0;
-    end else if (sof) begin
-      header_seen_q <= 1'b0;
-    end else if (segment_i.valid) begin
-      header_seen_q <= 1'b1;
-    end
-  end
+  lpt_frame_monitor_formal #(
+      .CountW     (CountW),
+      .PayloadBeat(PayloadBeat)
+  ) u_monitor (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .beat_valid_i  (beat_valid_i),
+      .beat_sof_i    (beat_sof_i),
+      .beat_eof_i    (beat_eof_i),
+      .beat_id_i     (beat_id_i),
+      .vbus_i        (vbus_i),
+      .pay_first_i   (1'b0),
+      .header_i      (segment_i.valid),
+      .pending_o     (pending_q),
+      .start_o       (start_q),
+      .start_id_o    (start_id_q),
+      .sof_o         (sof),
+      .sof_id_o      (sof_id_q),
+      .beat_index_o  (beat_index),
+      .in_frame_o    (in_frame_q),
+      .late_beat_o   (late_beat),
+      .late_seen_o   (late_seen_q),
+      .late_id_o     (late_id_q),
+      .since_late_o  (since_late_q),
+      .late_end_o    (),
+      .waiting_o     (waiting_q),
+      .waiting_for_o (waiting_for_q),
+      .waiting_done_o(waiting_done),
+      .pay_seen_o    (),
+      .header_seen_o (header_seen_q)
+  );
 
   // the mac's guarantees, one cycle later
   always_comb begin

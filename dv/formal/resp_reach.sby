@@ -27,7 +27,7 @@ session_reach: smtbmc yices
 [script]
 # receive mac
 mac: read_slang --ignore-assertions lpt_pkg.sv lpt_crc_pkg.sv lpt_rx_mac.sv --top lpt_rx_mac
-mac: read_slang lpt_pkg.sv lpt_rx_mac_reach_formal.sv --top lpt_rx_mac_reach_formal
+mac: read_slang lpt_pkg.sv lpt_frame_monitor_formal.sv lpt_rx_mac_reach_formal.sv --top lpt_rx_mac_reach_formal
 mac: hierarchy -top lpt_rx_mac_reach_formal
 mac: flatten
 # the frame length limit takes any value in any cycle, which covers every register write
@@ -36,7 +36,7 @@ mac: prep -top lpt_rx_mac_reach_formal
 
 # header parser of port 2
 parser: read_slang --ignore-assertions -G Port=2 lpt_pkg.sv lpt_hdr_pkg.sv lpt_hdr_groups.sv lpt_hdr_tcp.sv lpt_hdr_walk.sv lpt_hdr_regs.sv lpt_hdr_parser.sv --top lpt_hdr_parser
-parser: read_slang lpt_pkg.sv lpt_hdr_parser_reach_formal.sv --top lpt_hdr_parser_reach_formal
+parser: read_slang lpt_pkg.sv lpt_frame_monitor_formal.sv lpt_hdr_parser_reach_formal.sv --top lpt_hdr_parser_reach_formal
 parser: hierarchy -top lpt_hdr_parser_reach_formal
 parser: flatten
 # the group table matches udp frames only, so its answers are left free
@@ -46,8 +46,8 @@ parser: prep -top lpt_hdr_parser_reach_formal
 # response stream of the port 2 decoder
 decoder: read_slang --ignore-assertions lpt_pkg.sv lpt_feed_resp.sv --top lpt_feed_resp
 decoder_reach: read_slang --ignore-assertions lpt_pkg.sv lpt_feed_resp.sv --top lpt_feed_resp
-decoder: read_slang lpt_pkg.sv lpt_feed_resp_reach_formal.sv --top lpt_feed_resp_reach_formal
-decoder_reach: read_slang lpt_pkg.sv lpt_feed_resp_reach_formal.sv --top lpt_feed_resp_reach_formal
+decoder: read_slang lpt_pkg.sv lpt_frame_monitor_formal.sv lpt_feed_resp_reach_formal.sv --top lpt_feed_resp_reach_formal
+decoder_reach: read_slang lpt_pkg.sv lpt_frame_monitor_formal.sv lpt_feed_resp_reach_formal.sv --top lpt_feed_resp_reach_formal
 decoder_reach: chformal -assert -remove
 decoder: prep -top lpt_feed_resp_reach_formal
 decoder_reach: prep -top lpt_feed_resp_reach_formal
@@ -55,8 +55,8 @@ decoder_reach: prep -top lpt_feed_resp_reach_formal
 # order session
 session: read_slang --ignore-assertions lpt_pkg.sv lpt_tcp_session.sv --top lpt_tcp_session
 session_reach: read_slang --ignore-assertions lpt_pkg.sv lpt_tcp_session.sv --top lpt_tcp_session
-session: read_slang lpt_pkg.sv lpt_tcp_session_reach_formal.sv --top lpt_tcp_session_reach_formal
-session_reach: read_slang lpt_pkg.sv lpt_tcp_session_reach_formal.sv --top lpt_tcp_session_reach_formal
+session: read_slang lpt_pkg.sv lpt_frame_monitor_formal.sv lpt_tcp_session_reach_formal.sv --top lpt_tcp_session_reach_formal
+session_reach: read_slang lpt_pkg.sv lpt_frame_monitor_formal.sv lpt_tcp_session_reach_formal.sv --top lpt_tcp_session_reach_formal
 session: hierarchy -top lpt_tcp_session_reach_formal
 session_reach: hierarchy -top lpt_tcp_session_reach_formal
 session: flatten
@@ -83,6 +83,7 @@ rtl/lpt_hdr_regs.sv
 rtl/lpt_hdr_parser.sv
 rtl/lpt_feed_resp.sv
 rtl/lpt_tcp_session.sv
+dv/formal/lpt_frame_monitor_formal.sv
 dv/formal/lpt_rx_mac_reach_formal.sv
 dv/formal/lpt_hdr_parser_reach_formal.sv
 dv/formal/lpt_feed_resp_reach_formal.sv
