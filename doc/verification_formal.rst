@@ -608,6 +608,14 @@ templates, lost responses, pointer writes). A beat is late when it is beat 6
 or later of its frame (frame byte 48 on). The MAC gives a frame an ID of its
 own only once it passes 40 bytes, so only such a frame has late beats.
 
+Every wrapper follows the frames it sees with one shared module
+(``lpt_frame_monitor_formal``). It rebuilds the pending bits from the
+broadcast, and tracks the beat index, the frame ID, the late beats, the
+verdict of the last frame with a late ``eof`` beat, and whether a payload or
+a segment header was seen in the frame. The parser wrapper uses two of them,
+one on ``beat_i`` and one on ``pbeat_o``. The assertions and assumptions stay
+in the wrappers.
+
 .. list-table:: Guarantees and where they are assumed
    :header-rows: 1
 
@@ -676,8 +684,10 @@ The cover ``c_held_again`` of ``decoder_reach`` holds a capture, resolves it
 and holds a second one, so the decoder's assumptions leave held captures
 possible, and ``c_second_segment`` of ``session_reach`` gives the session a
 second segment header while it is not halted. With the verdict-time assumption removed from a copy of the
-wrappers, ``decoder`` fails ``a_never_stopped`` at step 21 and ``session``
-fails ``a_one_segment`` at step 16.
+wrappers, ``decoder`` fails ``a_never_stopped`` at step 30 and ``session``
+fails ``a_one_segment`` at step 26. These traces come from pdr and are not the
+shortest. A bounded check of 24 steps (smtbmc yices) on the same copy fails
+them at steps 20 and 15.
 
 The wiring between the units was read, not proved: ``lpt_top`` connects the
 MAC's ``beat_o``, ``vbus_o`` and ``vsb_o``, the parser's ``pbeat_o`` and
