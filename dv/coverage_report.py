@@ -22,7 +22,7 @@ UNITS = {
     "kalman": ["lpt_kalman_obs", "lpt_kalman_seed", "lpt_kalman_mul", "lpt_kalman_recip", "lpt_kalman_engine",
                "lpt_kalman"],
     "decision": ["lpt_decision_mult", "lpt_decision_lane", "lpt_decision_regs", "lpt_decision"],
-    "risk_gate": ["lpt_resp_queue", "lpt_risk_regs", "lpt_risk_resp", "lpt_risk_gate"],
+    "risk_gate": ["lpt_resp_queue", "lpt_risk_regs", "lpt_risk_resp", "lpt_risk_events", "lpt_risk_gate"],
     "order_tx": ["lpt_tx_regs", "lpt_tx_csum", "lpt_tx_frame", "lpt_tx_pcs", "lpt_order_tx"],
     "event_log": ["lpt_log_queue", "lpt_event_queue", "lpt_event_log"],
     "csr": ["lpt_csr"],

@@ -62,6 +62,7 @@ UNITS = {
     "lpt_risk_gate": "risk_gate",
     "lpt_risk_regs": "risk_gate",
     "lpt_risk_resp": "risk_gate",
+    "lpt_risk_events": "risk_gate",
     "lpt_resp_queue": "risk_gate",
     "lpt_event_queue": "event_log",
     "lpt_log_queue": "event_log",
