@@ -52,10 +52,11 @@ Targets not met
    * - bounded proof of the small order table
      - The two-entry table proof reaches a full table, a fill, the close of
        the filled order and the reuse of its entry within 14 steps, and the
-       limit and state comparison hold to 14 steps. The open quantity and
-       position totals (``a_same_totals``) are proved to 13 steps only, and
-       the limit task assumes them in step 14. A depth-14 run of the totals
-       had not finished step 13 after 37 minutes. A four-entry table needs 16
+       limit and state comparison are asserted to 14 steps (steps 0 to 13).
+       The open quantity and position totals (``a_same_totals``) are proved
+       for steps 0 to 12 only, and the limit task assumes them without a
+       proof at step 13, the step of the entry's reuse. A run of every state
+       assertion to 14 steps had not finished step 13 after 37 minutes. A four-entry table needs 16
        steps, and its limit task had not finished step 13 after 31 minutes.
        The risk gate proofs keep the response queue at its build size (256
        entries, 32 frame groups), because no parameter of the risk gate
