@@ -7,6 +7,8 @@ package lpt_pkg;
     int unsigned NumSlots;
     int unsigned NumOrderEntries;
     int unsigned NumContracts;
+    int unsigned NumRespEntries;
+    int unsigned NumRespGroups;
   } cfg_t;
 
   localparam cfg_t DefaultCfg = '{
@@ -14,7 +16,9 @@ package lpt_pkg;
     NumConstituents: 512,
     NumSlots: 4096,
     NumOrderEntries: 64,
-    NumContracts: 8
+    NumContracts: 8,
+    NumRespEntries: 256,
+    NumRespGroups: 32
   };
 
   localparam cfg_t ReducedCfg = '{
@@ -22,7 +26,9 @@ package lpt_pkg;
     NumConstituents: 64,
     NumSlots: 4096,
     NumOrderEntries: 64,
-    NumContracts: 2
+    NumContracts: 2,
+    NumRespEntries: 256,
+    NumRespGroups: 32
   };
 
   // build selected by defines, the default build unless a file list sets them
@@ -41,7 +47,9 @@ package lpt_pkg;
     NumConstituents: `LPT_NUM_CONSTITUENTS,
     NumSlots: 4096,
     NumOrderEntries: 64,
-    NumContracts: `LPT_NUM_CONTRACTS
+    NumContracts: `LPT_NUM_CONTRACTS,
+    NumRespEntries: 256,
+    NumRespGroups: 32
   };
 
   // fixed sizes

@@ -7,7 +7,8 @@ module lpt_risk_resp
     localparam int unsigned NumEntries = Cfg.NumOrderEntries,
     localparam int unsigned TableIndexW = $clog2(NumEntries),
     localparam int unsigned CounterW = OrderIdW - EntryW,
-    localparam int unsigned LevelW = 9
+    localparam int unsigned LevelW = 9,
+    localparam int unsigned QueueLevelW = $clog2(Cfg.NumRespEntries + 1)
 ) (
     input  logic                                  clk,
     input  logic                                  rst_ni,
@@ -52,9 +53,12 @@ module lpt_risk_resp
   // response queue
   resp_t resp_head;
   logic resp_head_bad;
+  logic [QueueLevelW-1:0] queue_level;
 
   lpt_resp_queue #(
-      .resp_t(resp_t)
+      .resp_t        (resp_t),
+      .Depth         (Cfg.NumRespEntries),
+      .NumFrameGroups(Cfg.NumRespGroups)
   ) u_resp_queue (
       .clk       (clk),
       .rst_ni    (rst_ni),
@@ -64,8 +68,10 @@ module lpt_risk_resp
       .head_o    (resp_head),
       .head_bad_o(resp_head_bad),
       .lost_o    (lost_o),
-      .level_o   (level_o)
+      .level_o   (queue_level)
   );
+
+  assign level_o = LevelW'(queue_level);
 
   // response judged against the order table in cycle u
   logic [EntryW-1:0] resp_entry;

@@ -8,7 +8,9 @@ package lpt_risk_gate_formal_pkg;
     NumConstituents: ReducedCfg.NumConstituents,
     NumSlots: ReducedCfg.NumSlots,
     NumOrderEntries: 2,
-    NumContracts: ReducedCfg.NumContracts
+    NumContracts: ReducedCfg.NumContracts,
+    NumRespEntries: ReducedCfg.NumRespEntries,
+    NumRespGroups: ReducedCfg.NumRespGroups
   };
 
 endpackage

@@ -13,7 +13,9 @@ module tb;
     NumConstituents: `ESTTB_CONSTITUENTS,
     NumSlots: 4096,
     NumOrderEntries: 64,
-    NumContracts: 8
+    NumContracts: 8,
+    NumRespEntries: 256,
+    NumRespGroups: 32
   };
   localparam int NumIdx = Cfg.NumIndices;
   localparam int NumCon = Cfg.NumConstituents;

@@ -13,7 +13,9 @@ module tb;
     NumConstituents: 512,
     NumSlots: 4096,
     NumOrderEntries: 64,
-    NumContracts: `TXTB_CONTRACTS
+    NumContracts: `TXTB_CONTRACTS,
+    NumRespEntries: 256,
+    NumRespGroups: 32
   };
   localparam int NumContractsBuilt = `TXTB_CONTRACTS;
   localparam int QueueDepth = 4;

@@ -24,10 +24,12 @@ module tb;
     NumSlots: BaseCfg.NumSlots,
     NumOrderEntries: BaseCfg.NumOrderEntries,
 `ifdef TB_NUM_CONTRACTS
-    NumContracts: `TB_NUM_CONTRACTS
+    NumContracts: `TB_NUM_CONTRACTS,
 `else
-    NumContracts: BaseCfg.NumContracts
+    NumContracts: BaseCfg.NumContracts,
 `endif
+    NumRespEntries: BaseCfg.NumRespEntries,
+    NumRespGroups: BaseCfg.NumRespGroups
   };
 
   localparam longint DefaultBudget = 200_000;
