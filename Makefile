@@ -14,6 +14,7 @@ MACRO_MODELS := $(wildcard rtl/macros/*.sv)
 include tools/tools.mk
 include syn/asap7.mk
 include syn/pnr.mk
+include syn/netlist.mk
 
 .PHONY: all ci lint elab test test-builds tb-test-random doc regs help synth sweep
 
