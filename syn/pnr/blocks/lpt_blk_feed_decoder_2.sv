@@ -1,0 +1,48 @@
+module lpt_blk_feed_decoder_2
+  import lpt_pkg::*;
+(
+    input  logic           clk,
+    input  logic           rst_ni,
+    input  pbeat_t         pbeat_i,
+    input  vbus_t          vbus_i,
+    input  vsb_t           vsb_i,
+    input  logic           link_up_i,
+    output trig_t          trig_o,
+    output resp_t          resp_o,
+    output vflag_t         bad_o,
+    output logic     [7:0] inhibit_o,
+    output logic     [7:0] fault_pulse_o,
+    output event_t         event_o,
+    output vflag_t         lost_o,
+    output logic     [3:0] lost_cause_o,
+    input  reg_req_t       reg_req_i,
+    output reg_rsp_t       reg_rsp_o
+);
+
+  lpt_feed_decoder #(
+      .Port   (2),
+      .pbeat_t(pbeat_t),
+      .trig_t (trig_t),
+      .resp_t (resp_t),
+      .req_t  (reg_req_t),
+      .rsp_t  (reg_rsp_t)
+  ) u_feed_decoder (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .pbeat_i      (pbeat_i),
+      .vbus_i       (vbus_i),
+      .vsb_i        (vsb_i),
+      .link_up_i    (link_up_i),
+      .trig_o       (trig_o),
+      .resp_o       (resp_o),
+      .bad_o        (bad_o),
+      .inhibit_o    (inhibit_o),
+      .fault_pulse_o(fault_pulse_o),
+      .event_o      (event_o),
+      .lost_o       (lost_o),
+      .lost_cause_o (lost_cause_o),
+      .reg_req_i    (reg_req_i),
+      .reg_rsp_o    (reg_rsp_o)
+  );
+
+endmodule
