@@ -1,11 +1,15 @@
 #!/usr/bin/env python3
-"""Figures and sign-off checks of a finished layout."""
+"""Figures and sign-off checks of the finished layouts of the blocks."""
 
 import argparse
 import json
 import re
 import sys
 from pathlib import Path
+
+PLATFORM = "asap7"
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
 
 
 class ReportError(Exception):
@@ -32,8 +36,7 @@ def metric(metrics, key, path):
 
 
 def corner_slacks(path, corners):
-    """Worst slack of each corner and check from the layout report, taking
-    the least over its path groups."""
+    """Worst slack of each corner and check, the least over its path groups."""
     slacks = {}
     section = None
     for line in read_text(path).splitlines():
@@ -45,7 +48,7 @@ def corner_slacks(path, corners):
             slacks[section].append(float(words[1]))
     result = {}
     for corner in corners:
-        for check in ("setup", "hold"):
+        for check in CHECKS:
             values = slacks.get((corner, check))
             if not values:
                 raise ReportError(f"{path}: no {check} slack for corner {corner}")
@@ -53,76 +56,114 @@ def corner_slacks(path, corners):
     return result
 
 
-def layout_count(path, name):
-    match = re.search(rf"^{name} (\d+)$", read_text(path), re.MULTILINE)
+def layout_count(text, path, name):
+    match = re.search(rf"^{name} (\d+)$", text, re.MULTILINE)
     if not match:
         raise ReportError(f"{path}: no line '{name}'")
     return int(match.group(1))
 
 
+def block_figures(build, block, corners):
+    flow = build / block / "flow"
+    run = Path(PLATFORM) / block / "base"
+    reports = flow / "reports" / run
+    logs = flow / "logs" / run
+    results = flow / "results" / run
+
+    final_path = logs / "6_report.json"
+    route_path = logs / "5_2_route.json"
+    layout_path = reports / "6_layout.rpt"
+    drc_path = reports / "5_route_drc.rpt"
+    gds_path = results / "6_final.gds"
+    final = read_metrics(final_path)
+    route = read_metrics(route_path)
+    layout = read_text(layout_path)
+
+    if not gds_path.is_file() or gds_path.stat().st_size == 0:
+        raise ReportError(f"missing or empty GDS {gds_path}")
+    if "parasitics extracted" not in layout.splitlines():
+        raise ReportError(f"{layout_path}: final report not timed from extracted parasitics")
+
+    # the router's report holds one entry per violation, and its count must agree
+    drc_entries = len(re.findall(r"^\s*violation type", read_text(drc_path), re.MULTILINE))
+    drc_errors = metric(route, "detailedroute__route__drc_errors", route_path)
+    if drc_entries != drc_errors:
+        raise ReportError(f"{drc_path}: {drc_entries} violations, the route log counts {drc_errors}")
+
+    signal_nets = layout_count(layout, layout_path, "signal nets")
+    if signal_nets == 0:
+        raise ReportError(f"{layout_path}: no signal nets")
+
+    return {
+        "area": metric(final, "finish__design__die__area", final_path),
+        "utilization": metric(final, "finish__design__instance__utilization", final_path),
+        "cells": metric(final, "finish__design__instance__count__stdcell", final_path),
+        "macros": metric(final, "finish__design__instance__count__macros", final_path),
+        "slacks": corner_slacks(layout_path, corners),
+        "drc": drc_errors,
+        "unrouted": layout_count(layout, layout_path, "unrouted nets"),
+        "nets": signal_nets,
+    }
+
+
+def failures_of(figures):
+    failures = []
+    for (corner, check), slack in figures["slacks"].items():
+        if slack < 0:
+            failures.append(f"{check} {corner}")
+    if figures["drc"]:
+        failures.append("DRC")
+    if figures["unrouted"]:
+        failures.append("unrouted")
+    return failures
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("reports", type=Path, help="reports folder of the flow")
-    parser.add_argument("logs", type=Path, help="logs folder of the flow")
-    parser.add_argument("--corners", nargs="+", default=["WC", "BC"])
-    parser.add_argument("--output", type=Path, help="copy of the printed figures")
+    parser.add_argument("build", type=Path, help="layout build folder, one folder a block")
+    parser.add_argument("blocks", nargs="+")
+    parser.add_argument("--corners", nargs="+", default=list(CORNERS))
+    parser.add_argument("--output", type=Path, help="copy of the printed table")
     args = parser.parse_args()
 
-    try:
-        final_path = args.logs / "6_report.json"
-        route_path = args.logs / "5_2_route.json"
-        layout_path = args.reports / "6_layout.rpt"
-        drc_path = args.reports / "5_route_drc.rpt"
-        final = read_metrics(final_path)
-        route = read_metrics(route_path)
+    header = ["block", "area um2", "util", "cells", "macros"]
+    header += [f"{check} {corner}" for corner in args.corners for check in CHECKS]
+    header += ["DRC", "unrouted", "result"]
+    rows = []
+    failed = 0
+    for block in args.blocks:
+        try:
+            figures = block_figures(args.build, block, args.corners)
+        except ReportError as error:
+            rows.append([block] + ["-"] * (len(header) - 2) + [f"failed: {error}"])
+            failed += 1
+            continue
+        failures = failures_of(figures)
+        failed += bool(failures)
+        row = [
+            block,
+            f"{figures['area']:,.0f}",
+            f"{figures['utilization'] * 100:.1f}%",
+            f"{figures['cells']:,}",
+            str(figures["macros"]),
+        ]
+        row += [f"{figures['slacks'][(corner, check)]:.1f}" for corner in args.corners for check in CHECKS]
+        row += [str(figures["drc"]), f"{figures['unrouted']} of {figures['nets']:,}"]
+        row.append("failed: " + ", ".join(failures) if failures else "passed")
+        rows.append(row)
 
-        figures = {
-            "die area (um2)": metric(final, "finish__design__die__area", final_path),
-            "core area (um2)": metric(final, "finish__design__core__area", final_path),
-            "cell area (um2)": metric(final, "finish__design__instance__area", final_path),
-            "utilization": metric(final, "finish__design__instance__utilization", final_path),
-            "standard cells": metric(final, "finish__design__instance__count__stdcell", final_path),
-            "macros": metric(final, "finish__design__instance__count__macros", final_path),
-        }
-        slacks = corner_slacks(layout_path, args.corners)
-
-        # the router's report holds one entry per violation, and its count must agree
-        drc_entries = len(re.findall(r"^\s*violation type", read_text(drc_path), re.MULTILINE))
-        drc_errors = metric(route, "detailedroute__route__drc_errors", route_path)
-        if drc_entries != drc_errors:
-            raise ReportError(f"{drc_path}: {drc_entries} violations, the route log counts {drc_errors}")
-        unrouted = layout_count(layout_path, "unrouted nets")
-        signal_nets = layout_count(layout_path, "signal nets")
-        if signal_nets == 0:
-            raise ReportError(f"{layout_path}: no signal nets")
-    except ReportError as error:
-        print(f"layout check: {error}")
-        return 1
-
+    widths = [max(len(row[column]) for row in [header] + rows) for column in range(len(header) - 1)]
     lines = []
-    for name, value in figures.items():
-        text = f"{value:.3f}" if name == "utilization" else f"{value:,.0f}" if isinstance(value, (int, float)) else str(value)
-        lines.append(f"{name:<28} {text}")
-    for (corner, check), slack in slacks.items():
-        lines.append(f"{check + ' slack ' + corner + ' (ps)':<28} {slack:.1f}")
-    lines.append(f"{'router DRC violations':<28} {drc_errors}")
-    lines.append(f"{'unrouted nets':<28} {unrouted} of {signal_nets:,}")
-
-    failures = []
-    for (corner, check), slack in slacks.items():
-        if slack < 0:
-            failures.append(f"negative {check} slack at {corner}")
-    if drc_errors:
-        failures.append("router DRC violations")
-    if unrouted:
-        failures.append("unrouted nets")
-    lines.append("layout check: " + ("failed: " + ", ".join(failures) if failures else "passed"))
+    for row in [header] + rows:
+        cells = [text.rjust(width) if column else text.ljust(width) for column, (text, width) in enumerate(zip(row, widths))]
+        lines.append("  ".join(cells + [row[-1]]))
+    lines.append(f"layout check: {len(args.blocks) - failed} passed, {failed} failed")
 
     text = "\n".join(lines) + "\n"
     print(text, end="")
     if args.output:
         args.output.write_text(text)
-    return 1 if failures else 0
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":

@@ -1,10 +1,11 @@
+# one block of the reduced build, named by PNR_BLOCK (see blocks.mk)
 export PLATFORM = asap7
-export DESIGN_NAME = lpt_top
-export DESIGN_NICKNAME = lpt_reduced
+export DESIGN_NAME = lpt_blk_$(PNR_BLOCK)
+export DESIGN_NICKNAME = $(PNR_BLOCK)
 
-# the netlist comes from synthesis of rtl/lpt_reduced.f
+# the netlist comes from synthesis of the block's wrapper over rtl/lpt_reduced.f
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
-export SDC_FILE = $(dir $(DESIGN_CONFIG))lpt_reduced.sdc
+export SDC_FILE = $(dir $(DESIGN_CONFIG))lpt_block.sdc
 
 # macros behind the memory wrappers
 export ADDITIONAL_LEFS = \
@@ -22,9 +23,8 @@ export ADDITIONAL_LIBS = \
   $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
   $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
-# a 2 um halo left 2 um channels between the register files, whose 212 pins
-# on M4 each could not all be reached there, so the halo is 10 um
 export MACRO_PLACE_HALO = 10 10
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))place_regfiles.tcl
 
 # slow and fast corners, standard cells ahead of the macros
 export CORNER = WC
@@ -47,5 +47,5 @@ export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 20
 export TNS_END_PERCENT = 100
 
-# worst slack of each corner and unrouted nets, for the layout check
+# worst slack of each corner, unrouted nets and parasitics, for the layout check
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))report_layout.tcl

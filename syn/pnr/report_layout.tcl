@@ -1,5 +1,13 @@
 set report $::env(REPORTS_DIR)/6_layout.rpt
 set handle [open $report w]
+
+# the final report reads the extracted parasitics only when extraction ran
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {[file exists $spef] && [file size $spef] > 0 && [env_var_exists_and_non_empty RCX_RULES]} {
+  puts $handle "parasitics extracted"
+} else {
+  puts $handle "parasitics estimated"
+}
 close $handle
 
 # worst slack of each corner
