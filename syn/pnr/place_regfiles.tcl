@@ -25,7 +25,7 @@ foreach inst [$block getInsts] {
 }
 
 if {[llength $regfiles] > 0} {
-  set masters [lsort -unique [lmap inst $regfiles {[[$inst getMaster] getName]}]]
+  set masters [lsort -unique [lmap inst $regfiles {[$inst getMaster] getName}]]
   if {[llength $masters] > 1} {
     error "place_regfiles: one register-file master a block, found $masters"
   }
@@ -34,33 +34,29 @@ if {[llength $regfiles] > 0} {
   set height [$master getHeight]
   set count [llength $regfiles]
 
-  # columns of stacked macros, each column followed by its pin channel
-  set pitch [expr {$width + $channel}]
-  set span_x [expr {[$core dx] - 2 * $inset}]
-  set columns_per_band [expr {$span_x / $pitch}]
-  if {$columns_per_band < 1} {
-    error "place_regfiles: core too narrow for one column of $master"
-  }
-  set columns [expr {($count + 1) / 2}]
-  set bands 2
-  if {$columns <= $columns_per_band} {
-    set bands 1
-    set columns $count
-  }
+  # columns of stacked macros spread evenly along the south and north edges,
+  # stacked higher until the channels in front of the pins are wide enough
+  set span [expr {[$core dx] - 2 * $inset}]
+  set bands [expr {$count > 1 ? 2 : 1}]
   set stack 1
-  while {$stack * $bands * $columns_per_band < $count} {
+  while 1 {
+    set columns [expr {($count + $bands * $stack - 1) / ($bands * $stack)}]
+    set pitch [expr {$span / $columns}]
+    if {$pitch - $width >= $channel} {
+      break
+    }
+    if {$columns == 1} {
+      error "place_regfiles: core too narrow for a column of [$master getName]"
+    }
     incr stack
   }
-  set columns [expr {($count + $stack * $bands - 1) / ($stack * $bands)}]
   set band_height [expr {$stack * $height + ($stack - 1) * $gap}]
-  if {$bands * ($band_height + $inset) > [$core dy] / 2} {
-    error "place_regfiles: $count macros of $master take more than half the core height"
+  if {3 * $bands * ($band_height + $inset) > 2 * [$core dy]} {
+    error "place_regfiles: $count macros of [$master getName] take more than two thirds of the core height"
   }
-  puts "place_regfiles: $count macros of $master in $bands bands of $columns columns, $stack high"
+  puts "place_regfiles: $count macros of [$master getName] in $bands bands of $columns columns, $stack high"
 
-  # each band is centred along its edge
-  set band_width [expr {$columns * $pitch - $channel}]
-  set start_x [expr {[$core xMin] + ([$core dx] - $band_width - $channel) / 2}]
+  set start_x [expr {[$core xMin] + $inset + ($pitch - $width - $channel) / 2}]
   set index 0
   foreach inst $regfiles {
     set band [expr {$index / ($columns * $stack)}]
