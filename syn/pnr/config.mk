@@ -25,6 +25,9 @@ export ADDITIONAL_LIBS = \
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 10 10
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))place_regfiles.tcl
+# rows end 10 um left and right of each macro, which keeps a channel free of
+# cells in front of the register files' pins
+export MACRO_ROWS_HALO_X = 10
 
 # slow and fast corners, standard cells ahead of the macros
 export CORNER = WC

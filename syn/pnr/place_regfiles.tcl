@@ -3,18 +3,18 @@
 # placer had put that side against the die edge. They are placed here instead,
 # in bands along the south and north core edges, mirrored so that the pins
 # face east into a channel that is kept free of cells. The macro placer then
-# places any other macros around them.
+# places any other macros around them, and the rows are cut back
+# MACRO_ROWS_HALO_X from every macro, which clears the channel of cells.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
 
-# distances in microns: from the core edge, in front of the pins, between
-# stacked macros, and round each macro for cells
+# distances in microns: from the core edge, the least channel in front of the
+# pins, and between stacked macros
 set inset [expr {round(10.0 * $dbu)}]
-set channel [expr {round(10.0 * $dbu)}]
+set channel [expr {round($::env(MACRO_ROWS_HALO_X) * $dbu)}]
 set gap [expr {round(2.0 * $dbu)}]
-set halo [expr {round(2.0 * $dbu)}]
 
 set regfiles {}
 foreach inst [$block getInsts] {
@@ -72,13 +72,6 @@ if {[llength $regfiles] > 0} {
     # mirrored about the y axis, so the pins of the west side face east
     place_macro -macro_name [$inst getName] -location [list [expr {double($x) / $dbu}] [expr {double($y) / $dbu}]] -orientation MY
     $inst setPlacementStatus LOCKED
-    odb::dbBox_create $inst $halo $halo $halo $halo
-
-    # no cells in front of the pins
-    if {$level == 0} {
-      set channel_x [expr {$x + $width}]
-      odb::dbBlockage_create $block $channel_x $y [expr {$channel_x + $channel}] [expr {$y + $band_height}]
-    }
     incr index
   }
 }
