@@ -26,7 +26,7 @@ pnr-layout: $(addprefix pnr-layout-,$(PNR_BLOCKS))
 
 # synthesis at the slow corner, with the stages that guide the equivalence check
 pnr-synth-%:
-	rm -rf $(call pnr_synth_dir,$*)
+	@rm -rf $(call pnr_synth_dir,$*)
 	mkdir -p $(call pnr_synth_dir,$*)
 	printf -- '-f rtl/lpt_reduced.f\n%s\n' $(PNR_SOURCES_$*) > $(call pnr_synth_dir,$*)/files.f
 	$(call synth_stages_run,$(call pnr_synth_dir,$*)/files.f,$(PNR_TOP_$*),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(ASAP7_DONT_USE),$(PNR_SDC),$(call pnr_netlist,$*),$(call pnr_synth_dir,$*)/cells.txt,$(call pnr_stages,$*)) \
@@ -35,7 +35,7 @@ pnr-synth-%:
 
 # the stock flow from the netlist to GDS, started afresh
 pnr-layout-%:
-	test -s $(call pnr_netlist,$*)
+	@test -s $(call pnr_netlist,$*)
 	rm -rf $(call pnr_flow,$*)
 	mkdir -p $(call pnr_flow,$*)
 	echo "$*: layout started $$(date +%H:%M:%S)"

@@ -3,49 +3,51 @@ create_clock -name clk -period $clock_period [get_ports clk]
 
 # Port budgets
 #
-# A signal between two units is launched by a register of one block and
-# captured by a register of another, so its path must fit one period across
-# both layouts. Each such signal is given the time after the clock edge by
-# which it is valid at the boundary. The block that drives it sees that time
-# as its output budget (output delay of the period less that time), and the
-# block that receives it sees it as its input delay, so the two layouts
+# A signal between two units leaves a register of one block and reaches a
+# register of another, so its path must fit one period across both layouts.
+# Each such signal is given the time after the clock edge by which it is valid
+# at the boundary. The driving block must meet that time at its output, and
+# the receiving block takes it as its input delay, so the two layouts
 # together never take more than 2,560 ps.
 #
+# Both times count from the clock at a register of the block, not at its
+# clock port, because the chip's clock tree brings every register of every
+# block the same latency. Timed from the port, a block's own tree latency
+# (up to about 540 ps in the index estimator) would be taken from its outputs
+# and wrongly given to its inputs.
+#
 # Every unit output but those listed below comes straight from a register,
-# which with the clock tree, a port buffer and the wire across the chip
-# arrives well within 640 ps, so the default arrival is 640 ps. This leaves
-# 1,920 ps behind each input port, where up to about 1,400 ps of logic (parser
-# beat, decoder beat and the event log's report inputs) sits before the first
-# register. The reset comes from the two-stage synchronizer of lpt_top, so it
-# is timed like any other registered input (recovery and removal).
+# with at most about 320 ps of logic or fanout behind it (the control block's
+# register requests), so the default arrival is 640 ps. This leaves 1,920 ps
+# behind each input, where up to about 1,400 ps of logic (feed decoder and
+# header parser beats, event log records) lies before the first register.
+# The reset comes from the two-stage synchronizer of lpt_top, so it is timed
+# like any other registered input (recovery and removal).
 set default_arrival 640
+set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 
 # minimum arrival of every port: the clock-to-output time of a register at the
 # fast corner, which both blocks of a crossing take as the least delay
 set min_arrival 50
 
-proc input_arrival {pattern arrival} {
-  global min_arrival
-  set ports [get_ports -quiet $pattern]
+proc input_arrival {ports arrival} {
+  global min_arrival reference
   if {[llength $ports]} {
-    set_input_delay -clock clk -max $arrival $ports
-    set_input_delay -clock clk -min $min_arrival $ports
+    set_input_delay -clock clk -reference_pin $reference -max $arrival $ports
+    set_input_delay -clock clk -reference_pin $reference -min $min_arrival $ports
   }
 }
 
-proc output_arrival {pattern arrival} {
-  global clock_period min_arrival
-  set ports [get_ports -quiet $pattern]
+proc output_arrival {ports arrival} {
+  global clock_period min_arrival reference
   if {[llength $ports]} {
-    set_output_delay -clock clk -max [expr {$clock_period - $arrival}] $ports
-    set_output_delay -clock clk -min [expr {-$min_arrival}] $ports
+    set_output_delay -clock clk -reference_pin $reference -max [expr {$clock_period - $arrival}] $ports
+    set_output_delay -clock clk -reference_pin $reference -min [expr {-$min_arrival}] $ports
   }
 }
 
-set_input_delay -clock clk -max $default_arrival [all_inputs -no_clocks]
-set_input_delay -clock clk -min $min_arrival [all_inputs -no_clocks]
-set_output_delay -clock clk -max [expr {$clock_period - $default_arrival}] [all_outputs]
-set_output_delay -clock clk -min [expr {-$min_arrival}] [all_outputs]
+input_arrival [all_inputs -no_clocks] $default_arrival
+output_arrival [all_outputs] $default_arrival
 
 # A register target answers in the cycle of the request, so the response is
 # logic of the request inside the unit, and the control block then merges the
@@ -54,11 +56,11 @@ set_output_delay -clock clk -min [expr {-$min_arrival}] [all_outputs]
 # which leaves a unit 1,160 ps from request to response (the feed decoder's
 # read multiplexer takes about 900 ps) and the control block 760 ps from
 # response to register (about 470 ps of logic).
-output_arrival *reg_rsp_o* 1800
-input_arrival reg_rsp_i* 1800
+output_arrival [get_ports -quiet *reg_rsp_o*] 1800
+input_arrival [get_ports -quiet reg_rsp_i*] 1800
 
 # The order transmitter's room flag is logic of the order it takes in this
 # cycle (order_i.valid), and the risk gate checks it before its order
 # register. The flag is given 1,280 ps, 640 ps on each side.
-output_arrival order_room_o 1280
-input_arrival order_room_i 1280
+output_arrival [get_ports -quiet order_room_o] 1280
+input_arrival [get_ports -quiet order_room_i] 1280
