@@ -406,10 +406,11 @@ set.
 
 The queue is sized for a maximum segment of minimum-length responses. A
 response template places the 8-byte client order ID after the 3-byte message
-header, so a response message has at least 11 bytes and a 1,460-byte payload
-carries at most 132 responses, which leaves 124 entries for the frames that
-arrive before that segment's verdict. Even 182 messages of 8 bytes, the most
-that such a payload could hold, would leave 74.
+header, so a response message has at least 11 bytes. A 1,460-byte payload
+completes at most 133 responses (one begun by the segment before it, whose
+last byte is the payload's first, and 132 more), which leaves 123 entries for
+the frames that arrive before that segment's verdict. Even 183 messages of 8
+bytes, the most that such a payload could complete, would leave 73.
 
 Kill switch and halts
 ^^^^^^^^^^^^^^^^^^^^^
