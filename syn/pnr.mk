@@ -7,6 +7,9 @@ PNR_CONFIG = syn/pnr/config.mk
 PNR_JOBS ?= 2
 PNR_CORES ?= 2
 
+PNR_LEF_DIR = $(PNR_BUILD)/lef
+PNR_REGFILES = $(foreach macro,32x46 64x64 128x64,$(FLOW_HOME)/platforms/asap7/lef/fakeregfile_$(macro).lef)
+
 pnr_synth_dir = $(PNR_BUILD)/$(1)/synth
 pnr_flow = $(abspath $(PNR_BUILD)/$(1)/flow)
 
@@ -33,14 +36,18 @@ pnr-synth-%:
 	  > $(call pnr_synth_dir,$*)/synth.log 2>&1 || { tail -n 20 $(call pnr_synth_dir,$*)/synth.log; exit 1; }
 	$(call synth_summary,$(call pnr_synth_dir,$*)/synth.log) | sed 's/^/$*: /'
 
+# register-file abstracts that the router can reach
+$(PNR_LEF_DIR)/fakeregfile_128x64.lef: syn/pnr/regfile_lef.py
+	python3 syn/pnr/regfile_lef.py $(PNR_LEF_DIR) $(PNR_REGFILES)
+
 # the stock flow from the netlist to GDS, started afresh
-pnr-layout-%:
+pnr-layout-%: $(PNR_LEF_DIR)/fakeregfile_128x64.lef
 	@test -s $(call pnr_netlist,$*)
 	rm -rf $(call pnr_flow,$*)
 	mkdir -p $(call pnr_flow,$*)
 	echo "$*: layout started $$(date +%H:%M:%S)"
 	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C $(call pnr_flow,$*) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) PNR_BLOCK=$* WORK_HOME=$(call pnr_flow,$*) \
+	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) PNR_BLOCK=$* PNR_LEF_DIR=$(abspath $(PNR_LEF_DIR)) WORK_HOME=$(call pnr_flow,$*) \
 	  SYNTH_NETLIST_FILES=$(abspath $(call pnr_netlist,$*)) OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(PNR_CORES) \
 	  > $(PNR_BUILD)/$*/flow.log 2>&1 || { echo "$*: layout failed"; tail -n 30 $(PNR_BUILD)/$*/flow.log; exit 1; }
 	echo "$*: layout finished $$(date +%H:%M:%S)"

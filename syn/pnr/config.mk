@@ -7,14 +7,15 @@ export DESIGN_NICKNAME = $(PNR_BLOCK)
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(dir $(DESIGN_CONFIG))lpt_block.sdc
 
-# macros behind the memory wrappers
+# macros behind the memory wrappers, the register files from the copies of
+# syn/pnr/regfile_lef.py in PNR_LEF_DIR
 export ADDITIONAL_LEFS = \
   $(PLATFORM_DIR)/lef/fakeram7_128x64.lef \
   $(PLATFORM_DIR)/lef/fakeram_256x64.lef \
   $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
-  $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
-  $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
-  $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+  $(PNR_LEF_DIR)/fakeregfile_32x46.lef \
+  $(PNR_LEF_DIR)/fakeregfile_64x64.lef \
+  $(PNR_LEF_DIR)/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = \
   $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib \
   $(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib \
