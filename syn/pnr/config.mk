@@ -37,7 +37,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan and placement
+# The event log's 22 register files stand in two bands with their channels,
+# where no rows remain, so its core is made larger.
+ifeq ($(PNR_BLOCK),event_log)
+export CORE_UTILIZATION = 25
+else
 export CORE_UTILIZATION = 40
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
