@@ -50,6 +50,16 @@ module lpt_risk_gate_formal
       .reg_rsp_o    (reg_rsp_o)
   );
 
+  // The checker's inputs of the unit's state are driven by the proof script
+  // after flattening, because a hierarchical name cannot cross the two reads.
+  localparam int unsigned NumEntries = Cfg.NumOrderEntries;
+  localparam int unsigned NumContracts = Cfg.NumContracts;
+  localparam int unsigned PosW = 48;
+  localparam int unsigned OpenW = 40;
+  localparam int unsigned WriteSelW = 12;
+
+  logic [NumEntries-1:0] unit_open;
+
   logic kill_clear;
   logic halt_clear;
   logic room;
@@ -58,26 +68,81 @@ module lpt_risk_gate_formal
   logic collar_kept;
   logic limit_kept;
   logic entry_free;
+  logic record_in_table;
+  logic same_totals;
+  logic same_registers;
+  logic same_flags;
+  logic same_pending;
+  logic same_counters;
+  logic same_response;
+  logic same_write;
+  logic same_position_select;
+  logic [NumEntries-1:0] same_entry;
+  logic unused_clear;
 
   lpt_risk_gate_props u_props (
-      .clk          (clk),
-      .rst_ni       (rst_ni),
-      .release_i    (release_i),
-      .sent_i       (sent_i),
-      .order_room_i (order_room_i),
-      .report_room_i(report_room_i),
-      .order_o      (order_o),
-      .resp_rec_o   (resp_rec_o),
-      .reg_req_i    (reg_req_i),
-      .reg_rsp_o    (reg_rsp_o),
-      .kill_clear_o (kill_clear),
-      .halt_clear_o (halt_clear),
-      .room_o       (room),
-      .qty_nonzero_o(qty_nonzero),
-      .size_kept_o  (size_kept),
-      .collar_kept_o(collar_kept),
-      .limit_kept_o (limit_kept),
-      .entry_free_o (entry_free)
+      .clk                   (clk),
+      .rst_ni                (rst_ni),
+      .release_i             (release_i),
+      .sent_i                (sent_i),
+      .order_room_i          (order_room_i),
+      .report_room_i         (report_room_i),
+      .order_o               (order_o),
+      .resp_rec_o            (resp_rec_o),
+      .reg_req_i             (reg_req_i),
+      .reg_rsp_o             (reg_rsp_o),
+      .kill_clear_o          (kill_clear),
+      .halt_clear_o          (halt_clear),
+      .room_o                (room),
+      .qty_nonzero_o         (qty_nonzero),
+      .size_kept_o           (size_kept),
+      .collar_kept_o         (collar_kept),
+      .limit_kept_o          (limit_kept),
+      .entry_free_o          (entry_free),
+      .record_in_table_o     (record_in_table),
+      .unit_open_total_i     (),
+      .unit_position_i       (),
+      .unit_kill_i           (),
+      .unit_halt_i           (),
+      .unit_limit_i          (),
+      .unit_max_size_i       (),
+      .unit_collar_i         (),
+      .unit_staging_i        (),
+      .unit_release_lo_i     (),
+      .unit_write_sel_i      (),
+      .unit_write_data_i     (),
+      .unit_write_contract_i (),
+      .unit_position_select_i(),
+      .unit_open_i           (),
+      .unit_in_tx_i          (),
+      .unit_qty_i            (),
+      .unit_contract_i       (),
+      .unit_sell_i           (),
+      .unit_counter_i        (),
+      .unit_port_release_i   (),
+      .unit_port_entry_i     (),
+      .unit_sent_i           (),
+      .unit_sent_entry_i     (),
+      .unit_host_release_i   (),
+      .unit_host_entry_i     (),
+      .unit_host_match_i     (),
+      .unit_total_valid_i    (),
+      .unit_total_fill_i     (),
+      .unit_total_overfill_i (),
+      .unit_total_contract_i (),
+      .unit_total_sell_i     (),
+      .unit_total_open_i     (),
+      .unit_total_size_i     (),
+      .same_totals_o         (same_totals),
+      .same_registers_o      (same_registers),
+      .same_flags_o          (same_flags),
+      .same_pending_o        (same_pending),
+      .same_counters_o       (same_counters),
+      .same_response_o       (same_response),
+      .same_write_o          (same_write),
+      .same_position_select_o(same_position_select),
+      .same_entry_o          (same_entry),
+      .unused_clear_o        (unused_clear)
   );
 
   // start in reset
@@ -135,136 +200,29 @@ module lpt_risk_gate_formal
       a_collar_kept : assert (!order_o.req.valid || collar_kept);
       a_limit_kept : assert (!order_o.req.valid || limit_kept);
       a_entry_free : assert (!order_o.req.valid || entry_free);
+      a_record_in_table : assert (record_in_table);
     end
   end
-
-  // state of the unit and of the checker, connected by the proof script after
-  // flattening, because a hierarchical name cannot cross the two reads
-  localparam int unsigned NumEntries = Cfg.NumOrderEntries;
-  localparam int unsigned NumContracts = Cfg.NumContracts;
-  localparam int unsigned PosW = 48;
-  localparam int unsigned OpenW = 40;
-
-  logic [MaxContracts-1:0][1:0][OpenW-1:0] unit_open_total;
-  logic [MaxContracts-1:0][PosW-1:0] unit_position;
-  logic [MaxContracts-1:0][SizeW-1:0] unit_limit;
-  logic [31:0] unit_staging;
-  logic [31:0] unit_release_lo;
-  logic [11:0] unit_write_sel;
-  logic [31:0] unit_write_data;
-  logic [ContractW-1:0] unit_write_contract;
-  logic [MaxContracts-1:0] unit_position_select;
-  logic [NumEntries-1:0] unit_open;
-  logic [NumEntries-1:0] unit_in_tx;
-  logic [NumEntries-1:0][SizeW-1:0] unit_qty;
-  logic [NumEntries-1:0][ContractW-1:0] unit_contract;
-  logic [NumEntries-1:0] unit_sell;
-  logic unit_port_release;
-  logic [EntryW-1:0] unit_port_entry;
-  logic unit_sent;
-  logic [EntryW-1:0] unit_sent_entry;
-  logic unit_host_release;
-  logic [EntryW-1:0] unit_host_entry;
-  logic unit_host_match;
-  logic [NumEntries-1:0][OrderIdW-EntryW-1:0] unit_counter;
-
-  logic [MaxContracts-1:0][1:0][OpenW-1:0] model_open_total;
-  logic [MaxContracts-1:0][PosW-1:0] model_position;
-  logic [MaxContracts-1:0][SizeW-1:0] model_limit;
-  logic [31:0] model_staging;
-  logic [31:0] model_release_lo;
-  logic [NumEntries-1:0] model_open;
-  logic [NumEntries-1:0] model_in_tx;
-  logic [NumEntries-1:0][SizeW-1:0] model_qty;
-  logic [NumEntries-1:0][ContractW-1:0] model_contract;
-  logic [NumEntries-1:0] model_sell;
-  logic model_port_release;
-  logic [EntryW-1:0] model_port_entry;
-  logic model_sent;
-  logic [EntryW-1:0] model_sent_entry;
-  logic model_host_release;
-  logic [EntryW-1:0] model_host_entry;
-  logic model_host_match;
-  logic [NumEntries-1:0][OrderIdW-EntryW-1:0] model_counter;
-
-  // the response on its way to the totals, in the unit and from its record
-  logic unit_total_valid;
-  logic unit_total_fill;
-  logic unit_total_overfill;
-  logic [ContractW-1:0] unit_total_contract;
-  logic unit_total_sell;
-  logic [SizeW-1:0] unit_total_open;
-  logic [SizeW-1:0] unit_total_size;
-  logic model_fill;
-  logic model_close;
-  logic [SizeW-1:0] model_moved;
-  logic [SizeW-1:0] model_remaining;
-  logic [ContractW-1:0] model_total_contract;
-  logic model_total_sell;
 
   // the unit's state equals the checker's, which makes the limit inductive
   always_comb begin
     if (rst_ni) begin
-      a_same_totals :
-      assert (unit_open_total == model_open_total
-              && unit_position == model_position);
-      a_same_registers :
-      assert (unit_limit == model_limit && unit_staging == model_staging
-              && unit_release_lo == model_release_lo);
-      a_same_flags :
-      assert (unit_open == model_open && unit_in_tx == model_in_tx);
-      a_same_pending :
-      assert (unit_port_release == model_port_release
-              && unit_port_entry == model_port_entry
-              && unit_sent == model_sent
-              && unit_sent_entry == model_sent_entry
-              && unit_host_release == model_host_release
-              && unit_host_entry == model_host_entry
-              && (!unit_host_release || unit_host_match == model_host_match));
-      a_same_counters : assert (unit_counter == model_counter);
-      a_same_response :
-      assert (unit_total_valid == (model_fill || model_close) && unit_total_fill == model_fill
-              && (!unit_total_valid || (unit_total_contract == model_total_contract
-              && unit_total_sell == model_total_sell && unit_total_size == resp_rec_o.size
-              && unit_total_open == (model_fill ? model_moved : model_remaining)))
-              && unit_total_overfill == (model_fill && (resp_rec_o.size > model_remaining)));
-    end
-  end
-
-  // A write is decoded in the request's first cycle and acts in its
-  // acknowledge cycle, so the decoded write must still match the held request.
-  logic write_acked;
-
-  assign write_acked = reg_rsp_o.ack && !reg_rsp_o.err && reg_req_i.valid && reg_req_i.write;
-
-  always_comb begin
-    if (rst_ni) begin
-      a_same_write :
-      assert ((unit_write_sel == '0 || (write_acked && unit_write_data == reg_req_i.wdata))
-              && unit_write_sel[11] == (write_acked && reg_req_i.addr == 14'h000)
-              && unit_write_sel[5] == (write_acked && reg_req_i.addr == 14'h020)
-              && unit_write_sel[4] == (write_acked && reg_req_i.addr == 14'h02C)
-              && (unit_write_sel[2:0] == '0 || (reg_req_i.addr[13:8] == 6'h01
-                  && unit_write_contract == reg_req_i.addr[7:5]))
-              && unit_write_sel[2] == (write_acked && reg_req_i.addr[13:8] == 6'h01
-                  && reg_req_i.addr[4:0] == 5'h00 && 32'(reg_req_i.addr[7:5]) < NumContracts)
-              && unit_write_sel[1] == (write_acked && reg_req_i.addr[13:8] == 6'h01
-                  && reg_req_i.addr[4:0] == 5'h04 && 32'(reg_req_i.addr[7:5]) < NumContracts)
-              && unit_write_sel[0] == (write_acked && reg_req_i.addr[13:8] == 6'h01
-                  && reg_req_i.addr[4:0] == 5'h08 && 32'(reg_req_i.addr[7:5]) < NumContracts));
-      a_same_position_select :
-      assert (unit_position_select == (unit_write_sel[0] ? (MaxContracts'(1) << unit_write_contract) : '0));
+      a_same_totals : assert (same_totals);
+      a_same_registers : assert (same_registers);
+      a_same_flags : assert (same_flags);
+      a_same_pending : assert (same_pending);
+      a_same_counters : assert (same_counters);
+      a_same_response : assert (same_response);
+      a_same_write : assert (same_write);
+      a_same_position_select : assert (same_position_select);
+      a_unused_contract : assert (unused_clear);
     end
   end
 
   for (genvar e = 0; e < NumEntries; e++) begin : gen_entry
     always_comb begin
       if (rst_ni) begin
-        a_same_entry :
-        assert (!unit_open[e] || (unit_qty[e] == model_qty[e]
-                && unit_contract[e] == model_contract[e]
-                && unit_sell[e] == model_sell[e]
-                && 32'(unit_contract[e]) < NumContracts));
+        a_same_entry : assert (same_entry[e]);
       end
     end
   end
@@ -361,16 +319,6 @@ module lpt_risk_gate_formal
         c_entry_reused :
         cover (order_o.req.valid && closed_q && full_seen_q
                && (order_o.entry == tracked_id_q[EntryW-1:0]));
-      end
-    end
-  end
-
-  for (genvar c = NumContracts; c < MaxContracts; c++) begin : gen_unused_contract
-    always_comb begin
-      if (rst_ni) begin
-        a_unused_contract :
-        assert (model_limit[c] == '0 && model_open_total[c] == '0
-                && model_position[c] == '0);
       end
     end
   end

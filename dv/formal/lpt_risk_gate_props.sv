@@ -1,7 +1,12 @@
 module lpt_risk_gate_props
   import lpt_pkg::*;
 #(
-    parameter cfg_t Cfg = DefaultCfg
+    parameter cfg_t Cfg = DefaultCfg,
+    localparam int unsigned NumEntries = Cfg.NumOrderEntries,
+    localparam int unsigned CounterW = OrderIdW - EntryW,
+    localparam int unsigned PosW = 48,
+    localparam int unsigned OpenW = 40,
+    localparam int unsigned WriteSelW = 12
 ) (
     input  logic       clk,
     input  logic       rst_ni,
@@ -20,13 +25,56 @@ module lpt_risk_gate_props
     output logic       size_kept_o,
     output logic       collar_kept_o,
     output logic       limit_kept_o,
-    output logic       entry_free_o
+    output logic       entry_free_o,
+    output logic       record_in_table_o,
+
+    // state of the unit, compared with the model
+    input  logic [MaxContracts-1:0][1:0][OpenW-1:0] unit_open_total_i,
+    input  logic [MaxContracts-1:0][ PosW-1:0]      unit_position_i,
+    input  logic                                    unit_kill_i,
+    input  logic                                    unit_halt_i,
+    input  logic [MaxContracts-1:0][SizeW-1:0]      unit_limit_i,
+    input  logic [SizeW-1:0]                        unit_max_size_i,
+    input  logic [PriceW-1:0]                       unit_collar_i,
+    input  logic [31:0]                             unit_staging_i,
+    input  logic [31:0]                             unit_release_lo_i,
+    input  logic [WriteSelW-1:0]                    unit_write_sel_i,
+    input  logic [31:0]                             unit_write_data_i,
+    input  logic [ContractW-1:0]                    unit_write_contract_i,
+    input  logic [MaxContracts-1:0]                 unit_position_select_i,
+    input  logic [NumEntries-1:0]                   unit_open_i,
+    input  logic [NumEntries-1:0]                   unit_in_tx_i,
+    input  logic [NumEntries-1:0][SizeW-1:0]        unit_qty_i,
+    input  logic [NumEntries-1:0][ContractW-1:0]    unit_contract_i,
+    input  logic [NumEntries-1:0]                   unit_sell_i,
+    input  logic [NumEntries-1:0][CounterW-1:0]     unit_counter_i,
+    input  logic                                    unit_port_release_i,
+    input  logic [EntryW-1:0]                       unit_port_entry_i,
+    input  logic                                    unit_sent_i,
+    input  logic [EntryW-1:0]                       unit_sent_entry_i,
+    input  logic                                    unit_host_release_i,
+    input  logic [EntryW-1:0]                       unit_host_entry_i,
+    input  logic                                    unit_host_match_i,
+    input  logic                                    unit_total_valid_i,
+    input  logic                                    unit_total_fill_i,
+    input  logic                                    unit_total_overfill_i,
+    input  logic [ContractW-1:0]                    unit_total_contract_i,
+    input  logic                                    unit_total_sell_i,
+    input  logic [SizeW-1:0]                        unit_total_open_i,
+    input  logic [SizeW-1:0]                        unit_total_size_i,
+    output logic                                    same_totals_o,
+    output logic                                    same_registers_o,
+    output logic                                    same_flags_o,
+    output logic                                    same_pending_o,
+    output logic                                    same_counters_o,
+    output logic                                    same_response_o,
+    output logic                                    same_write_o,
+    output logic                                    same_position_select_o,
+    output logic [NumEntries-1:0]                   same_entry_o,
+    output logic                                    unused_clear_o
 );
 
-  localparam int unsigned NumEntries = Cfg.NumOrderEntries;
-  localparam int unsigned CounterW = OrderIdW - EntryW;
-  localparam int unsigned PosW = 48;
-  localparam int unsigned OpenW = 40;
+  localparam int unsigned TableIndexW = (NumEntries > 1) ? $clog2(NumEntries) : 1;
   localparam int unsigned SumW = 52;
   localparam int unsigned CollarW = PriceW + 4;
 
@@ -122,8 +170,22 @@ module lpt_risk_gate_props
   logic [NumEntries-1:0][CounterW-1:0] entry_counter;
   logic order_sell;
 
+  // an entry named from outside can lie past a table of fewer than 64
+  // entries, so each one is checked before its index is used
+  function automatic logic in_table(logic [EntryW-1:0] entry);
+    return 32'(entry) < NumEntries;
+  endfunction
+
+  logic order_in_table;
+  logic [TableIndexW-1:0] order_index;
+
+  assign order_in_table = in_table(order_o.entry);
+  assign order_index = order_o.entry[TableIndexW-1:0];
+
   // the response of the record, judged in the cycle before
   logic [EntryW-1:0] rec_entry;
+  logic rec_in_table;
+  logic [TableIndexW-1:0] rec_index;
   logic rec_applied;
   logic rec_fill;
   logic rec_close;
@@ -135,16 +197,18 @@ module lpt_risk_gate_props
 
   assign order_sell = (order_o.req.side == SideSell);
   assign rec_entry = resp_rec_o.order_id[EntryW-1:0];
-  assign rec_applied = resp_rec_o.valid
+  assign rec_in_table = in_table(rec_entry);
+  assign rec_index = rec_entry[TableIndexW-1:0];
+  assign rec_applied = resp_rec_o.valid && rec_in_table
                     && ((resp_rec_o.outcome == RespApplied) || (resp_rec_o.outcome == RespOverfill));
   assign rec_fill = rec_applied && (resp_rec_o.kind == KindFill);
   assign rec_close = rec_applied && ((resp_rec_o.kind == KindDone)
                   || (resp_rec_o.kind == KindCancel) || (resp_rec_o.kind == KindReject));
-  assign rec_remaining = entry_qty_q[rec_entry];
+  assign rec_remaining = entry_qty_q[rec_index];
   assign rec_moved = (resp_rec_o.size > rec_remaining) ? rec_remaining : resp_rec_o.size;
   assign rec_excess = resp_rec_o.size - rec_moved;
-  assign rec_contract = entry_contract_q[rec_entry];
-  assign rec_sell = entry_sell_q[rec_entry];
+  assign rec_contract = entry_contract_q[rec_index];
+  assign rec_sell = entry_sell_q[rec_index];
 
   always_comb begin
     open = open_q;
@@ -154,21 +218,21 @@ module lpt_risk_gate_props
     entry_sell = entry_sell_q;
     entry_counter = entry_counter_q;
     open_now = open_total_q;
-    if (order_o.req.valid) begin
-      entry_counter[order_o.entry] = order_o.order_id[OrderIdW-1:EntryW];
-      open[order_o.entry] = 1'b1;
-      in_tx[order_o.entry] = 1'b1;
-      entry_qty[order_o.entry] = order_o.req.qty;
-      entry_contract[order_o.entry] = order_o.req.contract;
-      entry_sell[order_o.entry] = order_sell;
+    if (order_o.req.valid && order_in_table) begin
+      entry_counter[order_index] = order_o.order_id[OrderIdW-1:EntryW];
+      open[order_index] = 1'b1;
+      in_tx[order_index] = 1'b1;
+      entry_qty[order_index] = order_o.req.qty;
+      entry_contract[order_index] = order_o.req.contract;
+      entry_sell[order_index] = order_sell;
       open_now[order_o.req.contract][order_sell] =
           open_total_q[order_o.req.contract][order_sell] + OpenW'(order_o.req.qty);
     end
     if (rec_fill) begin
-      entry_qty[rec_entry] = rec_remaining - rec_moved;
+      entry_qty[rec_index] = rec_remaining - rec_moved;
     end
     if (rec_close) begin
-      open[rec_entry] = 1'b0;
+      open[rec_index] = 1'b0;
     end
   end
 
@@ -182,6 +246,9 @@ module lpt_risk_gate_props
   logic [CounterW-1:0] host_counter_q;
   logic host_match;
   logic host_named;
+  logic [TableIndexW-1:0] port_index;
+  logic [TableIndexW-1:0] sent_index;
+  logic [TableIndexW-1:0] host_index;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -203,17 +270,23 @@ module lpt_risk_gate_props
     end
   end
 
+  assign port_index = port_entry_q[TableIndexW-1:0];
+  assign sent_index = sent_entry_q[TableIndexW-1:0];
+  assign host_index = host_entry_q[TableIndexW-1:0];
+
   // a host release names a client order ID and acts only on the newest order
-  // of its entry, an order that took the entry at the edge before included
-  assign host_match = (entry_counter[host_entry_q] == host_counter_q);
+  // of its entry, an order that took the entry at the edge before included.
+  // An entry past the table never matches, and a port release or report of one
+  // changes nothing.
+  assign host_match = in_table(host_entry_q) && (entry_counter[host_index] == host_counter_q);
   assign host_named = host_release_q && host_match;
 
   // a release of the same entry from both sources is applied once
   logic port_frees;
   logic host_frees;
 
-  assign port_frees = port_release_q && open[port_entry_q];
-  assign host_frees = host_named && open[host_entry_q] &&
+  assign port_frees = port_release_q && in_table(port_entry_q) && open[port_index];
+  assign host_frees = host_named && open[host_index] &&
       !(port_frees && (port_entry_q == host_entry_q));
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -229,32 +302,36 @@ module lpt_risk_gate_props
       logic [MaxContracts-1:0][1:0][OpenW-1:0] open_next;
       logic [NumEntries-1:0] open_after;
       logic [NumEntries-1:0] in_tx_after;
-      open_next = open_now;
       open_after = open;
       in_tx_after = in_tx;
-      if (port_frees) begin
-        open_next[entry_contract[port_entry_q]][entry_sell[port_entry_q]] -=
-            OpenW'(entry_qty[port_entry_q]);
+      for (int c = 0; c < MaxContracts; c++) begin
+        for (int side = 0; side < 2; side++) begin
+          logic [OpenW-1:0] removed;
+          removed = '0;
+          if (port_frees && (entry_contract[port_index] == ContractW'(c))
+              && (entry_sell[port_index] == 1'(side))) begin
+            removed += OpenW'(entry_qty[port_index]);
+          end
+          if (host_frees && (entry_contract[host_index] == ContractW'(c))
+              && (entry_sell[host_index] == 1'(side))) begin
+            removed += OpenW'(entry_qty[host_index]);
+          end
+          if ((rec_fill || rec_close) && (rec_contract == ContractW'(c))
+              && (rec_sell == 1'(side))) begin
+            removed += OpenW'(rec_fill ? rec_moved : rec_remaining);
+          end
+          open_next[c][side] = open_now[c][side] - removed;
+        end
       end
-      if (host_frees) begin
-        open_next[entry_contract[host_entry_q]][entry_sell[host_entry_q]] -=
-            OpenW'(entry_qty[host_entry_q]);
-      end
-      if (rec_fill) begin
-        open_next[rec_contract][rec_sell] -= OpenW'(rec_moved);
-      end
-      if (rec_close) begin
-        open_next[rec_contract][rec_sell] -= OpenW'(rec_remaining);
-      end
-      if (port_release_q) begin
-        open_after[port_entry_q]  = 1'b0;
-        in_tx_after[port_entry_q] = 1'b0;
+      if (port_release_q && in_table(port_entry_q)) begin
+        open_after[port_index]  = 1'b0;
+        in_tx_after[port_index] = 1'b0;
       end
       if (host_named) begin
-        open_after[host_entry_q] = 1'b0;
+        open_after[host_index] = 1'b0;
       end
-      if (sent_q) begin
-        in_tx_after[sent_entry_q] = 1'b0;
+      if (sent_q && in_table(sent_entry_q)) begin
+        in_tx_after[sent_index] = 1'b0;
       end
       open_q <= open_after;
       in_tx_q <= in_tx_after;
@@ -362,7 +439,112 @@ module lpt_risk_gate_props
   assign size_kept_o = (order_o.req.qty <= max_size_d2);
   assign collar_kept_o = (distance <= collar_span) && (-distance <= collar_span);
   assign limit_kept_o = (exposure <= limit);
-  assign entry_free_o = !busy_d1[order_o.entry];
+  assign entry_free_o = order_in_table && !busy_d1[order_index];
+  assign record_in_table_o = !resp_rec_o.valid || in_table(rec_entry)
+                          || ((resp_rec_o.outcome != RespApplied) && (resp_rec_o.outcome != RespOverfill));
+
+  // the unit's state equals the model's, which makes the limit inductive
+  localparam int unsigned SelControl = 11;
+  localparam int unsigned SelReleaseLo = 5;
+  localparam int unsigned SelReleaseHi = 4;
+  localparam int unsigned SelLimit = 2;
+  localparam int unsigned SelPosLo = 1;
+  localparam int unsigned SelPosHi = 0;
+
+  logic contract_write;
+
+  assign contract_write = host_write && contract_block;
+
+  assign same_totals_o = (unit_open_total_i == open_now) && (unit_position_i == position_q);
+  assign same_registers_o = (unit_kill_i == kill_q) && (unit_halt_i == halt_q)
+                         && (unit_limit_i == limit_q) && (unit_staging_i == pos_staged_q)
+                         && (unit_release_lo_i == release_lo_q) && (unit_max_size_i == max_size_q)
+                         && (unit_collar_i == collar_q);
+  assign same_flags_o = (unit_open_i == open) && (unit_in_tx_i == in_tx);
+  assign same_pending_o = (unit_port_release_i == port_release_q)
+                       && (!unit_port_release_i || (unit_port_entry_i == port_entry_q))
+                       && (unit_sent_i == sent_q)
+                       && (!unit_sent_i || (unit_sent_entry_i == sent_entry_q))
+                       && (unit_host_release_i == host_release_q)
+                       && (!unit_host_release_i || ((unit_host_entry_i == host_entry_q)
+                       && (unit_host_match_i == host_match)));
+  assign same_counters_o = (unit_counter_i == entry_counter);
+  assign same_response_o = (unit_total_valid_i == (rec_fill || rec_close))
+                        && (unit_total_fill_i == rec_fill)
+                        && (unit_total_overfill_i == (rec_fill && (resp_rec_o.size > rec_remaining)))
+                        && (!unit_total_valid_i || ((unit_total_contract_i == rec_contract)
+                        && (unit_total_sell_i == rec_sell) && (unit_total_size_i == resp_rec_o.size)
+                        && (unit_total_open_i == (rec_fill ? rec_moved : rec_remaining))));
+
+  // a write is decoded in the request's first cycle and acts in its
+  // acknowledge cycle, so the decoded write must still match the held request
+  assign same_write_o = ((unit_write_sel_i == '0) || (host_write && (unit_write_data_i == reg_req_i.wdata)))
+                     && (unit_write_sel_i[SelControl] == (host_write && (offset == OffControl)))
+                     && (unit_write_sel_i[SelReleaseLo] == (host_write && (offset == OffReleaseLo)))
+                     && (unit_write_sel_i[SelReleaseHi] == (host_write && (offset == OffReleaseHi)))
+                     && ((unit_write_sel_i[SelLimit:SelPosHi] == '0)
+                     || ((offset[13:8] == OffContracts[13:8]) && (unit_write_contract_i == write_contract)))
+                     && (unit_write_sel_i[SelLimit] == (contract_write && (offset[4:0] == OffLimit)))
+                     && (unit_write_sel_i[SelPosLo] == (contract_write && (offset[4:0] == OffPosLo)))
+                     && (unit_write_sel_i[SelPosHi] == (contract_write && (offset[4:0] == OffPosHi)));
+  assign same_position_select_o = (unit_position_select_i == (unit_write_sel_i[SelPosHi]
+                               ? (MaxContracts'(1) << unit_write_contract_i) : '0));
+
+  for (genvar e = 0; e < NumEntries; e++) begin : gen_same_entry
+    assign same_entry_o[e] = !unit_open_i[e] || ((unit_qty_i[e] == entry_qty[e])
+                          && (unit_contract_i[e] == entry_contract[e])
+                          && (unit_sell_i[e] == entry_sell[e])
+                          && (32'(unit_contract_i[e]) < Cfg.NumContracts));
+  end
+
+  always_comb begin
+    unused_clear_o = 1'b1;
+    for (int c = Cfg.NumContracts; c < MaxContracts; c++) begin
+      if ((limit_q[c] != '0) || (open_now[c] != '0) || (position_q[c] != '0)) begin
+        unused_clear_o = 1'b0;
+      end
+    end
+  end
+
+  p_same_totals :
+  assert property (@(posedge clk) disable iff (!rst_ni) same_totals_o)
+  else $error("open quantities or positions differ from the model");
+
+  p_same_registers :
+  assert property (@(posedge clk) disable iff (!rst_ni) same_registers_o)
+  else $error("risk registers differ from the model");
+
+  p_same_flags :
+  assert property (@(posedge clk) disable iff (!rst_ni) same_flags_o)
+  else $error("order table flags differ from the model");
+
+  p_same_pending :
+  assert property (@(posedge clk) disable iff (!rst_ni) same_pending_o)
+  else $error("pending releases differ from the model");
+
+  p_same_counters :
+  assert property (@(posedge clk) disable iff (!rst_ni) same_counters_o)
+  else $error("entry counters differ from the model");
+
+  p_same_response :
+  assert property (@(posedge clk) disable iff (!rst_ni) same_response_o)
+  else $error("response on its way to the totals differs from its record");
+
+  p_same_write :
+  assert property (@(posedge clk) disable iff (!rst_ni) same_write_o)
+  else $error("decoded register write differs from the held request");
+
+  p_same_position_select :
+  assert property (@(posedge clk) disable iff (!rst_ni) same_position_select_o)
+  else $error("position write select differs from the decoded write");
+
+  p_same_entry :
+  assert property (@(posedge clk) disable iff (!rst_ni) &same_entry_o)
+  else $error("open order table entry differs from the model");
+
+  p_unused_clear :
+  assert property (@(posedge clk) disable iff (!rst_ni) unused_clear_o)
+  else $error("state of a contract past the build is not zero");
 
   p_kill_clear :
   assert property (@(posedge clk) disable iff (!rst_ni) order_o.req.valid |-> kill_clear_o)
@@ -395,5 +577,9 @@ module lpt_risk_gate_props
   p_entry_free :
   assert property (@(posedge clk) disable iff (!rst_ni) order_o.req.valid |-> entry_free_o)
   else $error("order took a busy order table entry");
+
+  p_record_in_table :
+  assert property (@(posedge clk) disable iff (!rst_ni) record_in_table_o)
+  else $error("response applied to an entry past the order table");
 
 endmodule
