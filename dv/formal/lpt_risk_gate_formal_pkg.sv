@@ -2,15 +2,16 @@ package lpt_risk_gate_formal_pkg;
 
   import lpt_pkg::*;
 
-  // the reduced build with an order table of two entries
+  // the reduced build with an order table of two entries and a response
+  // queue of two entries and two frame groups
   localparam cfg_t SmallTableCfg = '{
     NumIndices: ReducedCfg.NumIndices,
     NumConstituents: ReducedCfg.NumConstituents,
     NumSlots: ReducedCfg.NumSlots,
     NumOrderEntries: 2,
     NumContracts: ReducedCfg.NumContracts,
-    NumRespEntries: ReducedCfg.NumRespEntries,
-    NumRespGroups: ReducedCfg.NumRespGroups
+    NumRespEntries: 2,
+    NumRespGroups: 2
   };
 
 endpackage

@@ -1,0 +1,75 @@
+[tasks]
+induct
+reach
+
+[options]
+induct: mode prove
+induct: depth 3
+reach: mode cover
+reach: depth 14
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --ignore-assertions -G Cfg=lpt_risk_gate_formal_pkg::SmallTableCfg lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_ram_1r1w.sv lpt_resp_queue.sv lpt_risk_regs.sv lpt_risk_resp.sv lpt_risk_events.sv lpt_risk_gate.sv lpt_risk_gate_props.sv --top lpt_risk_gate --top lpt_risk_gate_props
+induct: read_slang -G Cfg=lpt_risk_gate_formal_pkg::SmallTableCfg lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_risk_gate_formal.sv --top lpt_risk_gate_formal
+reach: read_slang -G Cfg=lpt_risk_gate_formal_pkg::SmallTableCfg -G TableCovers=1 lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_risk_gate_formal.sv --top lpt_risk_gate_formal
+hierarchy -top lpt_risk_gate_formal
+# the response contents are free at the ports anyway, so the queue's memory
+# is cut out and its read data left free
+flatten
+memory_collect
+delete t:$mem_v2
+cd lpt_risk_gate_formal
+connect -set u_props.unit_open_total_i u_dut.open_total_q
+connect -set u_props.unit_position_i u_dut.position_q
+connect -set u_props.unit_kill_i u_dut.u_regs.kill_q
+connect -set u_props.unit_halt_i u_dut.u_regs.halt_q
+connect -set u_props.unit_limit_i u_dut.u_regs.limit_q
+connect -set u_props.unit_max_size_i u_dut.u_regs.max_size_q
+connect -set u_props.unit_collar_i u_dut.u_regs.collar_q
+connect -set u_props.unit_staging_i u_dut.u_regs.pos_staging_q
+connect -set u_props.unit_release_lo_i u_dut.u_regs.release_lo_q
+connect -set u_props.unit_write_sel_i u_dut.u_regs.write_sel_q
+connect -set u_props.unit_write_data_i u_dut.u_regs.write_data_q
+connect -set u_props.unit_write_contract_i u_dut.u_regs.write_contract_q
+connect -set u_props.unit_position_select_i u_dut.u_regs.position_select_q
+connect -set unit_open u_dut.open_q
+connect -set u_props.unit_open_i u_dut.open_q
+connect -set u_props.unit_in_tx_i u_dut.in_tx_q
+connect -set u_props.unit_qty_i u_dut.entry_qty_q
+connect -set u_props.unit_contract_i u_dut.entry_contract_q
+connect -set u_props.unit_sell_i u_dut.entry_sell_q
+connect -set u_props.unit_port_release_i u_dut.tx_release_q
+connect -set u_props.unit_port_entry_i u_dut.tx_release_entry_q
+connect -set u_props.unit_sent_i u_dut.sent_q
+connect -set u_props.unit_sent_entry_i u_dut.sent_entry_q
+connect -set u_props.unit_host_release_i u_dut.host_release_q
+connect -set u_props.unit_host_entry_i u_dut.host_release_entry_q
+connect -set u_props.unit_host_match_i u_dut.host_match_q
+connect -set u_props.unit_counter_i u_dut.entry_counter_q
+connect -set u_props.unit_total_valid_i u_dut.u_resp.total_valid_q
+connect -set u_props.unit_total_fill_i u_dut.u_resp.total_fill_q
+connect -set u_props.unit_total_overfill_i u_dut.u_resp.total_overfill_q
+connect -set u_props.unit_total_contract_i u_dut.u_resp.total_contract_q
+connect -set u_props.unit_total_sell_i u_dut.u_resp.total_sell_q
+connect -set u_props.unit_total_open_i u_dut.u_resp.total_open_q
+connect -set u_props.unit_total_size_i u_dut.u_resp.total_size_q
+connect -set unit_head u_dut.u_resp.resp_head
+cd ..
+setundef -undriven -anyseq
+reach: chformal -assert -remove
+prep -top lpt_risk_gate_formal
+
+[files]
+rtl/lpt_pkg.sv
+rtl/lpt_ram_1r1w.sv
+rtl/lpt_resp_queue.sv
+rtl/lpt_risk_regs.sv
+rtl/lpt_risk_resp.sv
+rtl/lpt_risk_events.sv
+rtl/lpt_risk_gate.sv
+dv/formal/lpt_risk_gate_props.sv
+dv/formal/lpt_risk_gate_formal_pkg.sv
+dv/formal/lpt_risk_gate_formal.sv
