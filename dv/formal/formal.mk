@@ -31,3 +31,14 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 	  fi; \
 	done; \
 	[ $$status -eq 0 ] && [ $$failed -eq 0 ] || { echo "failing: formal $* ($(FORMAL_BUILD)/$*.log)"; exit 1; }
+
+# copies of the sources with deliberate test bugs, each of which must fail its proof
+PLANTED_TABLE := $(FORMAL_DIR)/planted/planted.csv
+PLANTED_JOBS ?= 2
+PLANTED_TIMEOUT ?= 900
+
+.PHONY: formal-planted
+
+formal-planted:
+	python3 $(FORMAL_DIR)/planted/run_planted.py --table $(PLANTED_TABLE) --build $(FORMAL_BUILD)/planted \
+	  --jobs $(PLANTED_JOBS) --timeout $(PLANTED_TIMEOUT)
