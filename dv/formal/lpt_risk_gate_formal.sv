@@ -227,11 +227,9 @@ module lpt_risk_gate_formal
     end
   end
 
-  // response leaving the queue. Within the bound of the limit task at most
-  // four orders pass, which take entries 0 to 3, so responses, reports and
-  // releases are held to those entries there. On a smaller table they are
-  // held to the table, and its responses may name any entry, past the table
-  // included.
+  // Within the bound of the tasks on the 64-entry table at most four orders
+  // pass, which take entries 0 to 3, so responses, reports and releases are
+  // held to those entries there. The induction sets no bound.
   localparam int unsigned EntryLimit = (NumEntries < 4) ? NumEntries : 4;
   resp_t unit_head;
 
