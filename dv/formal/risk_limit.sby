@@ -21,6 +21,8 @@ hierarchy -top lpt_risk_gate_formal
 flatten
 memory_collect
 delete t:$mem_v2
+# a hierarchical name cannot cross the two reads, so the state that the
+# checker compares is connected here
 cd lpt_risk_gate_formal
 connect -set u_props.unit_open_total_i u_dut.open_total_q
 connect -set u_props.unit_position_i u_dut.position_q
@@ -58,6 +60,8 @@ connect -set u_props.unit_total_open_i u_dut.u_resp.total_open_q
 connect -set u_props.unit_total_size_i u_dut.u_resp.total_size_q
 connect -set unit_head u_dut.u_resp.resp_head
 cd ..
+# the read data of the cut memory is the only undriven net left here, and it
+# becomes free in every cycle
 setundef -undriven -anyseq
 reach: chformal -assert -remove
 prep -top lpt_risk_gate_formal
