@@ -12,10 +12,10 @@ is split across four units, and every assumption of one of them is an
 assertion proved on another. The risk gate and the order transmitter are built with ``ReducedCfg``
 (two contracts), the response queue with two or four entries through its
 parameters, and the lookup has the same size in every build. The risk gate's
-order table has 64 entries in its first four tasks and two entries in the
-tasks ``table_limit``, ``table_state``, ``table_totals`` and ``table_reach``,
-whose build is ``SmallTableCfg`` (``ReducedCfg`` with ``NumOrderEntries`` set
-to 2).
+order table has 64 entries in ``risk_gate.sby``. Its induction proof in
+``risk_limit.sby`` uses ``SmallTableCfg``, which is ``ReducedCfg`` with an
+order table of two entries and a response queue of two entries and two frame
+groups.
 
 Yosys reads the design through ``read_slang``. Its proofs take immediate
 assertions and clocked assertions of one expression only, and it refuses the
@@ -44,7 +44,9 @@ Checkers in simulation
 
 Each checker module is bound into its unit with ``bind`` (``dv/formal/*_bind.sv``),
 so every test of a testbench that contains the unit runs the concurrent
-assertions on the unit's own signals. A checker that follows one order or
+assertions on the unit's own signals. ``lpt_risk_gate_props`` also takes the
+registers of the unit that its state comparisons read, which its binding
+names inside the unit. A checker that follows one order or
 response at a time has its selection input tied high, so it takes the next
 one as soon as it is free.
 
@@ -81,7 +83,15 @@ top-level tests ``orders_directed`` (two runs), ``orders_random``,
 ``review_dr6_response_queue``, ``session_open`` and ``kalman_random`` (three
 runs), and every run of ``make test-order-tx`` (5 runs of 35 tests) and
 ``make test-index-est`` (48 runs) were run and passed. The other top-level
-tests were not run on it.
+tests were not run on it. With the state comparisons and
+``a_record_in_table`` added to ``lpt_risk_gate_props``, the top-level
+runs of the order, risk, host release and session tests were run and passed
+(65 runs: every ``session_`` and ``orders_host_`` row, ``orders_directed``
+with both starts, ``orders_random``, ``orders_dense``,
+``trading_risk_limits``, ``review_cr2_kill_bound``,
+``review_cr5_release_reused_entry``, ``review_dr6_response_queue`` and
+``review_dr11_allocation``), and so were the 22 runs of ``make
+test-builds``. The other top-level tests were not run with them.
 
 Results
 -------
@@ -95,10 +105,11 @@ the stated number of cycles from reset and nothing beyond it.
 The times are the wall-clock times of each task in one run of
 ``make -j3 formal``, which took 14.6 minutes in all, on a machine shared with
 other jobs. The tasks share the three job slots, so a time includes any wait
-for a free slot. The four ``table_`` tasks were added later and timed in runs
-of ``sby`` of one task each, two at a time, on the same machine under a load
-of about 14 on its 8 cores. They are not part of the 14.6 minutes, and they
-add about 10 minutes of solver time to ``make formal``.
+for a free slot. The ``risk_gate`` and ``risk_limit`` rows come instead from
+later runs of ``make formal-risk_gate`` and ``make formal-risk_limit`` with
+``SBY="sby -j 1"``, one task at a time, on the same machine under a load of
+about 15 on its 8 cores. ``make formal-risk_gate`` took 25.9 minutes and
+``make formal-risk_limit`` 5.5 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -117,55 +128,42 @@ add about 10 minutes of solver time to ``make formal``.
      - proved
    * - ``risk_gate`` ``checks``
      - ``a_kill_clear``, ``a_halt_clear``, ``a_room``, ``a_qty_nonzero``,
-       ``a_size_kept``, ``a_collar_kept``
+       ``a_size_kept``, ``a_collar_kept``, ``a_record_in_table``
      - smtbmc bitwuzla
      - bounded, 20 steps
-     - 7.1 min
+     - 10.7 min
      - no counterexample
    * - ``risk_gate`` ``limit``
-     - ``a_limit_kept``, ``a_entry_free``
+     - ``a_limit_kept``, ``a_entry_free``, ``a_record_in_table``
      - smtbmc bitwuzla
      - bounded, 13 steps
-     - 4.3 min
+     - 4.4 min
      - no counterexample
    * - ``risk_gate`` ``state``
-     - ``a_same_*``, ``a_unused_contract``
+     - ``a_same_*``, ``a_unused_contract``, ``a_record_in_table``
      - smtbmc bitwuzla
      - bounded, 13 steps
-     - 14.6 min
+     - 6.0 min
      - no counterexample
    * - ``risk_gate`` ``reach``
      - ``c_order_after_fill`` (cover)
      - smtbmc bitwuzla
      - bounded, 13 steps
-     - 9.5 min
+     - 4.8 min
      - reached at step 12
-   * - ``risk_gate`` ``table_limit``
-     - ``a_limit_kept``, ``a_entry_free`` (two entries, under the state
-       assertions)
+   * - ``risk_limit`` ``induct``
+     - every assertion of ``risk_gate`` (two entries, two contracts,
+       response queue of two)
      - smtbmc bitwuzla
-     - bounded, 14 steps
-     - 1.9 min
-     - no counterexample
-   * - ``risk_gate`` ``table_state``
-     - ``a_same_*`` but ``a_same_totals`` (two entries)
-     - smtbmc bitwuzla
-     - bounded, 14 steps
-     - 0.6 min
-     - no counterexample
-   * - ``risk_gate`` ``table_totals``
-     - ``a_same_totals``, ``a_unused_contract`` (two entries, under
-       ``table_state``)
-     - smtbmc bitwuzla
-     - bounded, 13 steps
-     - 3.3 min
-     - no counterexample
-   * - ``risk_gate`` ``table_reach``
+     - k-induction, depth 3
+     - 2.7 min
+     - proved
+   * - ``risk_limit`` ``reach``
      - ``c_order_filled``, ``c_order_closed``, ``c_table_full``,
-       ``c_entry_reused``, ``c_order_after_fill`` (covers, two entries)
+       ``c_entry_reused``, ``c_order_after_fill`` (covers, same build)
      - smtbmc bitwuzla
      - bounded, 14 steps
-     - 4.0 min
+     - 2.7 min
      - reached at steps 11, 12, 12, 13 and 12
    * - ``order_tx``
      - ``a_bad_trigger_poisons``, ``a_pending_trigger_poisons``
@@ -289,15 +287,21 @@ the open quantities and the positions are rebuilt from the ports:
   quantity, a close clears the open flag), and the open quantity and the
   position at the edge that ends the record's cycle.
 
+An entry number from outside the unit can lie past a table of fewer than 64
+entries. The checker tests every such number against the table before it
+uses it as an index, and follows it as the unit does: a release or an order
+report of an entry past the table changes nothing, a host release of one is a
+mismatch, and a response to one must never be applied.
+
 The checker takes the outcome of a response from the record, but computes
 every quantity from its own table. ``a_limit_kept`` asserts that position plus
 open quantity on the order's side, plus the order's quantity, plus the excess
 of an overfill that reaches the totals in cycle *q* + 1 on that contract and
 side, is at most ``LIMIT``. That is the exposure after the edge that ends
 cycle *q* + 1 for either order of the fill and the order, apart from a host
-write of the position at that edge. ``a_entry_free`` asserts that the entry was
-neither open nor in the transmitter. Sums are formed at 52 bits, so they are
-exact.
+write of the position at that edge. ``a_entry_free`` asserts that the entry
+lies in the table and was neither open nor in the transmitter. Sums are formed
+at 52 bits, so they are exact.
 
 .. list-table::
    :header-rows: 1
@@ -322,116 +326,83 @@ exact.
    * - ``a_entry_free``
      - ``entry`` was free in cycle *q* + 1
 
+A further assertion, ``a_record_in_table``, holds in every cycle: a record
+with outcome 0 or 1 names an entry of the table.
+
+The checker also compares the unit's own state with its model in every cycle.
+It takes that state through inputs of its own, which the binding connects to
+the unit's registers in simulation and the proof script connects after
+flattening, because a hierarchical name cannot cross the two reads. These
+comparisons are the strengthening invariants of the induction below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - The unit's state equals the checker's
+   * - ``a_same_totals``
+     - open quantity of every contract and side, and position of every
+       contract
+   * - ``a_same_registers``
+     - ``KILL``, ``HALT``, ``MAX_SIZE``, ``COLLAR``, ``LIMIT`` of every
+       contract, the staged position and the staged release ID
+   * - ``a_same_flags``
+     - open and in-transmitter flags of every entry
+   * - ``a_same_entry``
+     - remaining quantity, contract and side of every open entry, whose
+       contract is one of the build's
+   * - ``a_same_counters``
+     - order counter of every entry
+   * - ``a_same_pending``
+     - the release, order report and host release of the cycle before, with
+       their entries and whether the host release matched
+   * - ``a_same_response``
+     - the response on its way to the totals, against its record
+   * - ``a_same_write``, ``a_same_position_select``
+     - the register write decoded in the request's first cycle, against the
+       request held until its acknowledge
+   * - ``a_unused_contract``
+     - limit, open quantities and position of the contract slots above the
+       build's contracts are zero
+
 A register request stays unchanged until its acknowledge, as the
 microarchitecture description requires, and the next request may follow at
-once (see below). ``order_req_i.qty`` and ``resp_i.size`` are held below 256, which
-keeps the order tables of the unit and of the checker within the solver's
-reach. Every other input, reset after the first cycle included, is free, and
-so are the written register values, so limits, positions and the collar take
-any value. The responses, the verdict broadcast and scoreboard, ``sent_i``
-and ``session_halt_i`` are free. The register-file macros of the response
-queue are cut out and their read data left free, so a response leaving the
-queue can carry any contents.
+once (see below). ``order_req_i.qty`` and ``resp_i.size`` are held below
+256, which keeps the order tables of the unit and of the checker within the
+solver's reach. Every other input, reset after the first cycle included, is
+free, and so are the written register values, so limits, positions and the
+collar take any value. The responses, the verdict broadcast and scoreboard,
+``sent_i`` and ``session_halt_i`` are free. The memory of the response queue
+is cut out and its read data left free, so a response leaving the queue can
+carry any contents, and the bound on ``resp_i.size`` does not reach it.
 
-The token bucket (check 9) is not modelled, so no assertion covers it. The
-order table model feeds only ``a_limit_kept`` and ``a_entry_free``, and
-those two run as a task of their own (``limit``), with the other six in the
-task ``checks``.
+The token bucket (check 9) is not modelled, so no assertion covers it.
 
-Each register write takes two cycles in the proof, because the wrapper lets a
-request follow the acknowledge of the one before, which the unit accepts
-although the host interface leaves a gap. No order can pass before
-``MAX_SIZE``, ``LIMIT``, ``BUCKET_DEPTH`` and ``TOKENS`` have been written, so
-the first order is on ``order_o`` at step 10. The cover ``c_order_after_fill``
-is reached at step 12 by an order passed at step 9, a fill of it judged at
-step 10 and a second order checked at step 11, in the cycle in which the fill
-reaches the totals. The 13 steps of ``limit`` therefore hold up to three
-passed orders, fills, closes and releases of the first ones, and the cycle
-in which a fill and an order meet. They do not hold an order checked after a
-fill has reached the totals, which needs step 13. In ``limit``, ``state`` and
-``reach`` the responses leaving the queue (whose read data is free) are held to
-sizes below 256 and to entries 0 to 3, and so are ``release_i``, ``sent_i``
-and the entry of a host release, because at most four orders can pass within the
-bound and they take entries 0 to 3.
+Induction on a small build
+^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The 20 steps of ``checks`` hold ten cycles with passed orders (steps 10 to
-19).
+The task ``induct`` of ``risk_limit.sby`` proves every assertion of both
+tables above by k-induction (smtbmc with bitwuzla, ``mode prove``, depth 3)
+on ``SmallTableCfg``. That build has two contracts, an order table of two
+entries and a response queue of two entries and two frame groups, the
+smallest table and queue that the units accept. In it a full table, a fill,
+the close of the filled order and the reuse of its entry all fall within 14
+cycles of reset. The state comparisons are
+asserted in the same task, so the induction step takes them only as they hold
+in the steps before the one it checks, and no assumption names the state of
+the unit or of the checker. The assumptions are those on the inputs above and
+nothing else: ``release_i``, ``sent_i``, host releases and the responses
+leaving the queue may name any of the 64 entry numbers, and the sizes of the
+responses leaving the queue are free.
 
-The task ``state`` asserts at every step that the unit's open quantities,
-positions, limits, staged release ID, order table flags, entry counters,
-remaining quantities of open entries, pending releases and the response on its
-way to the totals equal those of the checker, and that a decoded register
-write still matches its held request (``a_same_*``), and that the contract slots above the build's
-contracts stay zero. They need the unit's internal state, which the checker
-module does not see at the ports, so they and the cover exist in the wrapper
-only and have no concurrent form. The proof script connects the wrapper's
-copies of that state after flattening, because a hierarchical name cannot
-cross the two reads.
+With the state equal, the order's checks in the unit at cycle *q* + 1 and the
+checker's at *q* + 2 read the same values, so the depth of 3 covers the
+longest delay in the checker (``MAX_SIZE`` and ``COLLAR`` of cycle *q*).
 
-The same assertions are the strengthening invariants of an induction proof of
-``a_limit_kept`` and ``a_entry_free`` (smtbmc with bitwuzla, ``mode prove``,
-depth 3, the full table of 64 entries, with no bound on the entries of
-responses and releases). The first attempt, with the invariants above, failed
-after 7 minutes on an induction counterexample in which the unit and the
-checker held different staged halves of a release ID, so the unit released an
-entry that the checker kept. The second attempt added the staged ID
-(``a_same_registers``), the entry counters (``a_same_counters``), the match of
-a pending host release and the decoded register write held for its
-acknowledge (``a_same_write``). It passed the base case and had not finished
-the first induction step when it was stopped after 40 minutes, so the
-induction is not run on the 64-entry table, where the limit is proved to 13
-steps only. The missing step is the induction over the open quantities and
-positions of both contracts and sides, with the release, fill, close and order
-of one cycle applied in the unit and in the checker. Within 13 steps the
-64-entry table never fills, and no entry is closed and reused.
+The task ``reach`` shows that the assumptions leave the traces of interest
+open. Its covers are reached on the same build within 14 steps.
 
-A third attempt used the table of two entries of the tasks below
-(``SmallTableCfg``, depth 3, smtbmc with bitwuzla), with every state
-assertion, ``a_limit_kept`` and ``a_entry_free`` together and the assumptions
-of those tasks. It passed its base case and failed the induction step after
-30 seconds. In its counterexample a pending host release names entry 63, past
-the table. The unit takes such an ID as a mismatch, while the checker reads
-its two-entry table past the end, which the solver leaves undefined, and finds
-a match, so ``a_same_pending`` fails. The assumption that host releases name
-entries of the table holds only the written value, not the staged ID of a
-free start state. An invariant that
-bounds the staged entry, or a checker that treats an entry past its table as
-a mismatch as the unit does, would be needed next. No further attempt was
-run, and the induction is not part of ``make formal``.
-
-Small order table
-^^^^^^^^^^^^^^^^^
-
-The four ``table_`` tasks build the unit with an order table of two entries, so that a short bound holds a full table,
-a filled and closed order and the reuse of its entry. The state assertions of
-``state`` are split over two tasks. ``table_state`` asserts every
-``a_same_*`` but ``a_same_totals``, and ``a_same_entry``, to 14 steps.
-``table_totals`` asserts ``a_same_totals`` and ``a_unused_contract`` to 13
-steps and takes the assertions of ``table_state`` as assumptions, which holds
-because ``table_state`` proves them to a greater depth. ``table_limit``
-asserts ``a_limit_kept`` and ``a_entry_free`` to 14 steps and takes every
-state assertion as an assumption. The assumed equality of the unit's state
-and the checker's turns the limit at each step into a check of one cycle.
-Without it, ``table_limit`` had not finished its last step (step 13) after 6
-minutes on it, 8.5 minutes in all, when it was stopped.
-
-The open quantities and positions (``a_same_totals``) are therefore proved for
-steps 0 to 12 only, and ``table_limit`` assumes them without a proof at step
-13. A single task with every state assertion to 14 steps had not finished
-step 13 after 31 minutes on it (37 minutes in all) and was stopped. The limit
-of the order checked at step 12, which leaves at step 13, depends on the state
-of step 12 and not on the totals of step 13, but the proof does not show that
-the assumption at step 13 removes no trace that breaks the limit.
-
-The assumptions are those of ``limit``, with ``release_i``,
-``sent_i`` and host releases held to the two entries of the table. The
-responses leaving the queue may name any of the 64 entry numbers, so a
-response to an entry past the table is judged as well. The response queue
-keeps the size of the build (256 responses and 32 frame groups), because no
-parameter of the risk gate reaches it, and its register-file macros are cut
-out as in the other tasks.
-
-.. list-table:: Covers of ``table_reach``
+.. list-table:: Covers of ``reach``
    :header-rows: 1
 
    * - Cover
@@ -452,25 +423,116 @@ out as in the other tasks.
        ``c_table_full``
      - 13
    * - ``c_order_after_fill``
-     - as in ``reach``
+     - an order passed after a fill reached the totals
      - 12
 
-In the trace of ``c_entry_reused`` two orders leave at steps 10 and 11 on
-entries 0 and 1, the order on entry 0 is filled (record at step 11), the
-third request is refused by the table alone (event at step 12), the close of
-the first order is judged at step 11, and a new order leaves on entry 0 at
-step 13. Every cover is reached within 14 steps (0 to 13), and no smaller
-bound holds ``c_entry_reused``, so the tasks run to a depth of 14, apart from
-``table_totals`` (above).
+Two earlier attempts on the table of 64 entries did not close. The first
+(depth 3) gave an induction counterexample on the staged release ID, and the
+second, with the invariants for the staged ID, the entry counters, the host
+release match and the early write decode, had not finished the first
+induction step after 40 minutes. A third, on the two-entry table, failed
+because the checker then read past its table for a host release of entry 63.
+An earlier run of ``induct``, whose checker took each release's quantity off
+the open total in turn instead of summing the removed quantities first as the
+unit does, had not finished the induction step after 6 minutes and was
+stopped. Whether that change alone made the difference was not tested.
 
-A table of four entries was tried first. Its covers need 16 steps (the full
-table at step 14 and the reuse at step 15), and ``table_limit``, then without
-the assumed state, had not finished step 13 after 31 minutes in all with
-bitwuzla.
-With yices, and with abc bmc3, the same task was slower than with bitwuzla on
-the steps that each reached. The two-entry table was chosen then, before the
-assumed state was added. The first four tasks stay, because they check the
-64-entry table of the shipped builds.
+Bounded tasks on the 64-entry table
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The tasks of ``risk_gate.sby`` check the order table of the shipped builds
+(``ReducedCfg``, 64 entries, response queue of 256 entries and 32 frame
+groups) by bounded runs. The order table model feeds only ``a_limit_kept``,
+``a_entry_free`` and ``a_record_in_table``, which run as a task of their own
+(``limit``), with the six checks on the request in the task ``checks`` and
+the state comparisons in ``state``.
+
+Each register write takes two cycles in the proof, because the wrapper lets a
+request follow the acknowledge of the one before, which the unit accepts
+although the host interface leaves a gap. No order can pass before
+``MAX_SIZE``, ``LIMIT``, ``BUCKET_DEPTH`` and ``TOKENS`` have been written, so
+the first order is on ``order_o`` at step 10. The cover ``c_order_after_fill``
+is reached at step 12 by an order passed at step 9, a fill of it judged at
+step 10 and a second order checked at step 11, in the cycle in which the fill
+reaches the totals. The 13 steps of ``limit`` therefore hold up to three
+passed orders, fills, closes and releases of the first ones, and the cycle
+in which a fill and an order meet. Within 13 steps the 64-entry table never
+fills, and no entry is closed and reused. In ``limit``, ``state`` and
+``reach`` the responses leaving the queue are held to sizes below 256 and to
+entries 0 to 3, and so are ``release_i``, ``sent_i`` and the entry of a host
+release, because at most four orders can pass within the bound and they take
+entries 0 to 3. The 20 steps of ``checks`` hold ten cycles with passed orders
+(steps 10 to 19).
+
+Deliberate test bugs
+^^^^^^^^^^^^^^^^^^^^
+
+``make formal-planted`` copies ``rtl/`` and ``dv/formal/`` into a folder of
+``$(BUILD)/formal/planted`` for each row of ``dv/formal/planted/planted.csv``,
+replaces one line of the copy, and runs the task ``induct`` on it as a bounded
+check of 14 steps from reset, so that a failure is a real trace. The target
+fails unless every copy fails with a counterexample. These are deliberate test
+bugs, applied only to the copies.
+
+.. list-table:: Deliberate test bugs of ``make formal-planted``
+   :header-rows: 1
+
+   * - Row
+     - Change in the copy of ``lpt_risk_gate.sv``
+     - Task
+     - Result
+   * - ``limit_off_by_one``
+     - the limit check refuses only an excess above 1
+     - ``risk_limit`` ``induct``
+     - ``a_limit_kept`` fails at step 8
+   * - ``overfill_ignored``
+     - the limit check ignores an overfill reaching the totals
+     - ``risk_limit`` ``induct``
+     - ``a_limit_kept`` fails at step 12
+   * - ``size_off_by_one``
+     - the size check refuses only above ``MAX_SIZE`` + 1
+     - ``risk_limit`` ``induct``
+     - ``a_size_kept`` fails at step 8
+   * - ``collar_off_by_one``
+     - the collar test on the high side passes a price half a tick beyond
+       ``COLLAR``
+     - ``risk_limit`` ``induct``
+     - ``a_collar_kept`` fails at step 10
+   * - ``release_other_side``
+     - a port release takes its quantity off the other side's open total
+     - ``risk_limit`` ``induct``
+     - ``a_same_totals`` fails at step 11
+   * - ``host_release_any_id``
+     - a host release acts whatever the counter of its client order ID
+     - ``risk_limit`` ``induct``
+     - ``a_same_pending`` fails at step 3
+   * - ``fill_wrong_sign``
+     - a fill moves the position the wrong way
+     - ``risk_limit`` ``induct``
+     - ``a_same_totals`` fails at step 12
+   * - ``limit_off_by_one_64_entries``
+     - as ``limit_off_by_one``
+     - ``risk_gate`` ``limit``
+     - ``a_limit_kept`` fails at step 8
+   * - ``size_off_by_one_64_entries``
+     - as ``size_off_by_one``
+     - ``risk_gate`` ``checks``
+     - ``a_size_kept`` fails at step 8
+   * - ``release_other_side_64_entries``
+     - as ``release_other_side``
+     - ``risk_gate`` ``state``
+     - ``a_same_totals`` fails at step 11
+
+The ``risk_limit`` rows ran in 13.3 minutes, one copy at a time, with
+``make formal-planted PLANTED_JOBS=1`` before the ``risk_gate`` rows were
+added, which were run alone with the script's ``--only`` option in 8.5
+minutes. The step of a result is the cycle after reset in which the
+assertion first fails. The
+target is not part of ``make ci``, because its runs would add about
+22 minutes to the formal step.
+
+A line that is not found exactly once in its file, an error, an undecided run
+and a time-out (``PLANTED_TIMEOUT``, 900 s a copy) each fail the target.
 
 Order transmitter
 -----------------
@@ -749,12 +811,13 @@ Verilator. The test plan's cover points are not collected by this target.
 Limitations
 -----------
 
-* The risk gate and order transmitter proofs are bounded, and their depths
-  are those of the results table. On the 64-entry table the risk gate bounds
-  reach only the first three orders. A full table, a closed order and the
-  reuse of its entry are reached on the table of two entries only, within
-  14 steps, where the open quantities and positions are proved to 13 steps
-  and assumed at the last one. No induction proof of the limit has closed.
+* The risk gate and order transmitter proofs are bounded, apart from the
+  risk gate induction, and their depths are those of the results table. On
+  the 64-entry table the risk gate bounds reach only the first three orders.
+* The risk gate induction holds for two contracts, an order table of two
+  entries and a response queue of two entries and two frame groups. A full
+  table, a closed order and the reuse of its entry are reached on that build
+  only.
 * The unbounded response queue proof has two entries, two frame groups and
   one bit of each stored field. Four entries with every bit free are checked
   for 10 steps only.
