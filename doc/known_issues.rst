@@ -38,29 +38,18 @@ Targets not met
        build, because the receive lanes, parsers, feed decoders, decision
        unit and risk gate do not shrink with the index and contract counts.
        The layout is therefore far past the 40,000-cell size.
-   * - risk limit induction
-     - There is no induction proof of the risk limit. On the 64-entry table
-       (k = 3) the first attempt gave an induction counterexample on the
-       staged release ID, and the second, with invariants for the staged ID,
-       entry counters, host release match and the early write decode, passed
-       its base case and had not finished the induction step after 40
-       minutes. A further attempt on the two-entry table (k = 3) gave a
-       counterexample on ``a_same_pending``, because the checker reads past
-       its two-entry table for a host release that names entry 63. The limit
-       is proved by bounded runs only (``make formal``): 13 steps with the
-       64-entry table, and 14 steps with a two-entry table.
-   * - bounded proof of the small order table
-     - The two-entry table proof reaches a full table, a fill, the close of
-       the filled order and the reuse of its entry within 14 steps, and the
-       limit and state comparison are asserted to 14 steps (steps 0 to 13).
-       The open quantity and position totals (``a_same_totals``) are proved
-       for steps 0 to 12 only, and the limit task assumes them without a
-       proof at step 13, the step of the entry's reuse. A run of every state
-       assertion to 14 steps had not finished step 13 after 37 minutes. A four-entry table needs 16
-       steps, and its limit task had not finished step 13 after 31 minutes.
-       The risk gate proofs keep the response queue at its build size (256
-       entries, 32 frame groups), because no parameter of the risk gate
-       reaches it.
+   * - risk limit at the shipped table size
+     - The risk limit, the maximum order size and the price collar are proved
+       by induction only on a build of two contracts, a two-entry order table
+       and a response queue of two entries and two frame groups
+       (``risk_limit.sby``). On the 64-entry table of the shipped builds they
+       are proved by bounded runs only, to 13 steps for the limit and the
+       state comparison and to 20 steps for the request checks, within which
+       the table never fills and no entry is reused. Two induction attempts
+       on the 64-entry table did not close: the first gave a counterexample
+       on the staged release ID, and the second had not finished its first
+       induction step after 40 minutes. Every risk gate proof holds order
+       quantities below 256, and none covers the token bucket.
 
 Verification not complete
 -------------------------
@@ -317,9 +306,3 @@ Weaknesses
    * - session reset at any sequence number
      - A RST or SYN halts the session whatever its sequence number, because
        the session keeps no receive window. A good verdict is still needed.
-   * - proof checker of the order table
-     - The checker ``lpt_risk_gate_props`` indexes past its order table for
-       host releases and for ``release_i`` and ``sent_i`` entries outside a
-       table of fewer than 64 entries. The bounded proofs keep those entries
-       inside the table by assumption, and the induction attempt on the
-       two-entry table failed on it.
