@@ -109,7 +109,8 @@ for a free slot. The ``risk_gate`` and ``risk_limit`` rows come instead from
 later runs of ``make formal-risk_gate`` and ``make formal-risk_limit`` with
 ``SBY="sby -j 1"``, one task at a time, on the same machine under a load of
 about 15 on its 8 cores. ``make formal-risk_gate`` took 25.9 minutes and
-``make formal-risk_limit`` 5.5 minutes.
+``make formal-risk_limit`` 5.5 and 6.5 minutes in two runs, whose task
+times are given as a range.
 
 .. list-table::
    :header-rows: 1
@@ -156,7 +157,7 @@ about 15 on its 8 cores. ``make formal-risk_gate`` took 25.9 minutes and
        response queue of two)
      - smtbmc bitwuzla
      - k-induction, depth 3
-     - 2.7 min
+     - 2.7 to 3.8 min
      - proved
    * - ``risk_limit`` ``reach``
      - ``c_order_filled``, ``c_order_closed``, ``c_table_full``,
@@ -523,13 +524,11 @@ bugs, applied only to the copies.
      - ``risk_gate`` ``state``
      - ``a_same_totals`` fails at step 11
 
-The ``risk_limit`` rows ran in 13.3 minutes, one copy at a time, with
-``make formal-planted PLANTED_JOBS=1`` before the ``risk_gate`` rows were
-added, which were run alone with the script's ``--only`` option in 8.5
-minutes. The step of a result is the cycle after reset in which the
-assertion first fails. The
-target is not part of ``make ci``, because its runs would add about
-22 minutes to the formal step.
+All ten copies failed as the table shows in one run of ``make
+formal-planted PLANTED_JOBS=1``, one copy at a time, which took 19.6 minutes.
+The step of a result is the cycle after reset in which the assertion first
+fails. The target is not part of ``make ci``, because it would add about 20
+minutes to the formal step.
 
 A line that is not found exactly once in its file, an error, an undecided run
 and a time-out (``PLANTED_TIMEOUT``, 900 s a copy) each fail the target.
