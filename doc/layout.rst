@@ -2,22 +2,101 @@ Layout
 ======
 
 The layout is of the reduced build of ``rtl/lpt_reduced.f`` (1 index of 64
-constituents, 2 contracts). The default build is about 580,000 cells, and the
-reduced build is still 512,175 cells with 84 macros, because the receive
-lanes, parsers, feed decoders, decision unit and risk gate do not shrink with
-the index and contract counts. Synthesis, layout and the netlist checks run
-outside CI.
+constituents, 2 contracts), taken unit by unit. The reduced build is still
+about 512,000 cells with 84 macros, far past the 40,000-cell size of one
+layout, because the receive lanes, parsers, feed decoders, decision unit and
+risk gate do not shrink with the index and contract counts.
+
+Each unit that ``lpt_top`` instances is laid out as a block of its own, at the
+parameters and types it has in the reduced build. A unit that is instanced
+with the same parameters on several ports is laid out once. A unit whose
+``Port`` or ``Lane`` parameter differs between its instances is laid out once
+for each value, and units of under about 5,000 cells share a block. The top of
+each block is a thin wrapper in ``syn/pnr/blocks`` that instances the unit as
+``lpt_top`` does. An output that ``lpt_top`` leaves open and an input that it
+ties off are left open and tied off in the wrapper too, and every other unit
+port is a block port. Synthesis, layout and the equivalence check of a block
+share that top.
+
+``lpt_top``'s own wiring and its few gates are not laid out. These are the
+reset synchronizer, the AND of the three ``init_done`` outputs, the link
+state of each decoder and the OR of the two cash ports' inhibit masks, about
+80 cells.
+
+Blocks
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Units and parameters
+     - Cells after synthesis
+   * - ``index_est``
+     - ``lpt_index_est``
+     - 107,057
+   * - ``feed_decoder_2``
+     - ``lpt_feed_decoder``, ``Port`` 2 (futures and responses)
+     - 47,049
+   * - ``kalman``
+     - ``lpt_kalman`` (basis filter)
+     - 43,426
+   * - ``risk_gate``
+     - ``lpt_risk_gate``
+     - 41,483
+   * - ``feed_decoder_0``, ``feed_decoder_1``
+     - ``lpt_feed_decoder``, ``Port`` 0 and 1 (cash ports)
+     - 36,115 and 36,069
+   * - ``order_tx``
+     - ``lpt_order_tx``
+     - 35,957
+   * - ``event_log``
+     - ``lpt_event_log``
+     - 33,926
+   * - ``decision``
+     - ``lpt_decision``
+     - 31,605
+   * - ``hdr_parser_2``
+     - ``lpt_hdr_parser``, ``Port`` 2 (with the session's segment decode)
+     - 27,758
+   * - ``hdr_parser_0``, ``hdr_parser_1``
+     - ``lpt_hdr_parser``, ``Port`` 0 and 1
+     - 24,874 each
+   * - ``inst_lookup``
+     - ``lpt_inst_lookup``, ``Lane`` 0 and 1
+     - 9,329
+   * - ``rx_0``, ``rx_1``, ``rx_2``
+     - ``lpt_rx_pcs`` and ``lpt_rx_mac`` of one port, ``Port`` 0, 1 and 2
+     - 7,496 each
+   * - ``control``
+     - ``lpt_csr``, ``lpt_time`` (its register target joined inside the
+       block) and one ``lpt_tx_idle``
+     - 6,548
+   * - ``fut_book``
+     - ``lpt_fut_book``
+     - 6,284
+   * - ``tcp_session``
+     - ``lpt_tcp_session``
+     - 3,731
+
+``syn/pnr/blocks.mk`` lists the blocks with their tops, wrappers and netlists.
+``make pnr`` synthesizes every block and then lays them out two at a time on
+two cores each (``PNR_JOBS`` and ``PNR_CORES``), largest first. ``make pnr
+PNR_BLOCKS=tcp_session`` runs one block alone, and ``make pnr-synth-NAME``,
+``make pnr-layout-NAME`` and ``make pnr-check`` run the steps.
 
 Flow
 ----
 
-Synthesis maps the reduced build to the ASAP7 RVT cells at the slow corner,
-standard-cell libraries first and macros last. The stock OpenROAD flow
-scripts take its netlist as ``SYNTH_NETLIST_FILES`` and run floorplan, macro
-placement, placement, clock tree, global and detailed routing, fill and the
-GDS merge. The settings are OpenROAD's own variables in ``syn/pnr/config.mk``
-and the constraints are in ``syn/pnr/lpt_reduced.sdc``. The tool behind each
-step is given in ``tools/README.rst``.
+Synthesis maps each block to the ASAP7 RVT cells at the slow corner, the
+standard-cell libraries first and the macros last, and keeps the stages that
+guide the equivalence check. The stock OpenROAD flow scripts take its netlist
+as ``SYNTH_NETLIST_FILES`` and run floorplan, macro placement, placement,
+clock tree, global and detailed routing, extraction, fill and the GDS merge.
+Every block is laid out from one set of settings in ``syn/pnr/config.mk``
+(``PNR_BLOCK`` names the block) and one SDC, ``syn/pnr/lpt_block.sdc``, in
+OpenROAD's own variables and commands. The tool behind each step is given in
+``tools/README.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -31,101 +110,367 @@ step is given in ``tools/README.rst``.
        timed and repaired
    * - clock
      - ``clk``, 2.560 ns
-   * - input delay
-     - 500 ps maximum and 50 ps minimum on every input but ``clk``
-   * - output delay
-     - 500 ps maximum and 50 ps minimum on every output
+   * - floorplan
+     - 40% core utilization (25% for ``event_log``, whose register-file
+       bands leave no rows, and 30% for ``control``, whose 2,336 ports need
+       the longer core edge), square core, placement density 0.55
    * - macros
      - the fakeram and fakeregfile macros of the platform behind
-       ``lpt_ram_1rw`` and ``lpt_ram_1r1w``, with a 10 um halo
-   * - floorplan
-     - 40% core utilization, square core, placement density 0.55
+       ``lpt_ram_1rw`` and ``lpt_ram_1r1w``, with a 10 um placement halo and
+       rows cut back 10 um left and right of each macro
    * - repair margins
      - 20 ps for setup and for hold
+   * - final report
+     - timed with the parasitics that extraction writes after detailed
+       routing
 
 Each liberty list of a corner gives the standard cells first and then the
 macros, because the first file read sets the time unit (picoseconds for the
 cells, nanoseconds for the macros).
 
-Timing exceptions
------------------
+Register files
+--------------
 
-``rst_ni`` is a false path. It is asynchronous and reaches only the clears of
-the two-stage reset synchronizer, whose output is timed as a data path into
-every clear and preset (recovery and removal). Nothing else is excepted.
+Every signal pin of a ``fakeregfile`` macro lies on M4 along its west side
+(212 pins along 33.6 um on ``fakeregfile_128x64``, six of which hold the risk
+gate's response queue, and 154 along 16.8 um on ``fakeregfile_32x46``, of
+which the event log has 22). ``syn/pnr/place_regfiles.tcl`` places these
+macros before the macro placer runs. It sets them in two bands 10 um inside
+the south and north core edges, mirrored so that the pins face east, and
+spreads the columns so that at least 10 um lie in front of each pin side.
+Macros are stacked two or more high only where a band is too short for that.
+With the rows cut back 10 um from each macro, no cell stands in that channel.
+Other macros are left to the macro placer.
 
-The floorplan stage skips its timing repair (``REMOVE_ABC_BUFFERS``), because
-the synchronized reset drives about 116,000 clears unbuffered until placement
-builds its tree. Its recovery paths then miss by hundreds of nanoseconds, and
-the repair would run without end. Placement, the clock tree stage and global
-routing repair timing as usual.
+The platform's register-file abstracts leave a slot of 0.1 um between the
+signal pins and the M4 obstruction, and the macro's M4 power pins reach into
+it. Placed off the edge as above, the risk gate still kept about 700
+violations after ten routing iterations, and a run of three iterations left
+3,132 of its 3,229 violations within 1 um of the pin sides, mostly M4
+spacing and end-of-line rules. The layout
+therefore reads copies of these abstracts, written by
+``syn/pnr/regfile_lef.py`` into the build folder, in which the M4
+obstruction covers the whole macro as it does in the platform's fakeram
+abstracts. This only takes room from the router and changes no pin. With it
+the risk gate and the event log route with no violation.
 
-Results
--------
+Port budgets
+------------
 
-The layout does not close. Detailed routing leaves DRC violations beside the
-``fakeregfile_128x64`` macros that the macro placer puts against the top edge
-of the die, and the final report stops at parasitic extraction on the shorts
-among them. Timing closes at both corners. Two layouts were run, with the
-macro halo as the only change.
+A signal between two units leaves a register of one block and reaches a
+register of another, so its path must fit one period across both layouts.
+The SDC gives each such signal the time after the clock edge by which it is
+valid at the block boundary. The driving block must meet that time at its
+output (output delay of the period less that time), and the receiving block
+takes it as its input delay, so the two layouts together never take more
+than 2,560 ps. The minimum delays give every port 50 ps, the fast-corner
+clock-to-output time of a register, as the least arrival at both ends.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
-     - First layout (2 um halo)
-     - Second layout (10 um halo)
-   * - die area
-     - 368,983 um2 (607.4 um square)
-     - 368,983 um2 (607.4 um square)
-   * - utilization
-     - 41.8%
-     - 41.9%
-   * - standard cells (with taps and hold buffers)
-     - 603,798
-     - 623,909
-   * - macros
-     - 84
-     - 84
-   * - setup slack, ``WC``
-     - 183.9 ps (worst of both corners)
-     - 207.4 ps
-   * - hold slack, ``WC``
-     - 20.0 ps (worst of both corners)
-     - 47.6 ps
-   * - setup slack, ``BC``
-     - not measured apart
-     - 1,281.6 ps
-   * - hold slack, ``BC``
-     - not measured apart
-     - 20.1 ps
-   * - router DRC violations
-     - 717
-     - 592
-   * - unrouted nets
-     - not measured
-     - 0 of 597,748
+   * - Signals
+     - Valid at the boundary
+     - Driving block
+     - Receiving block
+   * - every unit output not listed below (registered), and the reset
+     - 640 ps
+     - 640 ps
+     - 1,920 ps
+   * - register responses (``reg_rsp``)
+     - 1,800 ps
+     - 1,160 ps from ``reg_req`` to ``reg_rsp``
+     - 760 ps
+   * - order transmitter room flag (``order_room``)
+     - 1,280 ps
+     - 640 ps from ``order_i`` to ``order_room_o``
+     - 1,280 ps
 
-Both rows come from ``make pnr``, whose check fails on both layouts because
-the final report is missing its figures. The area, cell and utilization
-figures are those of global routing. The slacks of the first layout are the
-flow's global routing figures, which give the worst of both corners only. The
-slacks and unrouted nets of the second layout were read from its final
-database by ``syn/pnr/report_layout.tcl`` with parasitics estimated from
-placement, because the extraction had stopped.
+The default is set by timing the synthesized blocks from their ports: every
+output but the two listed comes from a register with at most about 320 ps of
+logic or fanout behind it (``reg_req`` of the control block), and up to
+about 1,400 ps of logic lies between an input port and the first register
+(feed decoder beat, header parser beat, event log records). A register target
+answers in the cycle of its request, so its response is logic of the request
+(about 900 ps in the feed decoder), and the control block merges the 23
+responses in about 470 ps before its register. The order transmitter's room
+flag depends on the order it takes in the same cycle, and the risk gate
+checks it before its order register.
 
-The violations of the second layout lie within 60 um of three
-``fakeregfile_128x64`` macros at the top edge of the die, mostly on M4
-(metal spacing, end-of-line keep-out and shorts). Each of these macros has
-212 pins on M4 along one 33.6 um side. A larger halo moved the violations but
-did not clear them, so the next step is to keep these macros off the die
-edge or to place them by hand.
+The reset of a block comes from the reset synchronizer of ``lpt_top`` and is
+timed as a registered input into every clear (recovery and removal).
 
-When the layout closes, ``make pnr`` prints the same figures from the final
-report and fails on a negative slack at either corner, a DRC violation of the
-router, an unrouted net, or a missing report or figure. The slack of each
-corner and the count of unrouted nets are written by
-``syn/pnr/report_layout.tcl`` after the final report of the flow.
+Timing exceptions
+-----------------
+
+There is no timing exception in the SDC. The floorplan stage skips its timing
+repair (``REMOVE_ABC_BUFFERS``), because the reset drives every clear of a
+block unbuffered until placement builds its tree, and its recovery paths miss
+by far until then. Placement, the clock tree stage and global routing repair
+timing as usual.
+
+Results
+-------
+
+Every block routes with no DRC violation and no unrouted net, and meets setup and hold at both corners (``make pnr``). The equivalence column is the result of ``make pnr-eq`` on these netlists.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Area (um2)
+     - Utilization
+     - Cells
+     - Macros
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Unrouted nets
+     - Equivalence
+   * - ``index_est``
+     - 110,635
+     - 41.1%
+     - 126,850
+     - 8
+     - 138.1
+     - 34.8
+     - 478.8
+     - 16.3
+     - 0
+     - 0 of 127,363
+     - not run
+   * - ``feed_decoder_2``
+     - 19,932
+     - 43.5%
+     - 56,153
+     - 0
+     - 275.7
+     - 30.7
+     - 485.0
+     - 22.4
+     - 0
+     - 0 of 55,140
+     - not run
+   * - ``kalman``
+     - 18,658
+     - 43.0%
+     - 51,022
+     - 0
+     - 204.1
+     - 51.3
+     - 532.0
+     - 20.7
+     - 0
+     - 0 of 53,028
+     - not run
+   * - ``risk_gate``
+     - 22,618
+     - 44.6%
+     - 55,324
+     - 6
+     - 169.1
+     - 36.4
+     - 482.3
+     - 22.5
+     - 0
+     - 0 of 53,916
+     - not run
+   * - ``feed_decoder_0``
+     - 15,796
+     - 43.3%
+     - 42,813
+     - 0
+     - 272.5
+     - 28.0
+     - 532.1
+     - 25.7
+     - 0
+     - 0 of 41,487
+     - not run
+   * - ``feed_decoder_1``
+     - 15,808
+     - 43.3%
+     - 42,457
+     - 0
+     - 303.1
+     - 27.4
+     - 533.8
+     - 27.4
+     - 0
+     - 0 of 41,133
+     - not run
+   * - ``order_tx``
+     - 14,600
+     - 44.4%
+     - 43,981
+     - 0
+     - 325.8
+     - 34.5
+     - 501.8
+     - 18.0
+     - 0
+     - 0 of 43,572
+     - not run
+   * - ``event_log``
+     - 30,762
+     - 27.3%
+     - 43,764
+     - 22
+     - 420.1
+     - 19.7
+     - 535.5
+     - 10.6
+     - 0
+     - 0 of 44,063
+     - not run
+   * - ``decision``
+     - 14,068
+     - 44.0%
+     - 38,750
+     - 0
+     - 219.3
+     - 29.1
+     - 539.0
+     - 17.2
+     - 0
+     - 0 of 41,478
+     - not run
+   * - ``hdr_parser_2``
+     - 11,539
+     - 43.8%
+     - 32,879
+     - 0
+     - 232.3
+     - 31.8
+     - 538.2
+     - 22.9
+     - 0
+     - 0 of 31,917
+     - not run
+   * - ``hdr_parser_0``
+     - 10,482
+     - 43.4%
+     - 28,948
+     - 0
+     - 166.8
+     - 29.4
+     - 527.6
+     - 28.8
+     - 0
+     - 0 of 27,955
+     - not run
+   * - ``hdr_parser_1``
+     - 10,482
+     - 43.4%
+     - 28,948
+     - 0
+     - 166.8
+     - 29.4
+     - 527.6
+     - 28.8
+     - 0
+     - 0 of 27,955
+     - not run
+   * - ``inst_lookup``
+     - 90,036
+     - 40.9%
+     - 19,355
+     - 48
+     - 409.9
+     - 42.0
+     - 531.8
+     - 10.3
+     - 0
+     - 0 of 18,742
+     - not run
+   * - ``rx_0``
+     - 3,162
+     - 45.0%
+     - 9,424
+     - 0
+     - 409.1
+     - 33.0
+     - 529.6
+     - 20.9
+     - 0
+     - 0 of 9,079
+     - not run
+   * - ``rx_1``
+     - 3,162
+     - 45.0%
+     - 9,397
+     - 0
+     - 405.1
+     - 32.6
+     - 528.7
+     - 21.3
+     - 0
+     - 0 of 9,052
+     - not run
+   * - ``rx_2``
+     - 3,162
+     - 45.0%
+     - 9,381
+     - 0
+     - 386.8
+     - 32.9
+     - 525.4
+     - 21.5
+     - 0
+     - 0 of 9,036
+     - not run
+   * - ``control``
+     - 3,689
+     - 35.6%
+     - 9,048
+     - 0
+     - 245.3
+     - 53.2
+     - 468.2
+     - 21.0
+     - 0
+     - 0 of 9,454
+     - not run
+   * - ``fut_book``
+     - 2,943
+     - 44.8%
+     - 8,285
+     - 0
+     - 432.9
+     - 22.9
+     - 539.5
+     - 19.8
+     - 0
+     - 0 of 7,972
+     - not run
+   * - ``tcp_session``
+     - 1,714
+     - 48.8%
+     - 5,360
+     - 0
+     - 273.5
+     - 45.2
+     - 510.7
+     - 19.7
+     - 0
+     - 0 of 5,290
+     - not run
+
+Cells are the standard cells of the routed block with taps, ties and repair buffers, without fillers, and the area is that of the die. Slacks are in picoseconds, from the final report timed with extracted parasitics. A complete ``make pnr`` was not timed in one run. In the run that gave these figures, synthesis of the 19 blocks took about 6 minutes, and the layouts took from 2 to 18 minutes each on two cores (107 minutes added up), two at a time.
+
+Checks
+------
+
+``make pnr-check`` (the last step of ``make pnr``) reads every block's
+reports with ``syn/pnr/check_layout.py`` and prints one table. It fails on a
+missing report, section or figure, a GDS that is missing or empty, a final
+report that was not timed from extracted parasitics, a negative setup or hold
+slack at ``WC`` or ``BC``, a router DRC violation or an unrouted net. The
+slack of each corner, the count of unrouted nets and the source of the
+parasitics are written by ``syn/pnr/report_layout.tcl`` after the final
+report of the flow.
 
 Netlist checks
 --------------
@@ -136,11 +481,9 @@ Netlist checks
    * - Check
      - Make target
      - Result
-   * - routed netlist of the second layout equal to the RTL of the
-       reduced build
+   * - routed netlist of each block equal to its RTL
      - ``make pnr-eq``
-     - failed, no answer: the 50-minute budget ran out on 4 threads at a
-       peak of 10.9 GB, with no difference found and nothing proved
+     - see the results table above
    * - ``orders_directed`` on the synthesized netlist against the C model
      - ``make gls``
      - passed: 8 orders at a latency of 29 cycles and 11 report records
@@ -149,8 +492,9 @@ Netlist checks
      - ``make gls-xstart``
      - passed: 15 output ports known in each of 256 cycles after the reset
 
-The equivalence check compares 317 output bits and 7,232 macro pins of the
-flat netlist. It was not tried unit by unit.
+``make gls`` and ``make gls-xstart`` take the netlist of the whole reduced
+build that ``make pnr-synth-top`` writes, which the block layouts do not
+use.
 
 ``make gls`` runs the top-level testbench with ``TB_REDUCED`` and
 ``TB_NETLIST`` defined, the netlist, the cell models of the platform and the
