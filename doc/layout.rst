@@ -163,8 +163,16 @@ The SDC gives each such signal the time after the clock edge by which it is
 valid at the block boundary. The driving block must meet that time at its
 output (output delay of the period less that time), and the receiving block
 takes it as its input delay, so the two layouts together never take more
-than 2,560 ps. The minimum delays give every port 50 ps, the fast-corner
-clock-to-output time of a register, as the least arrival at both ends.
+than 2,560 ps. The minimum delays give every port 50 ps as the least
+arrival, which the driving block must keep and the receiving block may count
+on.
+
+Both times count from the clock at a register of the block
+(``-reference_pin`` of the first edge-triggered register), not from its
+clock port, because the chip's clock tree is to bring every register of
+every block the same latency. Timed from the port, a block's own tree latency
+(about 540 ps in the index estimator) would be taken from its outputs and
+wrongly given to its inputs.
 
 .. list-table::
    :header-rows: 1
@@ -186,16 +194,21 @@ clock-to-output time of a register, as the least arrival at both ends.
      - 640 ps from ``order_i`` to ``order_room_o``
      - 1,280 ps
 
-The default is set by timing the synthesized blocks from their ports: every
+The default was chosen by timing nine of the synthesized blocks from their
+ports (``control``, ``decision``, ``event_log``, ``feed_decoder_0`` and
+``_1``, ``fut_book``, ``hdr_parser_0`` and ``_1``, ``tcp_session``). Every
 output but the two listed comes from a register with at most about 320 ps of
-logic or fanout behind it (``reg_req`` of the control block), and up to
-about 1,400 ps of logic lies between an input port and the first register
-(feed decoder beat, header parser beat, event log records). A register target
-answers in the cycle of its request, so its response is logic of the request
-(about 900 ps in the feed decoder), and the control block merges the 23
-responses in about 470 ps before its register. The order transmitter's room
-flag depends on the order it takes in the same cycle, and the risk gate
-checks it before its order register.
+logic or fanout behind it (``reg_req`` of the control block), and up to about
+1,400 ps of logic lies between an input port and the first register (feed
+decoder beat, header parser beat, event log records). A register target
+answers in the cycle of its request, so its response is logic of the request,
+and the control block merges the 23 responses in about 470 ps of logic before
+its register. With the response at 1,600 ps, the feed decoders' synthesis met
+the request-to-response path by only 4 to 8 ps, so it is given 1,800 ps. The
+order transmitter's room flag depends on the order it takes in the same cycle,
+and the risk gate checks it before its order register. Because every block
+meets these times in its own layout, the budgets of the two ends of a
+crossing always add up to one period.
 
 The reset of a block comes from the reset synchronizer of ``lpt_top`` and is
 timed as a registered input into every clear (recovery and removal).

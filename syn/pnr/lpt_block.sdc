@@ -16,18 +16,19 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # (up to about 540 ps in the index estimator) would be taken from its outputs
 # and wrongly given to its inputs.
 #
-# Every unit output but those listed below comes straight from a register,
-# with at most about 320 ps of logic or fanout behind it (the control block's
-# register requests), so the default arrival is 640 ps. This leaves 1,920 ps
-# behind each input, where up to about 1,400 ps of logic (feed decoder and
-# header parser beats, event log records) lies before the first register.
-# The reset comes from the two-stage synchronizer of lpt_top, so it is timed
-# like any other registered input (recovery and removal).
+# Every unit output but those listed below comes from a register. Timed from
+# their ports after synthesis, nine blocks showed at most about 320 ps of
+# logic or fanout behind it (the control block's register requests), so the
+# default arrival is 640 ps. This leaves 1,920 ps behind each input, where up
+# to about 1,400 ps of logic (feed decoder and header parser beats, event log
+# records) was found before the first register. The reset comes from the
+# two-stage synchronizer of lpt_top, so it is timed like any other registered
+# input (recovery and removal).
 set default_arrival 640
 set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 
-# minimum arrival of every port: the clock-to-output time of a register at the
-# fast corner, which both blocks of a crossing take as the least delay
+# least arrival of every port, which the driving block must keep and the
+# receiving block may count on
 set min_arrival 50
 
 proc input_arrival {ports arrival} {
@@ -53,9 +54,9 @@ output_arrival [all_outputs] $default_arrival
 # logic of the request inside the unit, and the control block then merges the
 # responses of 23 targets before its register. The request leaves a register
 # of the control block (default arrival). The response is given 1,800 ps,
-# which leaves a unit 1,160 ps from request to response (the feed decoder's
-# read multiplexer takes about 900 ps) and the control block 760 ps from
-# response to register (about 470 ps of logic).
+# which leaves a unit 1,160 ps from request to response and the control block
+# 760 ps from response to register (about 470 ps of logic). At 1,600 ps the
+# feed decoders' synthesis met the request-to-response path by only 4 to 8 ps.
 output_arrival [get_ports -quiet *reg_rsp_o*] 1800
 input_arrival [get_ports -quiet reg_rsp_i*] 1800
 
