@@ -14,30 +14,33 @@ Targets not met
 
    * - Item
      - State
-   * - layout
-     - ``make pnr`` fails after two layouts of the reduced build. Detailed
-       routing leaves 592 DRC violations (717 in the first layout) within
-       about 60 um of the ``fakeregfile_128x64`` macros at the top edge of the
-       die, mostly on M4, where each macro has 212 pins along one 33.6 um
-       side. The final report stops at parasitic extraction on the shorts, so
-       no GDS is written and the check fails on the missing figures. Timing
-       closes at both corners with parasitics estimated from placement (slow
-       corner setup 207.4 ps and hold 47.6 ps, fast corner setup 1,281.6 ps
-       and hold 20.1 ps).
-   * - layout of the current design
-     - The layouts were run on the design before the filter engine was
-       rebuilt, before the CR-5 to CR-10 fixes and before the header parser
-       and the risk gate were split into more files. The current RTL has not
-       been laid out.
+   * - layout of the top level
+     - ``make pnr`` lays out the reduced build unit by unit, 19 blocks. The
+       top level's wiring between the blocks and its own gates (reset
+       synchronizer, ready AND, link state, inhibit OR) are not laid out. A
+       path between blocks is timed only through the port budgets of
+       ``syn/pnr/lpt_block.sdc``, which assume that the chip's clock tree
+       gives every register the latency of the block's reference register.
+       Skew against that register and the wire between two blocks are not
+       counted.
+   * - layout block sizes
+     - Four blocks are laid out whole past the 40,000-cell size of a
+       layout, each of them one unit: the index estimator (107,057 cells
+       after synthesis), the port 2 feed decoder (47,049), the basis filter
+       (43,426) and the risk gate (41,483).
+   * - register-file abstracts
+     - The layout reads copies of the platform's ``fakeregfile`` abstracts
+       whose M4 obstruction covers the whole macro, as in the fakeram
+       abstracts (``syn/pnr/regfile_lef.py``). With the platform's own
+       abstracts, whose obstruction leaves a 0.1 um slot behind the pins, the
+       risk gate kept about 700 router violations after ten iterations, with
+       the macros placed off the die edge and their pins facing a clear
+       channel. A real register file's abstract must be checked for the
+       same slot.
    * - routed netlist equivalence
      - ``make pnr-eq`` gives no answer within its 50-minute budget on the
        flat netlist of 512,175 cells (no difference found, nothing proved).
        A check unit by unit was not tried.
-   * - reduced build size
-     - The reduced build is 512,175 cells, about 12% below the default
-       build, because the receive lanes, parsers, feed decoders, decision
-       unit and risk gate do not shrink with the index and contract counts.
-       The layout is therefore far past the 40,000-cell size.
    * - risk limit at the shipped table size
      - The risk limit, the maximum order size and the price collar are proved
        by induction only on a build of two contracts, a two-entry order table
@@ -88,8 +91,13 @@ Verification not complete
        simulated.
    * - floorplan repair
      - The layout flow skips timing repair at floorplan
-       (``REMOVE_ABC_BUFFERS``), because the synchronized reset drives about
-       116,000 clears unbuffered until placement builds its tree.
+       (``REMOVE_ABC_BUFFERS``), because a block's reset drives every clear
+       of the block (up to about 23,600 in the index estimator) unbuffered
+       until placement builds its tree.
+   * - layout wall time
+     - A complete ``make pnr`` has not been timed in one run. The figures
+       come from one synthesis of every block and one layout of each, run
+       two at a time, whose layouts took 107 minutes added up.
    * - stopped response stream
      - ``review_cr8_stopped_responses`` and ``session_lost_unfollowed`` reach
        a stream stopped by a missing verdict only by forcing the port 2
