@@ -26,7 +26,7 @@ Targets not met
    * - layout block sizes
      - Four blocks are laid out whole past the 40,000-cell size of a
        layout, each of them one unit: the index estimator (107,057 cells
-       after synthesis), the port 2 feed decoder (47,049), the basis filter
+       after synthesis), the port 2 feed decoder (46,957), the basis filter
        (43,426) and the risk gate (41,483).
    * - register-file abstracts
      - The layout reads copies of the platform's ``fakeregfile`` abstracts

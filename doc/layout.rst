@@ -37,7 +37,7 @@ Blocks
      - 107,057
    * - ``feed_decoder_2``
      - ``lpt_feed_decoder``, ``Port`` 2 (futures and responses)
-     - 47,049
+     - 46,957
    * - ``kalman``
      - ``lpt_kalman`` (basis filter)
      - 43,426
@@ -52,29 +52,29 @@ Blocks
      - 35,957
    * - ``event_log``
      - ``lpt_event_log``
-     - 33,926
+     - 33,753
    * - ``decision``
      - ``lpt_decision``
      - 31,605
    * - ``hdr_parser_2``
      - ``lpt_hdr_parser``, ``Port`` 2 (with the session's segment decode)
-     - 27,758
+     - 27,082
    * - ``hdr_parser_0``, ``hdr_parser_1``
      - ``lpt_hdr_parser``, ``Port`` 0 and 1
-     - 24,874 each
+     - 24,559 each
    * - ``inst_lookup``
      - ``lpt_inst_lookup``, ``Lane`` 0 and 1
-     - 9,329
+     - 9,145
    * - ``rx_0``, ``rx_1``, ``rx_2``
      - ``lpt_rx_pcs`` and ``lpt_rx_mac`` of one port, ``Port`` 0, 1 and 2
-     - 7,496 each
+     - 7,465 each
    * - ``control``
      - ``lpt_csr``, ``lpt_time`` (its register target joined inside the
        block) and one ``lpt_tx_idle``
-     - 6,548
+     - 6,395
    * - ``fut_book``
      - ``lpt_fut_book``
-     - 6,284
+     - 6,282
    * - ``tcp_session``
      - ``lpt_tcp_session``
      - 3,731
