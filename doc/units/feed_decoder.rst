@@ -30,6 +30,11 @@ Ports
      - in
      - ``pbeat_t``
      - parser beat with payload bounds, channel, frame ID and time stamp
+   * - ``segment_i``
+     - in
+     - ``seg_hdr_t``
+     - session segment header from the parser of the decoder's own port,
+       used on port 2 only (``trimmed`` and ``skip``)
    * - ``vbus_i``
      - in
      - ``vbus_t``
@@ -336,15 +341,28 @@ Order responses
 ^^^^^^^^^^^^^^^
 
 On port 2 the decoder reads the order session's TCP payload beats (``kind``
-equal to ``PayTcp``), which the parser passes only for segments in order
-against its speculative receive pointer. Their payload forms one byte stream of
-response messages in the message format above, back to back and without a
-packet header. A segment's payload bounds are given as for a packet, and its
-``frame_id``, ``channel`` and ``stamp`` are taken from its ``pay_first`` beat.
-The segment's ending beat is its ``pay_last`` beat, or its ``eof`` beat if the
-frame ends first. After reset or a ``RESP_RESET`` write, the next TCP payload
-byte is byte 0 of a message. On ports 0 and 1 TCP payload beats are ignored
-and ``resp_o`` stays zero.
+equal to ``PayTcp``), which the parser passes only for segments that it
+admits against its speculative receive pointer. Their payload forms one byte
+stream of response messages in the message format above, back to back and
+without a packet header. A segment's payload bounds are given as for a
+packet, and its ``frame_id``, ``channel`` and ``stamp`` are taken from its
+``pay_first`` beat. The segment's ending beat is its ``pay_last`` beat, or its
+``eof`` beat if the frame ends first. After reset or a ``RESP_RESET`` write,
+the next TCP payload byte taken by the stream is byte 0 of a message. On
+ports 0 and 1 TCP payload beats and ``segment_i`` are ignored and ``resp_o``
+stays zero.
+
+A segment is trimmed when ``segment_i.valid`` and ``segment_i.trimmed`` are
+set in the cycle of its ``pay_first`` beat, which is always the cycle of the
+segment's header. The stream then drops payload bytes 0 to *K* - 1, with *K*
+equal to ``segment_i.skip``, and takes payload byte *K* as the next byte after
+the last byte of the segment before. A dropped byte is neither decoded nor
+checked. Every other rule of this section holds for a trimmed segment as it
+stands, with its bytes in the beats and lanes in which they arrive: response
+and finding cycles follow from the beats holding bytes *K* onward, and the
+ending beat, capture and verdict are those of the whole segment, also when
+the frame ends before byte *K*. A segment that is not trimmed is taken from
+payload byte 0.
 
 A message can be split across any number of segments, and the longest
 response is the longest message, 65,535 bytes. The decoder keeps the position

@@ -226,11 +226,16 @@ from the cycle after its ``ack`` cycle.
 Admission
 ~~~~~~~~~
 
-A session segment is *admitted* when, in its decision cycle, the session is
-not halted, RST and SYN are clear and the sequence number equals the
-speculative pointer on ``session_i``. Only an admitted segment carries
-payload. Its beats are marked as for UDP with P = U + 4 DO, ``kind`` PayTcp
-and ``channel`` 0. A segment with TL = 4 IHL + 4 DO has no payload beat.
+Let *S* be the speculative pointer on ``session_i`` in the decision cycle,
+*L* the payload length TL - 4 IHL - 4 DO and *K* = *S* - *seq* modulo 2^32. A
+session segment is *in order* when *seq* equals *S*, and *trimmed* when *K*
+is at least 1 and below *L* + *F*, with *F* 1 when FIN is set and 0 otherwise. It
+is *admitted* when, in its decision cycle, the session is not halted, RST and
+SYN are clear and the segment is in order or trimmed. An admitted segment
+carries payload when it has payload bytes at or above *S* (*L* above 0 in
+order, *L* above *K* trimmed). Its beats are marked as for UDP with
+P = U + 4 DO, ``kind`` PayTcp and ``channel`` 0, over the whole payload, also
+for a trimmed segment. A segment with TL = 4 IHL + 4 DO has no payload beat.
 
 Segment header
 ~~~~~~~~~~~~~~
@@ -238,8 +243,9 @@ Segment header
 ``segment_o`` is a register output, valid for one cycle in the cycle after
 the decision cycle (with the decision beat on ``pbeat_o``). It carries the
 frame ID and stamp, the sequence and acknowledgment numbers, the flags byte,
-the payload length TL - 4 IHL - 4 DO, and two bits of the decision cycle:
-``in_order`` (sequence equal to the speculative pointer) and ``halted``.
+the payload length TL - 4 IHL - 4 DO, and these values of the decision
+cycle: ``in_order``, ``trimmed``, ``skip`` (*K* for a trimmed segment, 0
+otherwise) and ``halted``.
 
 TCP checksum
 ~~~~~~~~~~~~

@@ -8,7 +8,10 @@ admits and a committed pointer (the receive pointer) that advances only with
 a good verdict. The committed pointer is the acknowledgment number of later
 orders. The unit classifies every session segment, reports it, and halts
 trading when the venue resets or closes the session, a segment shows a gap or
-the feed decoder loses an order response. There is one instance.
+the feed decoder loses an order response. A segment that starts below the
+pointer and ends above it is trimmed: its new bytes are admitted from the
+pointer, as a venue's retransmission cut at other boundaries needs. There is
+one instance.
 
 Ports
 ^^^^^
@@ -75,48 +78,69 @@ Classification
 The header parser decides on a session segment in its decision cycle *d* and
 puts the header on ``segment_i`` in cycle *d* + 1 (see the header parser). The
 session gives it exactly one kind, the first that applies, with *S* the
-speculative pointer in cycle *d* and *L* the payload length:
+speculative pointer in cycle *d*, *L* the payload length and *F* 1 when FIN
+is set and 0 otherwise. The segment's end *E* is *seq* + *L* + *F*, the
+sequence number that follows it.
 
 .. list-table::
    :header-rows: 1
 
    * - Kind
+     - Code
      - Condition
      - Effect
    * - ``SegDropped``
+     - 6
      - the session was halted in cycle *d*
      - none
    * - ``SegReset``
+     - 4
      - RST or SYN is set
      - halt at a good verdict
    * - ``SegFin``
-     - sequence equals *S* and FIN is set
+     - 5
+     - *seq* equals *S* and FIN is set
      - admitted, then halt at a good verdict
    * - ``SegInOrder``
-     - sequence equals *S*
+     - 0
+     - *seq* equals *S*
      - admitted
    * - ``SegOutOfOrder``
-     - sequence - *S* is positive
+     - 1
+     - *seq* - *S* is positive
      - halt at a good verdict
    * - ``SegDuplicate``
-     - sequence + *L* - *S* is zero or negative
+     - 2
+     - *E* - *S* is zero or negative
      - none
-   * - ``SegOverlap``
-     - otherwise (the segment starts below *S* and ends above it)
-     - none
+   * - ``SegTrimmed``
+     - 3
+     - otherwise (*seq* is below *S* and *E* above it)
+     - admitted from *S*, and with FIN set, halt at a good verdict
 
-An admitted segment's payload is passed to the feed decoder (``PayTcp``), and
-the speculative pointer advances by *L*, plus 1 for a FIN, at the edge that
-ends cycle *d* + 1. A segment of any other kind passes no payload and changes
-no pointer. Overlapping data is not trimmed: the venue must send it again in
-a segment that starts at the pointer. A segment with no payload (a pure
-acknowledgment) is classified in the same way and, in order, advances the
-pointer by nothing.
+Code 7 is ``SegCommitted``, used by verdict records only.
+
+An admitted segment (``SegInOrder``, ``SegFin`` or ``SegTrimmed``) sets the
+speculative pointer to *E* at the edge that ends cycle *d* + 1. A segment of
+any other kind changes no pointer and passes no payload. A segment with no
+payload (a pure acknowledgment) is classified in the same way and, in order,
+leaves the pointer where it is.
+
+The payload of an admitted segment is passed to the feed decoder
+(``PayTcp``). Of a trimmed segment, whose first *K* = *S* - *seq* payload bytes
+are below the pointer, the parser passes the whole payload with
+``segment_i.trimmed`` set and ``skip`` equal to *K*, and the feed decoder
+drops those *K* bytes, so the response stream takes exactly the bytes from
+*S* to *seq* + *L* - 1. A trimmed segment whose new part is only its FIN
+(*seq* + *L* equal to *S*) passes no payload. Apart from the dropped bytes, a
+trimmed segment is treated like an in-order one in every cycle: the parser's
+payload beats, the response decode, the verdict and the pointer updates.
 
 A SYN on the session is taken as a reset, because the venue has restarted its
-side. A RST counts whatever its sequence number. A FIN counts only in order,
-and a FIN segment out of order is classified by its sequence like any other.
-Urgent data and the other flags are ignored.
+side. A RST counts whatever its sequence number. A FIN counts only in order or
+at the end of a trimmed segment, and a FIN segment of another kind is
+classified by its sequence like any other. Urgent data and the other flags
+are ignored.
 
 Verdict
 ^^^^^^^
@@ -131,10 +155,10 @@ the edge that ends cycle *v*:
    * - Segment
      - Good verdict
      - Bad verdict
-   * - ``SegInOrder``
+   * - ``SegInOrder``, ``SegTrimmed`` without FIN
      - the committed pointer takes the speculative pointer
      - the speculative pointer takes the committed pointer
-   * - ``SegFin``
+   * - ``SegFin``, ``SegTrimmed`` with FIN
      - as ``SegInOrder``, and halt is set
      - as ``SegInOrder``
    * - ``SegReset``, ``SegOutOfOrder``
@@ -165,8 +189,8 @@ malformed (cause 5 or 6) or because the stream has stopped (cause 7). A lost
 fill or done leaves the position and open quantity wrong, so the session
 treats the pulse like a gap and halts trading.
 
-If in cycle *p* the session follows a ``SegInOrder`` or ``SegFin`` segment
-whose frame ID is ``lost_i.frame_id``, and no ``RCV_PTR`` write is taken in
+If in cycle *p* the session follows an admitted segment (``SegInOrder``,
+``SegFin`` or ``SegTrimmed``) whose frame ID is ``lost_i.frame_id``, and no ``RCV_PTR`` write is taken in
 *p*, the segment is marked lost. The halt is then set at the edge that ends
 its verdict cycle *v*, whether the verdict is good or bad, and the pointers
 follow the verdict as in the table above. The verdict can be in cycle *p*
@@ -175,7 +199,8 @@ itself. Any other pulse sets the halt at the edge that ends cycle *p*.
 A malformed stream is found no later than two cycles before its segment's
 verdict, and the decoder's flag makes that verdict bad. Its segment is
 therefore always marked, and at the edge that ends *v* the speculative
-pointer returns to the segment's first byte and the halt is set together.
+pointer returns to the committed pointer (the segment's first byte, or *S*
+for a trimmed segment) and the halt is set together.
 The session cannot tell this case from a corrupted segment whose bad bytes
 happen to look malformed, because both end in a bad verdict, so such a
 segment halts trading as well.
@@ -195,7 +220,8 @@ Records and events
 
 ``seg_rpt_o`` carries one record per session segment and one more per
 admitted segment. Each record has the segment's frame ID, start-of-frame
-stamp, sequence and acknowledgment numbers, flags byte and payload length.
+stamp, sequence and acknowledgment numbers, flags byte and payload length as
+received, also for a trimmed segment.
 
 .. list-table::
    :header-rows: 1
@@ -206,7 +232,8 @@ stamp, sequence and acknowledgment numbers, flags byte and payload length.
    * - classification
      - the kind above
      - *d* + 2
-   * - verdict of an admitted segment (``SegInOrder``, ``SegFin``)
+   * - verdict of an admitted segment (``SegInOrder``, ``SegFin``,
+       ``SegTrimmed``)
      - ``SegCommitted`` for a good verdict, ``SegDropped`` for a bad one
      - *v* + 1
 
@@ -223,8 +250,7 @@ and the sequence number in bits 31:0.
      - Cycle
    * - 0x50
      - ``EvSegment``
-     - a segment classified ``SegOutOfOrder``, ``SegDuplicate`` or
-       ``SegOverlap``
+     - a segment classified ``SegOutOfOrder`` or ``SegDuplicate``
      - *d* + 2
    * - 0x51
      - ``EvSessionHalt``
@@ -257,8 +283,8 @@ before the venue's SYN-ACK arrives. That segment is classified ``SegReset``
 and halts the session, and its record gives the venue's initial sequence
 number *I*. The host then writes *I* + 1 to ``RCV_PTR`` and clears the halt.
 
-After a halt for a lost response the committed pointer is at the first byte
-of the segment whose responses were lost. The lost responses are never
+After a halt for a lost response the committed pointer is at the first new
+byte of the segment whose responses were lost. The lost responses are never
 applied, so the host reconciles the positions and open orders with the venue
 before it clears the halt. A clear alone lets the venue's retransmission in
 again, which halts once more if the venue sends the same malformed bytes. To
@@ -286,7 +312,8 @@ Registers
    :header-rows: 1
 
 Each counter counts the records of one kind in the cycle they are on
-``seg_rpt_o``. Counters are 32 bits, saturate at 0xFFFF_FFFF and are cleared
+``seg_rpt_o``, so ``SEG_TRIMMED`` counts the trimmed segments and
+``SEG_IN_ORDER`` only the segments that start at the pointer. Counters are 32 bits, saturate at 0xFFFF_FFFF and are cleared
 by ``COUNTER_CLEAR``. A counter increments at the edge that ends its record
 cycle, and a clear at the same edge wins. Register access follows the rules of
 the receive PCS (acknowledge in the cycle after the request, writes at the end
