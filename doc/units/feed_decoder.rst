@@ -415,14 +415,24 @@ separately from the packet capture.
        the cycle in which the verdict is applied
 
 A bad verdict applied in cycle *v* drops the TCP beats at the input in cycles
-*v* - 2 to *v*, so none of their responses leaves, and the later beats of
-their segment are decoded from the committed state. A finding already made
-for a dropped beat is still reported. The decoder relies on the session's chain rule
-for this: a segment accepted while the verdict of an earlier segment is
-pending is made bad when that verdict is bad, so every response decoded
-before the restore is in a bad segment and is discarded by its consumer. After
-a bad segment the session's receive pointer returns to that segment's first
-byte, and the decoder's stream returns to the same point.
+*v* - 2 to *v*, so none of their responses leaves. It also drops every later
+beat of a segment whose ``pay_first`` beat is at the input in cycle *v* + 1
+or earlier and whose ending beat is at the input after cycle *v*. Such a
+segment was admitted behind the bad one, so its bytes do not follow the
+committed state, and decoding them from it would corrupt the stream. Nothing
+of a dropped beat is decoded, found or sent, the stream keeps the committed
+state to the segment's capture, and the capture and its verdict are applied
+as usual. A ``RESP_RESET`` acknowledged in cycle *a* ends the drop after
+cycle *a*. A segment whose ``pay_first`` beat is at the input in cycle
+*v* + 2 or later is decoded from the committed state. A finding already made
+for a dropped beat is still reported.
+
+The decoder relies on the session's chain rule for this: a segment accepted
+while the verdict of an earlier segment is pending is made bad when that
+verdict is bad, so every response decoded before the restore is in a bad
+segment and is discarded by its consumer. After a bad segment the session's
+receive pointer returns to that segment's first byte, and the decoder's
+stream returns to the same point.
 
 A partial message at the end of a good segment waits for the next segment
 that reaches the decoder, however late. A segment that is lost or out of order
@@ -673,8 +683,13 @@ packet.
      - 0
 
 When events coincide, the one highest in this list is sent and the others are
-dropped and counted in ``CNT_EVENT_DROPS``: gap, malformed, bad verdict of a
-held capture, bad verdict applied at *e* + 4.
+dropped and counted in ``CNT_EVENT_DROPS``: gap, malformed (of a packet or of
+the response stream), bad verdict of a held capture, bad verdict applied at
+*e* + 4. An ``EvMalformed`` of the response stream is thus sent in place of a
+bad verdict event of its cycle, and is dropped and counted when a gap event
+falls in its cycle. A packet and the response stream are never found
+malformed in the same cycle, because their payload beats never share a cycle
+and each finding is made at most one cycle after its beat.
 
 Counters
 ^^^^^^^^
