@@ -3,27 +3,29 @@ module lpt_feed_decoder
 #(
     parameter int unsigned Port = 0,
     parameter type pbeat_t = lpt_pkg::pbeat_t,
+    parameter type seg_hdr_t = lpt_pkg::seg_hdr_t,
     parameter type trig_t = lpt_pkg::trig_t,
     parameter type resp_t = lpt_pkg::resp_t,
     parameter type req_t = lpt_pkg::reg_req_t,
     parameter type rsp_t = lpt_pkg::reg_rsp_t
 ) (
-    input  logic         clk,
-    input  logic         rst_ni,
-    input  pbeat_t       pbeat_i,
-    input  vbus_t        vbus_i,
-    input  vsb_t         vsb_i,
-    input  logic         link_up_i,
-    output trig_t        trig_o,
-    output resp_t        resp_o,
-    output vflag_t       bad_o,
-    output logic   [7:0] inhibit_o,
-    output logic   [7:0] fault_pulse_o,
-    output event_t       event_o,
-    output vflag_t       lost_o,
-    output logic   [3:0] lost_cause_o,
-    input  req_t         reg_req_i,
-    output rsp_t         reg_rsp_o
+    input  logic           clk,
+    input  logic           rst_ni,
+    input  pbeat_t         pbeat_i,
+    input  seg_hdr_t       segment_i,
+    input  vbus_t          vbus_i,
+    input  vsb_t           vsb_i,
+    input  logic           link_up_i,
+    output trig_t          trig_o,
+    output resp_t          resp_o,
+    output vflag_t         bad_o,
+    output logic     [7:0] inhibit_o,
+    output logic     [7:0] fault_pulse_o,
+    output event_t         event_o,
+    output vflag_t         lost_o,
+    output logic     [3:0] lost_cause_o,
+    input  req_t           reg_req_i,
+    output rsp_t           reg_rsp_o
 );
 
   localparam int unsigned NumFields = 6;
@@ -454,12 +456,14 @@ module lpt_feed_decoder
   // order responses on the futures port only
   if (Port == FutPort) begin : gen_resp
     lpt_feed_resp #(
-        .pbeat_t(pbeat_t),
-        .resp_t (resp_t)
+        .pbeat_t  (pbeat_t),
+        .seg_hdr_t(seg_hdr_t),
+        .resp_t   (resp_t)
     ) u_resp (
         .clk                (clk),
         .rst_ni             (rst_ni),
         .pbeat_i            (pbeat_i),
+        .segment_i          (segment_i),
         .lane_hit_i         (lane_hit),
         .lane_tmpl_i        (lane_tmpl),
         .lane_extent_i      (lane_extent),
@@ -481,7 +485,8 @@ module lpt_feed_decoder
     );
   end else begin : gen_no_resp
     logic unused_resp;
-    assign unused_resp = resp_reset ^ (|resp_kind) ^ (|resp_enable) ^ (|resp_start) ^ (|lane_extent);
+    assign unused_resp = resp_reset ^ (|resp_kind) ^ (|resp_enable) ^ (|resp_start) ^ (|lane_extent)
+                       ^ (|segment_i);
     assign resp_index = '0;
     assign resp_state = '0;
     assign resp_o = '0;

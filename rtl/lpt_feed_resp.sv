@@ -2,6 +2,7 @@ module lpt_feed_resp
   import lpt_pkg::*;
 #(
     parameter type pbeat_t = lpt_pkg::pbeat_t,
+    parameter type seg_hdr_t = lpt_pkg::seg_hdr_t,
     parameter type resp_t = lpt_pkg::resp_t,
     localparam int unsigned IdxW = $clog2(NumTemplates),
     localparam int unsigned NumLanes = 8,
@@ -9,9 +10,10 @@ module lpt_feed_resp
     localparam int unsigned OffW = 16,
     localparam int unsigned LenW = 16
 ) (
-    input logic   clk,
-    input logic   rst_ni,
-    input pbeat_t pbeat_i,
+    input logic     clk,
+    input logic     rst_ni,
+    input pbeat_t   pbeat_i,
+    input seg_hdr_t segment_i,
 
     // type lookup of every lane of the input beat
     input logic [NumLanes-1:0]           lane_hit_i,
@@ -52,6 +54,7 @@ module lpt_feed_resp
   localparam int unsigned FieldOrderId = 4;
   localparam int unsigned FieldLeaves = 5;
   localparam int unsigned LaneW = 4;
+  localparam int unsigned TrimW = 14;
   localparam int unsigned CaptureDelay = 4;
   localparam logic [3:0] CauseShort = 4'd5;
   localparam logic [3:0] CauseExtent = 4'd6;
@@ -129,6 +132,18 @@ module lpt_feed_resp
   tod_t seg_stamp;
   logic [CaptureDelay-1:0] end_valid_q;
   logic [CaptureDelay-1:0][FrameIdW-1:0] end_frame_q;
+
+  // bytes of a trimmed segment below the pointer
+  logic trim_first;
+  logic [3:0] first_sum;
+  logic first_here;
+  logic [16:0] first_pos;
+  logic trim_wait_q;
+  logic [TrimW-1:0] trim_left_q;
+  logic [2:0] trim_lane_q;
+  logic take;
+  logic take_first;
+  logic [2:0] take_lane;
 
   // framing of this beat
   logic live;
@@ -226,8 +241,11 @@ module lpt_feed_resp
     return result;
   endfunction
 
-  // the lane past the beat never selects, the capture stage needs no template index
-  assign unused = pbeat_i.sof ^ type_lane[LaneW-1] ^ token.hit ^ (|token.tmpl);
+  // the lane past the beat never selects, the capture stage needs no template index, and
+  // of the segment header only the trim is used
+  assign unused = pbeat_i.sof ^ type_lane[LaneW-1] ^ token.hit ^ (|token.tmpl)
+                ^ (|{segment_i.in_order, segment_i.halted, segment_i.frame_id, segment_i.stamp,
+                     segment_i.seq, segment_i.ack, segment_i.flags, segment_i.length});
 
   // segment bounds
   assign tcp = pbeat_i.valid && pbeat_i.pay && pbeat_i.kind == PayTcp;
@@ -236,11 +254,28 @@ module lpt_feed_resp
   assign seg_frame = first ? pbeat_i.frame_id : seg_frame_q;
   assign seg_channel = first ? pbeat_i.channel : seg_channel_q;
   assign seg_stamp = first ? pbeat_i.stamp : seg_stamp_q;
-  assign live = tcp && !frame_q.stop && !stopped_q && !restore && !reset_i;
+  assign live = take && !frame_q.stop && !stopped_q && !restore && !reset_i;
+
+  // the stream of a trimmed segment starts with payload byte skip, in this beat or a later one
+  assign trim_first = first && segment_i.valid && segment_i.trimmed;
+  assign first_sum = {1'b0, segment_i.skip[2:0]} + {1'b0, pbeat_i.pay_start};
+  assign first_here = !trim_first || (segment_i.skip[15:3] == '0 && !first_sum[3]);
+  assign first_pos = {1'b0, segment_i.skip} + 17'(pbeat_i.pay_start);
+  assign take_first = first ? first_here : tcp && trim_wait_q && trim_left_q == '0;
+  assign take = first ? first_here : tcp && (!trim_wait_q || trim_left_q == '0);
+  always_comb begin
+    if (!first) begin
+      take_lane = trim_lane_q;
+    end else if (trim_first) begin
+      take_lane = first_sum[2:0];
+    end else begin
+      take_lane = pbeat_i.pay_start;
+    end
+  end
 
   // message boundaries, at most one message ends and one starts in a beat
   always_comb begin
-    lo = first ? LaneW'(pbeat_i.pay_start) : '0;
+    lo = take_first ? LaneW'(take_lane) : '0;
     hi = pbeat_i.pay_last ? LaneW'(pbeat_i.pay_end) : LaneW'(7);
     count = hi - lo + LaneW'(1);
 
@@ -433,6 +468,29 @@ module lpt_feed_resp
     end
   end
 
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trim_wait_q <= 1'b0;
+      trim_left_q <= '0;
+      trim_lane_q <= '0;
+    end else begin
+      if (first) begin
+        trim_wait_q <= !first_here;
+        trim_left_q <= first_pos[16:3] - 1'b1;
+        trim_lane_q <= first_pos[2:0];
+      end else if (tcp && trim_wait_q) begin
+        if (trim_left_q == '0) begin
+          trim_wait_q <= 1'b0;
+        end else begin
+          trim_left_q <= trim_left_q - 1'b1;
+        end
+      end
+      if (end_beat) begin
+        trim_wait_q <= 1'b0;
+      end
+    end
+  end
+
   // stream state, a restore or a host reset wins over the beats in flight
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -542,6 +600,15 @@ module lpt_feed_resp
   assert property (@(posedge clk) disable iff (!rst_ni)
     !(held_bad && capture && capture_resolved && !capture_bad))
   else $error("good segment captured behind a bad one");
+  a_trim_before_end :
+  assert property (@(posedge clk) disable iff (!rst_ni) tcp && pbeat_i.pay_last |-> take)
+  else $error("trimmed segment ends before its first byte past the pointer");
+  a_take_in_bounds :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    take_first && pbeat_i.pay_last |-> take_lane <= pbeat_i.pay_end)
+  else $error("first byte past the pointer beyond the payload");
+  c_trim_later_beat :
+  cover property (@(posedge clk) disable iff (!rst_ni) take_first && !first);
   c_split_response :
   cover property (@(posedge clk) disable iff (!rst_ni) capture && frame_q.index != '0);
   c_restore :

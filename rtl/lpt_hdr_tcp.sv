@@ -46,6 +46,7 @@ module lpt_hdr_tcp
   localparam int unsigned FirstLastBeat = 5;
   localparam logic [3:0] MinOffset = 4'd5;
   localparam logic [15:0] ProtoTcpWord = 16'd6;
+  localparam int unsigned FlagFin = 0;
   localparam int unsigned FlagSyn = 1;
   localparam int unsigned FlagRst = 2;
 
@@ -133,6 +134,11 @@ module lpt_hdr_tcp
 
   // session match and admission in the decision cycle
   logic in_order;
+  logic [15:0] seg_length;
+  logic [31:0] behind;
+  logic [16:0] seg_end;
+  logic trimmed;
+  logic trim_pay;
 
   assign tuple_ok_o = session_i.enable
                    && {word_q[WordSrcIpHigh], word_q[WordSrcIpLow]} == session_i.remote_ip
@@ -140,7 +146,15 @@ module lpt_hdr_tcp
                    && word_q[WordSrcPort] == session_i.remote_port
                    && word_q[WordDstPort] == session_i.local_port;
   assign in_order = seq == session_i.expected;
-  assign admit_o = in_order && !session_i.halted && !flags[FlagRst] && !flags[FlagSyn];
+  assign admit_o = (in_order || trim_pay) && !session_i.halted && !flags[FlagRst]
+                && !flags[FlagSyn];
+
+  // a segment that starts below the pointer and ends above it, the fin counting as its last
+  assign seg_length = total_length_i - headers_length;
+  assign behind = session_i.expected - seq;
+  assign seg_end = {1'b0, seg_length} + 17'(flags[FlagFin]);
+  assign trimmed = (behind[31:16] == '0) && (behind[15:0] != '0) && ({1'b0, behind[15:0]} < seg_end);
+  assign trim_pay = trimmed && (behind[15:0] < seg_length);
 
   // segment header to the session
   seg_hdr_t segment_q;
@@ -152,13 +166,15 @@ module lpt_hdr_tcp
       segment_q.valid <= segment_i;
       if (segment_i) begin
         segment_q.in_order <= in_order;
+        segment_q.trimmed <= trimmed;
+        segment_q.skip <= trimmed ? behind[15:0] : '0;
         segment_q.halted <= session_i.halted;
         segment_q.frame_id <= frame_id_i;
         segment_q.stamp <= stamp_i;
         segment_q.seq <= seq;
         segment_q.ack <= ack;
         segment_q.flags <= flags;
-        segment_q.length <= total_length_i - headers_length;
+        segment_q.length <= seg_length;
       end
     end
   end

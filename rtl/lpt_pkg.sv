@@ -229,7 +229,7 @@ package lpt_pkg;
     SegInOrder = 3'd0,
     SegOutOfOrder = 3'd1,
     SegDuplicate = 3'd2,
-    SegOverlap = 3'd3,
+    SegTrimmed = 3'd3,
     SegReset = 3'd4,
     SegFin = 3'd5,
     SegDropped = 3'd6,
@@ -262,6 +262,8 @@ package lpt_pkg;
   typedef struct packed {
     logic valid;
     logic in_order;
+    logic trimmed;
+    logic [15:0] skip;
     logic halted;
     logic [FrameIdW-1:0] frame_id;
     tod_t stamp;

@@ -64,14 +64,16 @@ module lpt_tcp_session
 
   // classification against the speculative pointer
   logic [PtrW-1:0] distance;
+  logic [PtrW-1:0] seg_end;
   logic [PtrW-1:0] end_distance;
   logic reset_flag;
   logic fin_flag;
   seg_kind_e kind;
   logic admitted;
 
+  assign seg_end = segment_i.seq + PtrW'(segment_i.length) + PtrW'(fin_flag);
   assign distance = segment_i.seq - spec_q;
-  assign end_distance = segment_i.seq + PtrW'(segment_i.length) - spec_q;
+  assign end_distance = seg_end - spec_q;
   assign reset_flag = segment_i.flags[FlagRst] || segment_i.flags[FlagSyn];
   assign fin_flag = segment_i.flags[FlagFin];
 
@@ -87,11 +89,11 @@ module lpt_tcp_session
     end else if (end_distance == '0 || end_distance[PtrW-1]) begin
       kind = SegDuplicate;
     end else begin
-      kind = SegOverlap;
+      kind = SegTrimmed;
     end
   end
 
-  assign admitted = segment_i.valid && (kind == SegInOrder || kind == SegFin);
+  assign admitted = segment_i.valid && (kind inside {SegInOrder, SegFin, SegTrimmed});
 
   // segment followed to its verdict
   logic pointer_write;
@@ -119,9 +121,10 @@ module lpt_tcp_session
 
   assign verdict = pending_q && vbus_i.done && (vbus_i.done_id == pend_id_q) && !pointer_write;
   assign verdict_good = vbus_i.good;
-  assign pend_admitted = (pend_kind_q == SegInOrder) || (pend_kind_q == SegFin);
+  assign pend_admitted = pend_kind_q inside {SegInOrder, SegFin, SegTrimmed};
   assign kind_halt = verdict && verdict_good
-                  && (pend_kind_q inside {SegFin, SegReset, SegOutOfOrder});
+                  && ((pend_kind_q inside {SegFin, SegReset, SegOutOfOrder})
+                      || (pend_kind_q == SegTrimmed && pend_flags_q[FlagFin]));
 
   // a loss in the followed segment halts at its verdict, any other loss at once
   assign lost_followed = lost_i.valid && pending_q && pend_admitted
@@ -167,7 +170,7 @@ module lpt_tcp_session
         pending_q <= 1'b0;
       end
       if (admitted) begin
-        spec_q <= spec_q + PtrW'(segment_i.length) + PtrW'(kind == SegFin);
+        spec_q <= seg_end;
       end
       if (verdict && pend_admitted) begin
         if (verdict_good) begin
@@ -285,7 +288,7 @@ module lpt_tcp_session
         rpt_q.flags <= pend_flags_q;
         rpt_q.length <= pend_length_q;
       end
-      if (segment_i.valid && kind inside {SegOutOfOrder, SegDuplicate, SegOverlap}) begin
+      if (segment_i.valid && kind inside {SegOutOfOrder, SegDuplicate}) begin
         event_q.valid  <= 1'b1;
         event_q.code   <= EvSegment;
         event_q.source <= 8'(EvSrcSession);
@@ -365,10 +368,11 @@ module lpt_tcp_session
     end
   end
 
-  // starts need no tracking, because a header always comes before its verdict
+  // starts need no tracking, because a header always comes before its verdict, and the
+  // decoder alone uses the skip
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{vbus_i.start, vbus_i.start_id};
+  assign unused_inputs = ^{vbus_i.start, vbus_i.start_id, segment_i.skip};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // assertions
@@ -384,6 +388,12 @@ module lpt_tcp_session
   assert property (@(posedge clk) disable iff (!rst_ni)
     !pending_q || !pend_admitted |-> spec_q == commit_q)
   else $error("speculative pointer ahead without an admitted segment");
+
+  a_trim_agrees :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    segment_i.valid && !segment_i.halted && !reset_flag |->
+      segment_i.trimmed == (kind == SegTrimmed))
+  else $error("parser and session disagree on a trimmed segment");
 
   a_halted_admits_nothing :
   assert property (@(posedge clk) disable iff (!rst_ni) segment_i.halted |-> !admitted)

@@ -209,16 +209,18 @@ module lpt_top
     );
 
     lpt_feed_decoder #(
-      .Port   (port),
-      .pbeat_t(pbeat_t),
-      .trig_t (trig_t),
-      .resp_t (resp_t),
-      .req_t  (reg_req_t),
-      .rsp_t  (reg_rsp_t)
+      .Port     (port),
+      .pbeat_t  (pbeat_t),
+      .seg_hdr_t(seg_hdr_t),
+      .trig_t   (trig_t),
+      .resp_t   (resp_t),
+      .req_t    (reg_req_t),
+      .rsp_t    (reg_rsp_t)
     ) u_feed_decoder (
       .clk          (clk),
       .rst_ni       (rst_n),
       .pbeat_i      (pbeat[port]),
+      .segment_i    (segment[port]),
       .vbus_i       (vbus[port]),
       .vsb_i        (vsb[port]),
       .link_up_i    (pcs_status[port].block_lock && !pcs_status[port].hi_ber),

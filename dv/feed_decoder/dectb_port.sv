@@ -41,6 +41,7 @@ module dectb_port
     .clk          (clk),
     .rst_ni       (rst_ni),
     .pbeat_i      (pbeat_i),
+    .segment_i    ('0),
     .vbus_i       (vbus_i),
     .vsb_i        (vsb_i),
     .link_up_i    (link_up_i),

@@ -295,7 +295,7 @@ import "DPI-C" function void lpt_model_drop_done(input int port, input int id);
 // counters of the session, the response queue, the decoder and the parser of port 2, by the model's counter id
 string session_counters[16][3] = '{
   '{"session", "SEG_IN_ORDER", "0"}, '{"session", "SEG_OUT_OF_ORDER", "0"}, '{"session", "SEG_DUPLICATE", "0"},
-  '{"session", "SEG_OVERLAP", "0"}, '{"session", "SEG_RESET", "0"}, '{"session", "SEG_FIN", "0"},
+  '{"session", "SEG_TRIMMED", "0"}, '{"session", "SEG_RESET", "0"}, '{"session", "SEG_FIN", "0"},
   '{"session", "SEG_DROPPED", "0"}, '{"session", "SEG_COMMITTED", "0"}, '{"risk", "RESP_APPLIED", "0"},
   '{"risk", "RESP_DROPPED", "0"}, '{"risk", "RESP_IGNORED", "0"}, '{"risk", "RESP_LOST", "0"},
   '{"decoder", "CNT_RESPONSES", "2"}, '{"risk", "RESP_LEVEL", "0"}, '{"parser", "DROP_TCP", "2"},
@@ -499,7 +499,7 @@ task automatic test_session_segments();
   expect_position(5, 10, 0, "segment after the clear");
   expect_recv(session_recv_end, "last segment");
   reg_expect("session", "SEG_DUPLICATE", 3);
-  reg_expect("session", "SEG_OVERLAP", 1);
+  reg_expect("session", "SEG_TRIMMED", 1);
   reg_expect("session", "SEG_OUT_OF_ORDER", 2);
   session_finish("segments");
 endtask
