@@ -145,6 +145,11 @@ module lpt_feed_resp
   logic take_first;
   logic [2:0] take_lane;
 
+  // segment admitted behind a bad one
+  logic drop_q;
+  logic drop_d;
+  logic dropping;
+
   // framing of this beat
   logic live;
   logic [NumLanes-1:0][7:0] lane;
@@ -254,7 +259,7 @@ module lpt_feed_resp
   assign seg_frame = first ? pbeat_i.frame_id : seg_frame_q;
   assign seg_channel = first ? pbeat_i.channel : seg_channel_q;
   assign seg_stamp = first ? pbeat_i.stamp : seg_stamp_q;
-  assign live = take && !frame_q.stop && !stopped_q && !restore && !reset_i;
+  assign live = take && !dropping && !frame_q.stop && !stopped_q && !restore && !reset_i;
 
   // the stream of a trimmed segment starts with payload byte skip, in this beat or a later one
   assign trim_first = first && segment_i.valid && segment_i.trimmed;
@@ -270,6 +275,18 @@ module lpt_feed_resp
       take_lane = first_sum[2:0];
     end else begin
       take_lane = pbeat_i.pay_start;
+    end
+  end
+
+  // a bad verdict drops the rest of a segment admitted before it was known
+  assign dropping = drop_q && (seg_open_q || first);
+  always_comb begin
+    if (reset_i) begin
+      drop_d = 1'b0;
+    end else if (restore) begin
+      drop_d = !end_beat;
+    end else begin
+      drop_d = dropping && !end_beat;
     end
   end
 
@@ -473,6 +490,7 @@ module lpt_feed_resp
       trim_wait_q <= 1'b0;
       trim_left_q <= '0;
       trim_lane_q <= '0;
+      drop_q <= 1'b0;
     end else begin
       if (first) begin
         trim_wait_q <= !first_here;
@@ -488,6 +506,7 @@ module lpt_feed_resp
       if (end_beat) begin
         trim_wait_q <= 1'b0;
       end
+      drop_q <= drop_d;
     end
   end
 
@@ -609,6 +628,8 @@ module lpt_feed_resp
   else $error("first byte past the pointer beyond the payload");
   c_trim_later_beat :
   cover property (@(posedge clk) disable iff (!rst_ni) take_first && !first);
+  c_drop_behind_bad :
+  cover property (@(posedge clk) disable iff (!rst_ni) dropping && tcp && !restore);
   c_split_response :
   cover property (@(posedge clk) disable iff (!rst_ni) capture && frame_q.index != '0);
   c_restore :
