@@ -45,7 +45,10 @@ Rows m52 to m59 were appended by ``draw.py --new-since 112e994 --add-control 4
 filter engine (``lpt_kalman_engine.sv``, ``lpt_kalman_mul.sv`` and
 ``lpt_kalman_recip.sv``), the estimator's fresh flags and the host release by
 client order ID. Its pool of 223 lines held no session, response or host frame
-line, because none of those had changed since 112e994. The generated seed table of the filter is left out of every draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
+line, because none of those had changed since 112e994. Rows m60 to m65 were appended by ``draw.py --new-since c8b9879
+--add-control 3 --add-data 3``, which read its lines from commit 10b0af8, the
+trimming of overlapping session segments and the drop of a response segment
+admitted behind a bad verdict. The generated seed table of the filter is left out of every draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
 line that now holds the old text, and a row whose text is gone would leave the
 table.
 
