@@ -145,10 +145,10 @@ module lpt_feed_resp
   logic take_first;
   logic [2:0] take_lane;
 
-  // segment admitted behind a bad one
-  logic drop_q;
-  logic drop_d;
-  logic dropping;
+  // segment open across a bad verdict
+  logic arm_q;
+  logic guard;
+  logic capture_stop;
 
   // framing of this beat
   logic live;
@@ -259,7 +259,7 @@ module lpt_feed_resp
   assign seg_frame = first ? pbeat_i.frame_id : seg_frame_q;
   assign seg_channel = first ? pbeat_i.channel : seg_channel_q;
   assign seg_stamp = first ? pbeat_i.stamp : seg_stamp_q;
-  assign live = take && !dropping && !frame_q.stop && !stopped_q && !restore && !reset_i;
+  assign live = take && !guard && !frame_q.stop && !stopped_q && !restore && !reset_i;
 
   // the stream of a trimmed segment starts with payload byte skip, in this beat or a later one
   assign trim_first = first && segment_i.valid && segment_i.trimmed;
@@ -278,17 +278,9 @@ module lpt_feed_resp
     end
   end
 
-  // a bad verdict drops the rest of a segment admitted before it was known
-  assign dropping = drop_q && (seg_open_q || first);
-  always_comb begin
-    if (reset_i) begin
-      drop_d = 1'b0;
-    end else if (restore) begin
-      drop_d = !end_beat;
-    end else begin
-      drop_d = dropping && !end_beat;
-    end
-  end
+  // The rest of a segment open across a bad verdict, or starting right after it, does not follow
+  // the committed state, so the stream stops rather than decode it from there.
+  assign guard = (restore && (seg_open_q || first) && !end_beat) || (arm_q && first);
 
   // message boundaries, at most one message ends and one starts in a beat
   always_comb begin
@@ -454,7 +446,8 @@ module lpt_feed_resp
       committed_d = live_state;
     end
     restore = held_bad || (capture && capture_resolved && capture_bad);
-    stop = capture && held_valid_q && !held_resolved && !stopped_q && !reset_i;
+    capture_stop = capture && held_valid_q && !held_resolved;
+    stop = (capture_stop || guard) && !stopped_q && !reset_i;
   end
 
   // segment state
@@ -490,7 +483,7 @@ module lpt_feed_resp
       trim_wait_q <= 1'b0;
       trim_left_q <= '0;
       trim_lane_q <= '0;
-      drop_q <= 1'b0;
+      arm_q <= 1'b0;
     end else begin
       if (first) begin
         trim_wait_q <= !first_here;
@@ -506,7 +499,7 @@ module lpt_feed_resp
       if (end_beat) begin
         trim_wait_q <= 1'b0;
       end
-      drop_q <= drop_d;
+      arm_q <= restore && !reset_i;
     end
   end
 
@@ -562,7 +555,7 @@ module lpt_feed_resp
         stopped_q <= 1'b1;
       end
       stop_q <= stop;
-      stop_frame_q <= capture_frame;
+      stop_frame_q <= capture_stop ? capture_frame : seg_frame;
 
       found_q <= found;
       found_cause_q <= found_cause;
@@ -628,8 +621,8 @@ module lpt_feed_resp
   else $error("first byte past the pointer beyond the payload");
   c_trim_later_beat :
   cover property (@(posedge clk) disable iff (!rst_ni) take_first && !first);
-  c_drop_behind_bad :
-  cover property (@(posedge clk) disable iff (!rst_ni) dropping && tcp && !restore);
+  c_stop_behind_bad :
+  cover property (@(posedge clk) disable iff (!rst_ni) guard && !stopped_q);
   c_split_response :
   cover property (@(posedge clk) disable iff (!rst_ni) capture && frame_q.index != '0);
   c_restore :

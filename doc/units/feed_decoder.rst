@@ -415,24 +415,27 @@ separately from the packet capture.
        the cycle in which the verdict is applied
 
 A bad verdict applied in cycle *v* drops the TCP beats at the input in cycles
-*v* - 2 to *v*, so none of their responses leaves. It also drops every later
-beat of a segment whose ``pay_first`` beat is at the input in cycle *v* + 1
-or earlier and whose ending beat is at the input after cycle *v*. Such a
-segment was admitted behind the bad one, so its bytes do not follow the
-committed state, and decoding them from it would corrupt the stream. Nothing
-of a dropped beat is decoded, found or sent, the stream keeps the committed
-state to the segment's capture, and the capture and its verdict are applied
-as usual. A ``RESP_RESET`` acknowledged in cycle *a* ends the drop after
-cycle *a*. A segment whose ``pay_first`` beat is at the input in cycle
-*v* + 2 or later is decoded from the committed state. A finding already made
-for a dropped beat is still reported.
+*v* - 2 to *v*, so none of their responses leaves, and a finding already made
+for a dropped beat is still reported. After a bad segment the session's
+receive pointer returns to the first byte that the segment added (its first
+byte, or *S* for a trimmed segment), and the decoder's stream returns to the
+same point. From the ports of the engine, the next segment's ``pay_first``
+beat is at the input in cycle *v* + 3 or later, because the MAC broadcasts a
+verdict six cycles after the frame's Terminate word and the next frame's
+payload starts at least nine cycles after it.
 
-The decoder relies on the session's chain rule for this: a segment accepted
-while the verdict of an earlier segment is pending is made bad when that
-verdict is bad, so every response decoded before the restore is in a bad
-segment and is discarded by its consumer. After a bad segment the session's
-receive pointer returns to that segment's first byte, and the decoder's
-stream returns to the same point.
+A segment whose bytes reach the decoder closer to the restore than that does
+not follow the committed state, and the decoder stops the stream rather than
+decode it from there. The case is a segment whose ``pay_first`` beat is at the
+input in cycle *v* + 1 or earlier and whose ending beat is at the input after
+cycle *v*. The stream is then stopped in cycle *s*, which is *v*, or *v* + 1
+when the ``pay_first`` beat is in *v* + 1, as for a capture with a held
+verdict (below): no beat after *v* is decoded, ``RESP_STATE.STOPPED`` is set
+at the edge that ends cycle *s* and ``lost_o`` reports the stop in cycle
+*s* + 1 with that segment's frame ID. A ``RESP_RESET`` acknowledged in cycle
+*s* wins, and the stream is not stopped. The segment's capture and verdict
+are applied as for any other segment, so the stream keeps the committed
+state.
 
 A partial message at the end of a good segment waits for the next segment
 that reaches the decoder, however late. A segment that is lost or out of order
@@ -508,9 +511,15 @@ session halts trading on them.
      - *c* + 1
      - the frame ID of the segment captured in cycle *c*
      - 7
+   * - stream stopped behind a bad verdict
+     - *s* + 1
+     - the frame ID of the segment open across the verdict
+     - 7
 
-The two never fall in one cycle, because the first payload beat of a segment
-is at the input after the capture of the segment before it. Only the first
+A finding and a stop never fall in one cycle, because a finding is reported
+no later than the cycle after its beat and a stop comes after the last beat
+that the stream decoded. When both kinds of stop fall in one cycle, one pulse
+is sent, with the frame ID of the captured segment. Only the first
 stop is reported, so a stream that is already stopped gives no pulse until
 ``RESP_RESET``. ``lost_o`` is low in every other cycle.
 

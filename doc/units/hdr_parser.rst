@@ -233,7 +233,8 @@ is at least 1 and below *L* + *F*, with *F* 1 when FIN is set and 0 otherwise. I
 is *admitted* when, in its decision cycle, the session is not halted, RST and
 SYN are clear and the segment is in order or trimmed. An admitted segment
 carries payload when it has payload bytes at or above *S* (*L* above 0 in
-order, *L* above *K* trimmed). Its beats are marked as for UDP with
+order, *L* above *K* trimmed). Any other session segment has no payload beat.
+The beats of a segment with payload are marked as for UDP with
 P = U + 4 DO, ``kind`` PayTcp and ``channel`` 0, over the whole payload, also
 for a trimmed segment. A segment with TL = 4 IHL + 4 DO has no payload beat.
 
@@ -285,7 +286,8 @@ Payload marking
 
 For an accepted frame, a beat with ``keep`` not zero carries payload
 (``pay`` set) when its bytes 8b to 8b + 7 include any byte from P to
-E + TL - 1.
+E + TL - 1. Of the session segments, only those that carry payload under
+Admission have such beats.
 
 .. list-table::
    :header-rows: 1
