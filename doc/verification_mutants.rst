@@ -48,7 +48,10 @@ client order ID. Its pool of 223 lines held no session, response or host frame
 line, because none of those had changed since 112e994. Rows m60 to m65 were appended by ``draw.py --new-since c8b9879
 --add-control 3 --add-data 3``, which read its lines from commit 10b0af8, the
 trimming of overlapping session segments and the drop of a response segment
-admitted behind a bad verdict. The generated seed table of the filter is left out of every draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
+admitted behind a bad verdict. When the drop became a stop of the stream, the
+text of row m60 (``trim_wait_q <= 1'b0;``) stood on two lines of its file, and
+``--follow`` took the nearer one, so the row was pointed back at the reset
+branch, where it was drawn, by hand. The generated seed table of the filter is left out of every draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
 line that now holds the old text, and a row whose text is gone would leave the
 table.
 
