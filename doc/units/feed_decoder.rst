@@ -420,9 +420,10 @@ for a dropped beat is still reported. After a bad segment the session's
 receive pointer returns to the first byte that the segment added (its first
 byte, or *S* for a trimmed segment), and the decoder's stream returns to the
 same point. From the ports of the engine, the next segment's ``pay_first``
-beat is at the input in cycle *v* + 3 or later, because the MAC broadcasts a
-verdict six cycles after the frame's Terminate word and the next frame's
-payload starts at least nine cycles after it.
+beat is at the input in cycle *v* + 3 or later, because a verdict is applied
+at most six cycles after the word that closes the frame (a Terminate, or the
+next frame's Start), and the next frame's first payload beat reaches the
+decoder at least nine cycles after that word.
 
 A segment whose bytes reach the decoder closer to the restore than that does
 not follow the committed state, and the decoder stops the stream rather than

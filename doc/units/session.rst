@@ -283,10 +283,11 @@ before the venue's SYN-ACK arrives. That segment is classified ``SegReset``
 and halts the session, and its record gives the venue's initial sequence
 number *I*. The host then writes *I* + 1 to ``RCV_PTR`` and clears the halt.
 
-After a halt for a lost response the committed pointer is at the first new
-byte of the segment whose responses were lost. The lost responses are never
-applied, so the host reconciles the positions and open orders with the venue
-before it clears the halt. A clear alone lets the venue's retransmission in
+After a halt for a malformed stream (cause 5 or 6) the committed pointer is
+at the first new byte of the segment whose responses were lost. After a stop
+(cause 7) it can be past the lost responses, because the segment's verdict
+can be good. The lost responses are never applied, so the host reconciles the
+positions and open orders with the venue before it clears the halt. A clear alone lets the venue's retransmission in
 again, which halts once more if the venue sends the same malformed bytes. To
 move past them, the host writes the first byte of the next whole message to
 ``RCV_PTR``, writes ``RESP_RESET`` of the port 2 decoder and then clears the
