@@ -407,7 +407,10 @@ the TCP checksum rows name ``session_bad_frames``, the frame ID row names
 ``review_rr2_id_reuse``, and the session register rows name
 ``session_registers``, which was written for them after they first survived.
 Row m33 names ``orders_directed``, whose order reports use the changed record
-end, after it survived ``event_queue_full``.
+end, after it survived ``event_queue_full``. Before any run, row m62 was given
+``session_trim_lanes`` and rows m63 and m64 ``session_trim_one_byte`` in place
+of the script's choice, because the decoder's own testbench sends no trimmed
+segment and ``parser_layouts`` no session segment.
 
 Three of the rows m52 to m59 survived the test chosen at the draw.
 
