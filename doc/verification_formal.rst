@@ -244,6 +244,20 @@ The ``resp_reach`` rows come from one run of ``make formal-resp_reach``,
 which ran its six tasks side by side in 71 s on the shared machine. They
 were not part of the ``make -j3 formal`` run above.
 
+Since the stop of the response stream behind a bad verdict, the ``decoder``
+task assumes that no TCP payload start reaches ``lpt_feed_resp`` in the cycle
+after a ``done`` or ``start`` on the verdict broadcast. The engine keeps at
+least three cycles there (the frame's closing word, then the next frame's
+headers), which is argued in the feed decoder section and not proved. Without
+the assumption ``a_never_stopped`` fails at step 20, on a stop one cycle after
+the verdict. With the assumption, the ``decoder`` task proved
+``a_never_stopped`` in 21 s and the ``decoder_reach`` task reached
+``c_held_again`` at step 21 in 36 s, each run alone with ``sby``. The
+``session``, ``parser`` and ``session_reach`` tasks passed alone on the same
+session and parser sources (3 s, 19 s and a few seconds), and ``mac`` was not
+rerun. The wrapper ties the segment header input to zero, so no proof covers
+a trimmed segment.
+
 Instrument lookup
 -----------------
 

@@ -146,6 +146,7 @@ module lpt_feed_resp
   logic [2:0] take_lane;
 
   // segment open across a bad verdict
+  logic arm_q;
   logic guard;
   logic capture_stop;
 
@@ -258,7 +259,7 @@ module lpt_feed_resp
   assign seg_frame = first ? pbeat_i.frame_id : seg_frame_q;
   assign seg_channel = first ? pbeat_i.channel : seg_channel_q;
   assign seg_stamp = first ? pbeat_i.stamp : seg_stamp_q;
-  assign live = take && !frame_q.stop && !stopped_q && !restore && !reset_i;
+  assign live = take && !guard && !frame_q.stop && !stopped_q && !restore && !reset_i;
 
   // the stream of a trimmed segment starts with payload byte skip, in this beat or a later one
   assign trim_first = first && segment_i.valid && segment_i.trimmed;
@@ -277,9 +278,9 @@ module lpt_feed_resp
     end
   end
 
-  // The rest of a segment open across a bad verdict does not follow the committed state, so the
-  // stream stops rather than decode it from there.
-  assign guard = restore && (seg_open_q || first) && !end_beat;
+  // The rest of a segment open across a bad verdict, or starting right after it, does not follow
+  // the committed state, so the stream stops rather than decode it from there.
+  assign guard = (restore && (seg_open_q || first) && !end_beat) || (arm_q && first);
 
   // message boundaries, at most one message ends and one starts in a beat
   always_comb begin
@@ -482,6 +483,7 @@ module lpt_feed_resp
       trim_wait_q <= 1'b0;
       trim_left_q <= '0;
       trim_lane_q <= '0;
+      arm_q <= 1'b0;
     end else begin
       if (first) begin
         trim_wait_q <= !first_here;
@@ -497,6 +499,7 @@ module lpt_feed_resp
       if (end_beat) begin
         trim_wait_q <= 1'b0;
       end
+      arm_q <= restore && !reset_i;
     end
   end
 

@@ -425,19 +425,21 @@ at most six cycles after the word that closes the frame (a Terminate, or the
 next frame's Start), and the next frame's first payload beat reaches the
 decoder at least nine cycles after that word.
 
-A segment that is open across the restore does not follow the committed
-state, and the decoder stops the stream rather than decode the rest of it from
-there. The case is a segment whose ``pay_first`` beat is at the input in
-cycle *v* or earlier and whose ending beat is at the input after cycle *v*.
-The stream is then stopped in cycle *v* as for a capture with a held verdict
-(below): no beat after *v* is decoded, ``RESP_STATE.STOPPED`` is set at the
-edge that ends cycle *v* and ``lost_o`` reports the stop in cycle *v* + 1 with
-that segment's frame ID. A ``RESP_RESET`` acknowledged in cycle *v* wins, and
-the stream is not stopped. The segment's capture and verdict are applied as
-for any other segment, so the stream keeps the committed state. A segment
-whose ``pay_first`` beat is at the input in cycle *v* + 1 or later is decoded
-from the committed state, although one at *v* + 1 was admitted against the
-pointer of before the restore. Neither case arises from the engine's ports.
+A segment that is open across the restore, or that the parser admitted in
+cycle *v* against the pointer of before the restore, does not follow the
+committed state, and the decoder stops the stream rather than decode the rest
+of it from there. The case is a segment whose ``pay_first`` beat is at the
+input in cycle *v* + 1 or earlier and whose ending beat is at the input after
+cycle *v*. The stream is then stopped in cycle *s*, which is *v*, or *v* + 1
+when the ``pay_first`` beat is in *v* + 1, as for a capture with a held
+verdict (below): no beat after *v* is decoded, ``RESP_STATE.STOPPED`` is set
+at the edge that ends cycle *s* and ``lost_o`` reports the stop in cycle
+*s* + 1 with that segment's frame ID. A ``RESP_RESET`` acknowledged in cycle
+*s* wins, and the stream is not stopped. The segment's capture and verdict
+are applied as for any other segment, so the stream keeps the committed
+state. A segment whose ``pay_first`` beat is at the input in cycle *v* + 2 or
+later was admitted against the restored pointer and is decoded from the
+committed state. The stop does not arise from the engine's ports.
 
 A partial message at the end of a good segment waits for the next segment
 that reaches the decoder, however late. A segment that is lost or out of order
@@ -514,7 +516,7 @@ session halts trading on them.
      - the frame ID of the segment captured in cycle *c*
      - 7
    * - stream stopped behind a bad verdict
-     - *v* + 1
+     - *s* + 1
      - the frame ID of the segment open across the verdict
      - 7
 

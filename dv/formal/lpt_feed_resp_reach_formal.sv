@@ -148,6 +148,22 @@ module lpt_feed_resp_reach_formal
     end
   end
 
+  // The engine puts a payload start at least three cycles after any verdict or start on the
+  // broadcast (the frame's closing word, then the next frame's headers), which this environment
+  // would not give by itself. Without it the stop behind a bad verdict is reached one cycle after
+  // the verdict.
+  logic broadcast_q;
+
+  always_ff @(posedge clk) begin
+    broadcast_q <= vbus_i.done || vbus_i.start;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (!(tcp && pbeat_i.pay_first) || !broadcast_q);
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
       a_never_stopped : assert (!state_o[3]);
