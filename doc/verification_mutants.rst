@@ -281,6 +281,18 @@ killed, three survive and are proved equivalent, and two survive and are
 waived. Every test named in the table passed on the unchanged design when its
 rows were run.
 
+Rows m60 to m65 were run by ``dv/mutants/run.py --only
+m60,m61,m62,m63,m64,m65 --jobs 2`` on the design of commit 1d1a418 merged
+with the trimmed segment tests, before those tests were merged into the main
+line. Every baseline run passed. Rows m62 to m65 are killed by failed checks
+of their tests (position, pointer and counter mismatches, and the
+assertions that the parser and session agree on a trimmed segment and that a
+trimmed segment never ends before its first new byte). Rows m60 and m61
+survive ``test-feed-decoder random``. Each sets a reset value of the trim
+state (``trim_wait_q`` and ``trim_lane_q``), which the first payload beat of
+every segment loads before any read. ``m60`` is proved equivalent by
+``equiv.py --only m60 --jobs 2`` (6 minutes).
+
 .. csv-table:: Results of the mutant run
    :header: Mutant, Unit, Class, Test, Outcome
 
@@ -341,6 +353,12 @@ rows were run.
    ``m57``, kalman, data, ``tb-test kalman_random``, killed
    ``m58``, kalman, control, ``tb-test kalman_random``, survived (proved equivalent)
    ``m59``, kalman, data, ``test-kalman``, killed
+   ``m60``, feed_decoder, control, ``test-feed-decoder random``, survived (proved equivalent)
+   ``m61``, feed_decoder, control, ``test-feed-decoder random``, survived
+   ``m62``, feed_decoder, control, ``tb-test session_trim_lanes``, killed
+   ``m63``, hdr_parser, data, ``tb-test session_trim_one_byte``, killed
+   ``m64``, hdr_parser, data, ``tb-test session_trim_one_byte``, killed
+   ``m65``, session, data, ``tb-test session_random``, killed
 
 Three mutants survive their test and are proved equivalent.
 

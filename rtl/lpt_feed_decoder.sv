@@ -13,6 +13,7 @@ module lpt_feed_decoder
     input  logic           rst_ni,
     input  pbeat_t         pbeat_i,
     input  seg_hdr_t       segment_i,
+    input  vflag_t         drop_i,
     input  vbus_t          vbus_i,
     input  vsb_t           vsb_i,
     input  logic           link_up_i,
@@ -464,6 +465,7 @@ module lpt_feed_decoder
         .rst_ni             (rst_ni),
         .pbeat_i            (pbeat_i),
         .segment_i          (segment_i),
+        .drop_i             (drop_i),
         .lane_hit_i         (lane_hit),
         .lane_tmpl_i        (lane_tmpl),
         .lane_extent_i      (lane_extent),
@@ -486,7 +488,7 @@ module lpt_feed_decoder
   end else begin : gen_no_resp
     logic unused_resp;
     assign unused_resp = resp_reset ^ (|resp_kind) ^ (|resp_enable) ^ (|resp_start) ^ (|lane_extent)
-                       ^ (|segment_i);
+                       ^ (|segment_i) ^ (|drop_i);
     assign resp_index = '0;
     assign resp_state = '0;
     assign resp_o = '0;

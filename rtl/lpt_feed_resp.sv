@@ -14,6 +14,7 @@ module lpt_feed_resp
     input logic     rst_ni,
     input pbeat_t   pbeat_i,
     input seg_hdr_t segment_i,
+    input vflag_t   drop_i,
 
     // type lookup of every lane of the input beat
     input logic [NumLanes-1:0]           lane_hit_i,
@@ -145,6 +146,13 @@ module lpt_feed_resp
   logic take_first;
   logic [2:0] take_lane;
 
+  // segment dropped by a pointer write
+  logic drop_open;
+  logic cut_q;
+  logic [CaptureDelay-1:0] end_cut_q;
+  logic capture_cut;
+  logic held_cut;
+
   // segment open across a bad verdict
   logic arm_q;
   logic guard;
@@ -259,7 +267,7 @@ module lpt_feed_resp
   assign seg_frame = first ? pbeat_i.frame_id : seg_frame_q;
   assign seg_channel = first ? pbeat_i.channel : seg_channel_q;
   assign seg_stamp = first ? pbeat_i.stamp : seg_stamp_q;
-  assign live = take && !guard && !frame_q.stop && !stopped_q && !restore && !reset_i;
+  assign live = take && !guard && !cut_q && !drop_open && !frame_q.stop && !stopped_q && !restore && !reset_i;
 
   // the stream of a trimmed segment starts with payload byte skip, in this beat or a later one
   assign trim_first = first && segment_i.valid && segment_i.trimmed;
@@ -277,6 +285,9 @@ module lpt_feed_resp
       take_lane = pbeat_i.pay_start;
     end
   end
+
+  // a segment dropped by the session passes nothing more and is captured as bad
+  assign drop_open = drop_i.valid && (seg_open_q || first) && drop_i.frame_id == seg_frame;
 
   // The rest of a segment open across a bad verdict, or starting right after it, does not follow
   // the committed state, so the stream stops rather than decode it from there.
@@ -417,9 +428,12 @@ module lpt_feed_resp
   always_comb begin
     capture = end_valid_q[CaptureDelay-1];
     capture_frame = end_frame_q[CaptureDelay-1];
+    capture_cut = end_cut_q[CaptureDelay-1] || (drop_i.valid && drop_i.frame_id == capture_frame);
     capture_resolved = 1'b1;
     capture_bad = vsb_i.bad[capture_frame];
-    if (vsb_i.pending[capture_frame]) begin
+    if (capture_cut) begin
+      capture_bad = 1'b1;
+    end else if (vsb_i.pending[capture_frame]) begin
       if (vbus_i.done && vbus_i.done_id == capture_frame) begin
         capture_bad = !vbus_i.good;
       end else if (vbus_i.start && vbus_i.start_id == capture_frame) begin
@@ -432,9 +446,10 @@ module lpt_feed_resp
 
     held_done_hit = vbus_i.done && vbus_i.done_id == held_frame_q;
     held_start_hit = vbus_i.start && vbus_i.start_id == held_frame_q;
-    held_resolved = held_valid_q && (held_done_hit || held_start_hit);
-    held_bad = held_resolved && !(held_done_hit && vbus_i.good);
-    held_good = held_resolved && held_done_hit && vbus_i.good;
+    held_cut = drop_i.valid && drop_i.frame_id == held_frame_q;
+    held_resolved = held_valid_q && (held_done_hit || held_start_hit || held_cut);
+    held_bad = held_resolved && !(held_done_hit && vbus_i.good && !held_cut);
+    held_good = held_resolved && held_done_hit && vbus_i.good && !held_cut;
 
     live_state.frame = frame_q;
     live_state.ctx = ctx_q;
@@ -484,7 +499,19 @@ module lpt_feed_resp
       trim_left_q <= '0;
       trim_lane_q <= '0;
       arm_q <= 1'b0;
+      cut_q <= 1'b0;
+      end_cut_q <= '0;
     end else begin
+      if (end_beat) begin
+        cut_q <= 1'b0;
+      end else if (drop_open) begin
+        cut_q <= 1'b1;
+      end
+      for (int stage = 0; stage < CaptureDelay - 1; stage++) begin
+        end_cut_q[stage+1] <= end_cut_q[stage]
+            || (drop_i.valid && end_valid_q[stage] && drop_i.frame_id == end_frame_q[stage]);
+      end
+      end_cut_q[0] <= end_beat && (cut_q || drop_open);
       if (first) begin
         trim_wait_q <= !first_here;
         trim_left_q <= first_pos[16:3] - 1'b1;

@@ -16,6 +16,7 @@ module lpt_tcp_session
     output sess_cfg_t        session_o,
     output logic      [31:0] rcv_ptr_o,
     output logic             halt_o,
+    output vflag_t           drop_o,
     output seg_rpt_t         seg_rpt_o,
     output event_t           event_o,
     input  req_t             reg_req_i,
@@ -311,6 +312,20 @@ module lpt_tcp_session
 
   assign seg_rpt_o = rpt_q;
   assign event_o   = event_q;
+
+  // an admitted segment dropped by a pointer write, for the response stream
+  vflag_t drop_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_q <= '0;
+    end else begin
+      drop_q.valid <= pointer_write && (admitted || (pending_q && pend_admitted));
+      drop_q.frame_id <= segment_i.valid ? segment_i.frame_id : pend_id_q;
+    end
+  end
+
+  assign drop_o = drop_q;
 
   // register reads
   always_comb begin

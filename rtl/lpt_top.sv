@@ -63,6 +63,7 @@ module lpt_top
   seg_hdr_t [NumPorts-1:0] segment;
   sess_cfg_t session_cfg;
   logic session_halt;
+  vflag_t session_drop;
   seg_rpt_t seg_rpt;
   pbeat_t [NumPorts-1:0] pbeat;
   trig_t [NumPorts-1:0] trig;
@@ -221,6 +222,7 @@ module lpt_top
       .rst_ni       (rst_n),
       .pbeat_i      (pbeat[port]),
       .segment_i    (segment[port]),
+      .drop_i       (port == FutPort ? session_drop : '0),
       .vbus_i       (vbus[port]),
       .vsb_i        (vsb[port]),
       .link_up_i    (pcs_status[port].block_lock && !pcs_status[port].hi_ber),
@@ -421,6 +423,7 @@ module lpt_top
     .session_o   (session_cfg),
     .rcv_ptr_o   (rcv_ptr),
     .halt_o      (session_halt),
+    .drop_o      (session_drop),
     .seg_rpt_o   (seg_rpt),
     .event_o     (events[EvSrcSession]),
     .reg_req_i   (reg_req[TgtSession]),

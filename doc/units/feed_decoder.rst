@@ -35,6 +35,10 @@ Ports
      - ``seg_hdr_t``
      - session segment header from the parser of the decoder's own port,
        used on port 2 only (``trimmed`` and ``skip``)
+   * - ``drop_i``
+     - in
+     - ``vflag_t``
+     - segment dropped by the order session, used on port 2 only
    * - ``vbus_i``
      - in
      - ``vbus_t``
@@ -440,6 +444,16 @@ are applied as for any other segment, so the stream keeps the committed
 state. A segment whose ``pay_first`` beat is at the input in cycle *v* + 2 or
 later was admitted against the restored pointer and is decoded from the
 committed state. The stop does not arise from the engine's ports.
+
+A segment dropped by the session is treated as bad. Let ``drop_i.valid`` be
+set in cycle *x* with the frame ID of a segment whose ``pay_first`` beat is
+at the input in cycle *x* or earlier and whose ending beat is in cycle
+*x* - 4 or later. Its TCP beats at the input in cycle *x* or later are then
+not decoded, and its capture, in cycle *x* or later, applies a bad verdict
+whatever the scoreboard and broadcast show and is never held. If instead the
+frame ID is that of the held capture in cycle *x*, a bad verdict is applied
+in cycle *x* and the capture is no longer held. Any other ``drop_i`` changes
+nothing. The rules above for a bad verdict hold for each of these restores.
 
 A partial message at the end of a good segment waits for the next segment
 that reaches the decoder, however late. A segment that is lost or out of order

@@ -56,6 +56,11 @@ Ports
      - out
      - 1
      - trading halted by the session
+   * - ``drop_o``
+     - out
+     - ``vflag_t``
+     - admitted segment dropped by a ``RCV_PTR`` write, to the feed decoder
+       of port 2
    * - ``seg_rpt_o``
      - out
      - ``seg_rpt_t``
@@ -302,7 +307,11 @@ just set. A taken write sets both copies, with byte strobes applied to the
 committed value, at the edge that ends the ``ack`` cycle. It also drops the
 segment the session is following, or whose header is on ``segment_i`` in the
 ``ack`` cycle. The verdict of a dropped segment changes nothing and produces
-no record or event. ``RCV_PTR`` reads the committed pointer and
+no record or event. When the dropped segment is admitted (``SegInOrder``,
+``SegFin`` or ``SegTrimmed``), ``drop_o`` carries its frame ID with
+``valid`` for one cycle, the cycle after the ``ack`` cycle, and the response
+stream takes nothing more of it and commits nothing of it (see the feed
+decoder). ``drop_o`` is low in every other cycle. ``RCV_PTR`` reads the committed pointer and
 ``SPEC_PTR`` the speculative pointer of the request cycle.
 
 Registers

@@ -42,6 +42,7 @@ module dectb_port
     .rst_ni       (rst_ni),
     .pbeat_i      (pbeat_i),
     .segment_i    ('0),
+    .drop_i       ('0),
     .vbus_i       (vbus_i),
     .vsb_i        (vsb_i),
     .link_up_i    (link_up_i),

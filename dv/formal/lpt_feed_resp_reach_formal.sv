@@ -37,6 +37,7 @@ module lpt_feed_resp_reach_formal
       .rst_ni             (rst_ni),
       .pbeat_i            (pbeat_i),
       .segment_i          ('0),
+      .drop_i             ('0),
       .lane_hit_i         (lane_hit_i),
       .lane_tmpl_i        (lane_tmpl_i),
       .lane_extent_i      (lane_extent_i),

@@ -38,6 +38,7 @@ module lpt_tcp_session_reach_formal
       .session_o   (session_o),
       .rcv_ptr_o   (rcv_ptr_o),
       .halt_o      (halt_o),
+      .drop_o      (),
       .seg_rpt_o   (seg_rpt_o),
       .event_o     (event_o),
       .reg_req_i   (reg_req_i),
