@@ -53,7 +53,10 @@ text of row m60 (``trim_wait_q <= 1'b0;``) stood on two lines of its file, and
 ``--follow`` took the nearer one, so the row was pointed back at the reset
 branch, where it was drawn, by hand. Row m62 (``if (first) begin``) was
 pointed by hand at the trim state's update in the same way, after a line of
-the same text above it became the nearer one. The generated seed table of the filter is left out of every draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
+the same text above it became the nearer one. Rows m66 to m68 were appended by
+``draw.py --new-since 842ac23 --add-control 2 --add-data 1``, which read its
+lines from commit 43a1a8d, the treatment of a segment that a pointer write
+drops. The generated seed table of the filter is left out of every draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
 line that now holds the old text, and a row whose text is gone would leave the
 table.
 
