@@ -323,15 +323,6 @@ Weaknesses
        table of fewer than 64 entries. The bounded proofs keep those entries
        inside the table by assumption, and the induction attempt on the
        two-entry table failed on it.
-   * - pointer write during a segment in flight
-     - A taken ``RCV_PTR`` write drops the segment that the session follows,
-       but the parser has admitted it and still passes its payload, so the
-       decoder decodes it and commits it at its good verdict. A
-       ``RESP_RESET`` written before that segment has passed leaves the
-       stream off its message boundary, and the venue's next segment is
-       decoded from there. The specification does not tell the host when the
-       segment has passed. This holds for in-order and trimmed segments
-       alike and was found by review of the text, not by a test.
    * - stop behind a bad verdict
      - The stop of the response stream for a segment open across a bad
        verdict, or admitted in its cycle, cannot arise from the engine's
@@ -339,9 +330,16 @@ Weaknesses
        the verdict. That bound is argued in the feed decoder section, not
        proved, and the ``resp_reach`` decoder proof assumes it. The stop is
        reached only by tests that move a ``done`` on the broadcast.
-   * - trimmed segments in the proofs
+   * - trimmed and dropped segments in the proofs
      - The ``resp_reach`` wrapper of ``lpt_feed_resp`` ties the segment header
-       input to zero, so the decoder proofs cover no trimmed segment. The
+       and the session's drop input to zero, so the decoder proofs cover no
+       trimmed segment and no segment dropped by a pointer write. The
        parser proof takes the session settings free, so its properties hold
        for trimmed segments too, but no proof checks which bytes the decoder
-       takes. Trimming is checked by the top-level tests only.
+       takes. Both are checked by the top-level tests only.
+   * - trim reset mutant
+     - Mutant ``m61`` sets the reset value of the trim lane of
+       ``lpt_feed_resp``, which the first payload beat of every segment loads
+       before any read, so no test can kill it. Its equivalence proof failed
+       on one partition (the lane select, then the start lane) and the two
+       waivers of the table are taken, so the row stays open.
