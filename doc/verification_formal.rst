@@ -255,8 +255,9 @@ the verdict. With the assumption, the ``decoder`` task proved
 ``c_held_again`` at step 21 in 36 s, each run alone with ``sby``. The
 ``session``, ``parser`` and ``session_reach`` tasks passed alone on the same
 session and parser sources (3 s, 19 s and a few seconds), and ``mac`` was not
-rerun. The wrapper ties the segment header input to zero, so no proof covers
-a trimmed segment.
+rerun. The wrapper ties the segment header and the session's drop input to
+zero, so no proof covers a trimmed segment or a segment dropped by a pointer
+write.
 
 Instrument lookup
 -----------------
