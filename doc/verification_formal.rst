@@ -250,14 +250,13 @@ after a ``done`` or ``start`` on the verdict broadcast. The engine keeps at
 least three cycles there (the frame's closing word, then the next frame's
 headers), which is argued in the feed decoder section and not proved. Without
 the assumption ``a_never_stopped`` fails at step 20, on a stop one cycle after
-the verdict. With the assumption, the ``decoder`` task proved
-``a_never_stopped`` in 21 s and the ``decoder_reach`` task reached
-``c_held_again`` at step 21 in 36 s, each run alone with ``sby``. The
-``session``, ``parser`` and ``session_reach`` tasks passed alone on the same
-session and parser sources (3 s, 19 s and a few seconds), and ``mac`` was not
-rerun. The wrapper ties the segment header and the session's drop input to
-zero, so no proof covers a trimmed segment or a segment dropped by a pointer
-write.
+the verdict. With the assumption, on the sources of commit 5f62ed6, each
+task run alone with ``sby``, the ``decoder`` task proved ``a_never_stopped``
+in 10 s, the ``decoder_reach`` task reached ``c_held_again`` at step 21 in
+28 s, and the ``session`` (4 s), ``session_reach`` (3 s) and ``parser``
+(14 s) tasks passed. The ``mac`` task was not rerun. The wrapper ties the
+segment header and the session's drop input to zero, so no proof covers a
+trimmed segment or a segment dropped by a pointer write.
 
 Instrument lookup
 -----------------

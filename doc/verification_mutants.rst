@@ -296,7 +296,8 @@ trimmed segment never ends before its first new byte). Rows m60 and m61
 survive ``test-feed-decoder random``. Each sets a reset value of the trim
 state (``trim_wait_q`` and ``trim_lane_q``), which the first payload beat of
 every segment loads before any read. ``m60`` is proved equivalent by
-``equiv.py --only m60 --jobs 2`` (6 minutes). The proof of ``m61`` failed on
+``equiv.py --only m60 --jobs 2`` (about 6 minutes), last on the sources of
+commit 5f62ed6. The proof of ``m61`` failed on
 one partition each time, first on the lane select ``take_lane`` and, with
 that signal left unmatched, on the start lane ``lo``, because the proof does
 not know that the lane is read only after a first payload beat has loaded it.
