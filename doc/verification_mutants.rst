@@ -56,7 +56,8 @@ pointed by hand at the trim state's update in the same way, after a line of
 the same text above it became the nearer one. Rows m66 to m68 were appended by
 ``draw.py --new-since 842ac23 --add-control 2 --add-data 1``, which read its
 lines from commit 43a1a8d, the treatment of a segment that a pointer write
-drops. The generated seed table of the filter is left out of every draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
+drops. Before any run they were given ``session_pointer_write``, because the
+decoder's own testbench ties the drop input to zero. The generated seed table of the filter is left out of every draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
 line that now holds the old text, and a row whose text is gone would leave the
 table.
 
