@@ -304,6 +304,15 @@ that signal left unmatched, on the start lane ``lo``, because the proof does
 not know that the lane is read only after a first payload beat has loaded it.
 ``m61`` is therefore an open survivor, and no test can kill it.
 
+Rows m66 to m68 were run in the same way with ``--only m66,m67,m68`` on the
+design of commit ea24df7 merged with the pointer write test. The baseline
+passed, and ``m66`` and ``m67`` are killed by ``session_pointer_write``
+(responses of the dropped segment applied). ``m68`` marks every segment's
+capture as dropped, which only a message split across segments shows, so it
+survived ``session_pointer_write``. Run by the runner's probe option
+(``--test "tb-test session_split"``) it is killed by ``session_split``, which
+its row now names.
+
 .. csv-table:: Results of the mutant run
    :header: Mutant, Unit, Class, Test, Outcome
 
@@ -370,6 +379,9 @@ not know that the lane is read only after a first payload beat has loaded it.
    ``m63``, hdr_parser, data, ``tb-test session_trim_one_byte``, killed
    ``m64``, hdr_parser, data, ``tb-test session_trim_one_byte``, killed
    ``m65``, session, data, ``tb-test session_random``, killed
+   ``m66``, feed_decoder, control, ``tb-test session_pointer_write``, killed
+   ``m67``, feed_decoder, data, ``tb-test session_pointer_write``, killed
+   ``m68``, feed_decoder, control, ``tb-test session_split``, killed (survived ``session_pointer_write``)
 
 Three mutants survive their test and are proved equivalent.
 
