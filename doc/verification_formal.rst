@@ -243,6 +243,20 @@ The ``resp_reach`` rows come from one run of ``make formal-resp_reach``,
 which ran its six tasks side by side in 71 s on the shared machine. They
 were not part of the ``make -j3 formal`` run above.
 
+Since the stop of the response stream behind a bad verdict, the ``decoder``
+task assumes that no TCP payload start reaches ``lpt_feed_resp`` in the cycle
+after a ``done`` or ``start`` on the verdict broadcast. The engine keeps at
+least three cycles there (the frame's closing word, then the next frame's
+headers), which is argued in the feed decoder section and not proved. Without
+the assumption ``a_never_stopped`` fails at step 20, on a stop one cycle after
+the verdict. With the assumption, on the sources of commit 5f62ed6, each
+task run alone with ``sby``, the ``decoder`` task proved ``a_never_stopped``
+in 10 s, the ``decoder_reach`` task reached ``c_held_again`` at step 21 in
+28 s, and the ``session`` (4 s), ``session_reach`` (3 s) and ``parser``
+(14 s) tasks passed. The ``mac`` task was not rerun. The wrapper ties the
+segment header and the session's drop input to zero, so no proof covers a
+trimmed segment or a segment dropped by a pointer write.
+
 Instrument lookup
 -----------------
 
