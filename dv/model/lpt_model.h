@@ -49,11 +49,16 @@ int lpt_model_host_status(long long now);
 /* order session: segment record counts by kind (id 0 to 7), RESP_APPLIED, RESP_DROPPED, RESP_IGNORED, RESP_LOST,
    the decoder's CNT_RESPONSES, RESP_LEVEL, and the port 2 parser's DROP_TCP and DROP_TCP_HEADER (8 to 15),
    responses judged in the cycle of a kill pulse (16), the other port 2 parser counters (17 to 27) and decoder
-   counters (28 to 35), queue-full alerts moved by another alert (36), RESP_STATE, and a done of the broadcast
-   taken away */
+   counters (28 to 35), queue-full alerts moved by another alert (36), RESP_STATE, a done of the broadcast
+   taken away, a done taken away that comes back in a later cycle, the cycle of a frame's done, the position and
+   open quantities of a contract, and the receive pointer */
 long long lpt_model_session_counter(long long now, int id);
 int lpt_model_resp_state(long long now);
 void lpt_model_drop_done(int port, int id);
+void lpt_model_late_done(int port, int id, long long cycle);
+long long lpt_model_done_cycle(int port, int id);
+long long lpt_model_risk_total(long long now, int contract, int which);
+uint32_t lpt_model_recv_ptr(long long now);
 
 /* basis filter */
 long long lpt_model_kalman_basis(long long now, int contract);

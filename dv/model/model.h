@@ -560,9 +560,12 @@ int64_t stream_side_drops(int64_t now, int kind);
 void session_reset(void);
 void session_host_write(int64_t h, int offset, uint32_t data);
 int session_match(uint32_t src_ip, uint32_t dst_ip, int src_port, int dst_port, int64_t d);
-int session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_t *tcp, int length);
+int session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_t *tcp, int length, int *skip);
 void session_payload_open(int64_t frame, int pay_start, int last_pay, int64_t first_cycle);
 void session_payload_bytes(int64_t frame, int last_byte);
+void front_decoder_event(int p, int64_t cycle, int code, uint64_t data);
+void front_late_done(int p, int id, int64_t x);
+int64_t front_done_cycle(int p, int id);
 void session_parser_drop(int header, int64_t d);
 /* port 2 counters of the parser (17 to 27) and the decoder (28 to 35), after the session's own ids */
 enum {

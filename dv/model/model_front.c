@@ -276,6 +276,34 @@ void front_drop_done(int p, int id)
   drop_done[p] = (id & 0xF) + 1;
 }
 
+/* the removed done of the last frame of port p with this id comes back to the broadcast in cycle x */
+void front_late_done(int p, int id, int64_t x)
+{
+  port_t *pt = &M->port[p];
+  for (int64_t n = pt->frame_number; n >= 0 && n > pt->frame_number - FRAME_RING; n--) {
+    frame_rec_t *r = frame_rec(p, n);
+    if (!r || r->id != (id & 0xF))
+      continue;
+    if (!r->closed || !r->done_dropped || x < r->verdict_cycle)
+      model_error("port %d frame id %d has no removed done to place in cycle %lld", p, id, (long long)x);
+    r->done_dropped = 0;
+    r->verdict_cycle = x;
+    return;
+  }
+  model_error("port %d frame id %d not held", p, id);
+}
+
+int64_t front_done_cycle(int p, int id)
+{
+  port_t *pt = &M->port[p];
+  for (int64_t n = pt->frame_number; n >= 0 && n > pt->frame_number - FRAME_RING; n--) {
+    frame_rec_t *r = frame_rec(p, n);
+    if (r && r->id == (id & 0xF))
+      return r->closed ? r->verdict_cycle : -1;
+  }
+  return -1;
+}
+
 static void port_count(int p, int id, int64_t from)
 {
   if (p == FUT_PORT)
@@ -330,6 +358,12 @@ static void dec_event(int p, int64_t cycle, int prio, int code, uint64_t data)
   f->event_code[f->event_count] = code;
   f->event_data[f->event_count] = data;
   f->event_count++;
+}
+
+/* an event of the response stream, which meets the packet events of its cycle by the same priority */
+void front_decoder_event(int p, int64_t cycle, int code, uint64_t data)
+{
+  dec_event(p, cycle, code == EV_SEQ_GAP ? 0 : code == EV_MALFORMED ? 1 : 2, code, data);
 }
 
 static void dec_event_flush(int p, int64_t upto)
@@ -672,7 +706,7 @@ static void parse_tcp(int p, int e, int ihl, int tl)
   const uint8_t *b = pt->buf;
   int u = e + 4 * ihl;
   int have = f->keep_zero_eof ? (f->nbeats - 1) * 8 : f->nbeats * 8;
-  int offset, q, admitted;
+  int offset, q, admitted, skip;
   int64_t decision;
 
   if (have < u + 13) {
@@ -701,7 +735,7 @@ static void parse_tcp(int p, int e, int ihl, int tl)
   }
   classify(p, 1, PORT_ACCEPTED);
   admitted = session_segment(pt->frame_number, pt->ring[pt->frame_number % FRAME_RING].id, pt->stamp, decision, b + u,
-                             tl - 4 * ihl - 4 * offset);
+                             tl - 4 * ihl - 4 * offset, &skip);
 
   /* pseudo header: addresses, protocol and tcp length */
   f->tcp_check = 1;
@@ -710,10 +744,11 @@ static void parse_tcp(int p, int e, int ihl, int tl)
   f->tcp_length = tl - 4 * ihl;
   f->tcp_decision = decision;
   f->tcp_pseudo = csum_add(0, b + e + 12, 8) + 6 + (uint32_t)(tl - 4 * ihl);
-  if (admitted && tl > 4 * ihl + 4 * offset) {
-    f->pay_start = u + 4 * offset;
+  /* a trimmed segment is decoded from the pointer on, with the beats and capture of its whole payload */
+  if (admitted && tl > 4 * ihl + 4 * offset + skip) {
+    f->pay_start = u + 4 * offset + skip;
     f->last_pay = e + tl - 1;
-    session_payload_open(pt->frame_number, f->pay_start, f->last_pay, pt->beat_cycle[f->pay_start / 8]);
+    session_payload_open(pt->frame_number, f->pay_start, f->last_pay, pt->beat_cycle[q]);
   }
 }
 

@@ -11,7 +11,7 @@
 #define MAX_CLEARS 256
 
 /* segment kinds */
-enum { SEG_IN_ORDER, SEG_OUT_OF_ORDER, SEG_DUPLICATE, SEG_OVERLAP, SEG_RESET, SEG_FIN, SEG_DROPPED, SEG_COMMITTED };
+enum { SEG_IN_ORDER, SEG_OUT_OF_ORDER, SEG_DUPLICATE, SEG_TRIMMED, SEG_RESET, SEG_FIN, SEG_DROPPED, SEG_COMMITTED };
 
 #define TCP_FIN 0x01
 #define TCP_SYN 0x02
@@ -159,6 +159,20 @@ static uint32_t history_at(const history_t *h, int64_t x)
 
 static void session_record(int64_t cycle, const segment_t *s, int kind);
 
+/* kinds whose payload reaches the decoder and whose verdict moves the pointers */
+static int admitted_kind(int kind)
+{
+  return kind == SEG_IN_ORDER || kind == SEG_FIN || kind == SEG_TRIMMED;
+}
+
+/* an admitted segment that ends in a FIN, and the other kinds that halt at a good verdict */
+static int halts_when_good(const segment_t *s)
+{
+  if (admitted_kind(s->kind))
+    return (s->flags & TCP_FIN) != 0;
+  return s->kind == SEG_RESET || s->kind == SEG_OUT_OF_ORDER;
+}
+
 static uint64_t event_data(int kind, int cause, int fid, uint32_t seq)
 {
   return (uint64_t)seq | (uint64_t)(fid & 0xF) << 32 | (uint64_t)(cause & 0xF) << 36 | (uint64_t)(kind & 7) << 40;
@@ -198,8 +212,7 @@ void session_reset(void)
 static void verdict_edge(int64_t v)
 {
   segment_t *s = &S.seg;
-  int admitted = s->kind == SEG_IN_ORDER || s->kind == SEG_FIN;
-  if (admitted) {
+  if (admitted_kind(s->kind)) {
     if (s->good) {
       S.committed = S.speculative;
       history_set(&S.ptr_history, v + 1, S.committed);
@@ -207,7 +220,7 @@ static void verdict_edge(int64_t v)
       S.speculative = S.committed;
     }
   }
-  if (s->lost || (s->good && (s->kind == SEG_FIN || s->kind == SEG_RESET || s->kind == SEG_OUT_OF_ORDER))) {
+  if (s->lost || (s->good && halts_when_good(s))) {
     S.halted = 1;
     history_set(&S.halt_history, v + 1, 1);
   }
@@ -255,11 +268,11 @@ static int verdict_known(int64_t *v)
     s->good = good;
 
     /* the verdict's record and halt event are placed as soon as the verdict is known */
-    if (s->kind == SEG_IN_ORDER || s->kind == SEG_FIN)
+    if (admitted_kind(s->kind))
       session_record(at + 1, s, good ? SEG_COMMITTED : SEG_DROPPED);
     if (s->lost)
       session_log(at + 1, EV_SESSION_HALT, event_data(s->kind, s->lost_cause, s->fid, s->seq), 0);
-    else if (good && (s->kind == SEG_FIN || s->kind == SEG_RESET || s->kind == SEG_OUT_OF_ORDER))
+    else if (good && halts_when_good(s))
       session_log(at + 1, EV_SESSION_HALT, event_data(s->kind, 0, s->fid, s->seq), 0);
   }
   *v = s->v;
@@ -326,8 +339,9 @@ static int32_t seq_diff(uint32_t x, uint32_t y)
   return (int32_t)(x - y);
 }
 
-/* the header of a session segment decided in cycle d; returns 1 when it is admitted */
-int session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_t *tcp, int length)
+/* the header of a session segment decided in cycle d; returns 1 when it is admitted, with the number of its
+   payload bytes below the pointer in *skip */
+int session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_t *tcp, int length, int *skip)
 {
   segment_t *s = &S.seg;
   uint32_t seq = (uint32_t)tcp[4] << 24 | (uint32_t)tcp[5] << 16 | (uint32_t)tcp[6] << 8 | tcp[7];
@@ -335,6 +349,7 @@ int session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_
   int flags = tcp[13];
   int kind;
 
+  *skip = 0;
   session_to(d);
   if (s->active) {
     model_error("session segment of cycle %lld decided while the previous one awaits its verdict", (long long)d);
@@ -350,10 +365,10 @@ int session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_
     kind = SEG_IN_ORDER;
   else if (seq_diff(seq, S.speculative) > 0)
     kind = SEG_OUT_OF_ORDER;
-  else if (seq_diff(seq + (uint32_t)length, S.speculative) <= 0)
+  else if (seq_diff(seq + (uint32_t)length + ((flags & TCP_FIN) ? 1u : 0u), S.speculative) <= 0)
     kind = SEG_DUPLICATE;
   else
-    kind = SEG_OVERLAP;
+    kind = SEG_TRIMMED;
 
   memset(s, 0, sizeof *s);
   s->active = 1;
@@ -368,14 +383,15 @@ int session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_
   s->length = length;
   s->v = -1;
   session_record(d + 2, s, kind);
-  if (kind == SEG_OUT_OF_ORDER || kind == SEG_DUPLICATE || kind == SEG_OVERLAP)
+  if (kind == SEG_OUT_OF_ORDER || kind == SEG_DUPLICATE)
     session_log(d + 2, EV_SEGMENT, event_data(kind, 0, fid, seq), 0);
   if (kind == SEG_DROPPED) {
     /* nothing follows a dropped segment's verdict */
     s->active = 0;
   }
-  if (kind == SEG_IN_ORDER || kind == SEG_FIN) {
-    S.speculative += (uint32_t)length + ((flags & TCP_FIN) ? 1u : 0u);
+  if (admitted_kind(kind)) {
+    *skip = (int)(S.speculative - seq);
+    S.speculative = seq + (uint32_t)length + ((flags & TCP_FIN) ? 1u : 0u);
     return 1;
   }
   return 0;
@@ -392,7 +408,7 @@ static void session_lost(int64_t p, int fid, int cause)
     if (S.writes[i].a == p && S.writes[i].offset == REG(SESSION_RCV_PTR) && (S.halted || !S.enable))
       taken = 1;
   model_note("responses of frame id %d lost in cycle %lld, cause %d", fid, (long long)p, cause);
-  if (s->active && s->fid == fid && (s->kind == SEG_IN_ORDER || s->kind == SEG_FIN) && !taken) {
+  if (s->active && s->fid == fid && admitted_kind(s->kind) && !taken) {
     if (s->v >= 0)
       model_error("lost response of cycle %lld reported after its segment's verdict was placed", (long long)p);
     s->lost = 1;
@@ -505,6 +521,11 @@ static struct {
   int open_start;
   int open_next;
   int open_last;
+  int open_first;
+  int64_t open_cycle;
+  int open_dropped;
+  int restore_pending;
+  int64_t restore_cycle;
   int64_t stopped_from;
   rchange_t *changes;
   int changes_len;
@@ -780,29 +801,76 @@ static void resp_waiting_resolve(int force)
   capture_hold(R.waiting_frame, c, &R.waiting);
 }
 
+/* an admitted segment whose payload beats start in cycle first_cycle, decoded from byte pay_start on */
 void session_payload_open(int64_t frame, int pay_start, int last_pay, int64_t first_cycle)
 {
+  R.open_frame = frame;
+  R.open_start = pay_start;
+  R.open_next = pay_start;
+  R.open_last = last_pay;
+  R.open_first = 1;
+  R.open_cycle = first_cycle;
+  R.open_dropped = 0;
+}
+
+/* the segment's first byte at the decoder input in cycle n */
+static void payload_first(int64_t n)
+{
   /* RESP_RESET drops both copies of the stream, any held capture and a stop */
-  if (R.reset_at >= 0 && R.reset_at < first_cycle) {
+  if (R.reset_at >= 0 && R.reset_at < n) {
     R.partial = 0;
     R.malformed = 0;
     memset(&R.live, 0, sizeof R.live);
     memset(&R.committed, 0, sizeof R.committed);
     R.capture = 0;
+    R.restore_pending = 0;
     R.stopped_from = -1;
     R.reset_at = -1;
   }
 
   /* a verdict still missing here is looked for again when this segment is captured */
   resp_waiting_resolve(1);
-  resp_capture_resolve(first_cycle);
-  R.open_frame = frame;
-  R.open_start = pay_start;
-  R.open_next = pay_start;
-  R.open_last = last_pay;
 }
 
-/* the segment's bytes up to last_byte, decoded into responses; the frame can end before the segment does */
+/* a bad verdict of the held capture restores the live stream at the edge that ends its cycle */
+static void restore_apply(void)
+{
+  if (!R.restore_pending)
+    return;
+  R.restore_pending = 0;
+  memcpy(&R.live, &R.committed, sizeof R.live);
+  stream_replaced(R.restore_cycle);
+}
+
+/* The held capture's verdict against a beat of the open segment at the decoder input in cycle n. A good one commits.
+   A bad one applied in cycle v restores the stream at the edge that ends v. The beats of cycles v - 2 to v give no
+   response, and so does every later beat of a segment whose payload beats started by v + 1. A finding is still
+   made for a beat of v - 2 or v - 1, because it comes by cycle v. Returns 0 for a beat decoded as usual, 1 for a
+   beat decoded for its findings only and 2 for a dropped beat. */
+static int held_verdict_beat(int64_t n)
+{
+  int64_t at;
+  int good;
+  if (R.capture && !R.waiting_capture && front_holder_verdict(FUT_PORT, R.capture_frame, R.capture_cycle, &at, &good)) {
+    int64_t v = at > R.capture_cycle ? at : R.capture_cycle;
+    if (good && v <= n) {
+      resp_capture_resolve(v);
+    } else if (!good && v - 2 <= n) {
+      rcapture_t *k = &R.captures[(R.captures_len - 1) % CAPTURE_RING];
+      if (k->end < 0)
+        k->end = v + 1;
+      R.capture = 0;
+      R.restore_pending = 1;
+      R.restore_cycle = v;
+      R.open_dropped = R.open_cycle <= v + 1;
+    }
+  }
+  if (R.open_dropped)
+    return n < R.restore_cycle ? 1 : 2;
+  restore_apply();
+  return 0;
+}
+
 /* the open segment's bytes up to last_byte, decoded into responses as their beats arrive */
 static void resp_decode(int64_t frame, int last_byte)
 {
@@ -812,19 +880,32 @@ static void resp_decode(int64_t frame, int last_byte)
   int last = last_byte < R.open_last ? last_byte : R.open_last;
   int first = R.open_next;
   int fid = pt->ring[frame % FRAME_RING].id;
-  if (last >= R.open_next)
-    R.open_next = last + 1;
+  int held = 0;
+  if (last < first)
+    return;
+  R.open_next = last + 1;
+  if (R.open_first) {
+    R.open_first = 0;
+    payload_first(pt->beat_cycle[first / 8]);
+  }
 
   /* nothing of a stopped stream is decoded until RESP_RESET */
   if (resp_stopped(pt->beat_cycle[R.open_start / 8]))
     return;
 
-  for (int x = first; x <= last && !s->stopped; x++) {
+  for (int x = first; x <= last; x++) {
     int64_t n = pt->beat_cycle[x / 8];
-    if (n != R.beat) {
-      R.beat = n;
-      R.beat_partial = s->have > 0;
+    if (n != R.beat || x == first) {
+      held = held_verdict_beat(n);
+      if (n != R.beat) {
+        R.beat = n;
+        R.beat_partial = s->have > 0;
+      }
     }
+    if (s->stopped)
+      break;
+    if (held == 2)
+      continue;
     s->stopped_partial = R.beat_partial;
     s->bytes[s->have++] = pt->buf[x];
     if (s->have == 2) {
@@ -834,7 +915,7 @@ static void resp_decode(int64_t frame, int last_byte)
         session_lost(n + 1, fid, 5);
         count(PORT_MALFORMED, n + 2);
         front_verdict_flag(FUT_PORT, frame, n + 2);
-        log_event(n + 2, EV_MALFORMED, EV_SRC_DECODER + FUT_PORT, (uint64_t)(fid & 0xF) << 4 | 5ull << 24);
+        front_decoder_event(FUT_PORT, n + 2, EV_MALFORMED, (uint64_t)(fid & 0xF) << 4 | 5ull << 24);
       } else {
         s->need = length;
       }
@@ -847,7 +928,7 @@ static void resp_decode(int64_t frame, int last_byte)
             session_lost(n + 1, fid, 6);
             count(PORT_MALFORMED, n + 2);
             front_verdict_flag(FUT_PORT, frame, n + 2);
-            log_event(n + 2, EV_MALFORMED, EV_SRC_DECODER + FUT_PORT, (uint64_t)(fid & 0xF) << 4 | 6ull << 24);
+            front_decoder_event(FUT_PORT, n + 2, EV_MALFORMED, (uint64_t)(fid & 0xF) << 4 | 6ull << 24);
           }
           break;
         }
@@ -863,7 +944,7 @@ static void resp_decode(int64_t frame, int last_byte)
         template_t *t = &pt->tmpl[i];
         if (!(pt->type_valid[i] && t->valid && pt->type_value[i] == type))
           continue;
-        if (t->kind >= KIND_ACCEPTED && t->kind <= KIND_REJECT) {
+        if (t->kind >= KIND_ACCEPTED && t->kind <= KIND_REJECT && !held) {
           uint64_t value[NUM_FIELDS];
           for (int k = 0; k < NUM_FIELDS; k++)
             value[k] = t->enable[k] ? rd_field(s->bytes, t->offset[k], width[k]) : 0;
@@ -895,10 +976,15 @@ void session_payload_end(int64_t frame, int last_byte, int ending_beat)
   if (frame != R.open_frame)
     return;
   resp_decode(frame, last_byte);
+  if (R.open_first) {
+    R.open_first = 0;
+    payload_first(pt->beat_cycle[ending_beat]);
+  }
   R.open_frame = -1;
   fid = pt->ring[frame % FRAME_RING].id;
   capture = pt->beat_cycle[ending_beat] + 4;
   resp_waiting_resolve(1);
+  restore_apply();
 
   /* a capture still held when this one is made, with no verdict on the broadcast in its cycle, stops the stream.
      Every response of this segment has left by then, and its frame ID goes to the session in the next cycle. */
@@ -931,6 +1017,8 @@ static int resp_state(int64_t x)
   int value = 0;
   int64_t best[4] = {INT64_MIN, INT64_MIN, INT64_MIN, INT64_MIN};
   resp_waiting_resolve(0);
+  if (R.restore_pending && R.restore_cycle < x)
+    restore_apply();
   if (R.capture && front_holder_verdict(FUT_PORT, R.capture_frame, R.capture_cycle, &at, &good) && at < x)
     resp_capture_resolve(at);
 
@@ -1119,5 +1207,52 @@ void lpt_model_drop_done(int port, int id)
   model_lock();
   if (M && port >= 0 && port < NUM_PORTS)
     front_drop_done(port, id);
+  model_unlock();
+}
+
+/* the cycle of the done of the last frame of the port with this id, taken away or not, or -1 */
+long long lpt_model_done_cycle(int port, int id)
+{
+  long long value = -1;
+  model_lock();
+  if (M && port >= 0 && port < NUM_PORTS)
+    value = front_done_cycle(port, id);
+  model_unlock();
+  return value;
+}
+
+uint32_t lpt_model_recv_ptr(long long now)
+{
+  uint32_t value = 0;
+  model_lock();
+  if (M) {
+    if (now > M->input_cycle)
+      lpt_model_advance(now);
+    value = session_recv_ptr(now);
+  }
+  model_unlock();
+  return value;
+}
+
+/* position (which 0), open buy (1) and open sell (2) quantity of a contract as a read in cycle now returns them */
+long long lpt_model_risk_total(long long now, int contract, int which)
+{
+  long long value = 0;
+  model_lock();
+  if (M && contract >= 0 && contract < MAX_CONTRACTS) {
+    if (now > M->input_cycle)
+      lpt_model_advance(now);
+    value = which == 0 ? (long long)M->position[contract] :
+            which == 1 ? (long long)M->open_buy[contract] : (long long)M->open_sell[contract];
+  }
+  model_unlock();
+  return value;
+}
+
+void lpt_model_late_done(int port, int id, long long cycle)
+{
+  model_lock();
+  if (M && port >= 0 && port < NUM_PORTS)
+    front_late_done(port, id, cycle);
   model_unlock();
 }

@@ -2150,6 +2150,177 @@ static void test_port_counters(void)
   }
 }
 
+/* the session and a fill template of extent 12 for type 0x30 (order ID at byte 4), pointer at `pointer` */
+static void session_setup(uint32_t pointer)
+{
+  setup_engine();
+  host(A(SESSION, 0, LOCAL_IP), 0x0A010002u);
+  host(A(SESSION, 0, REMOTE_IP), 0x0A010003u);
+  host(A(SESSION, 0, PORTS), 50000u | 8080u << 16);
+  host(A(SESSION, 0, RCV_PTR), pointer);
+  host(A(SESSION, 0, CONTROL), 1u);
+  host(A(DECODER, 2, TMPL_KIND), KIND_FILL);
+  host(A(DECODER, 2, TMPL_ID), 0u);
+  host(A(DECODER, 2, TMPL_PRICE), 0u);
+  host(A(DECODER, 2, TMPL_SIZE), 0u);
+  host(A(DECODER, 2, TMPL_SIDE), 0u);
+  host(A(DECODER, 2, TMPL_ORDER_ID), 4u | 1u << 31);
+  host(A(DECODER, 2, TMPL_CMD), 1u);
+  run(10);
+  host(A(DECODER, 2, TYPE_1), 0x30u | 1u << 8);
+  run(20);
+}
+
+/* order IDs of the response records placed so far */
+static int take_responses(uint64_t *ids, int max)
+{
+  long long beats[16], cyc;
+  int count, n = 0;
+  while (lpt_model_next_record(now, 0x03, beats, &count, &cyc))
+    if (n < max)
+      ids[n++] = (uint64_t)beats[1];
+  return n;
+}
+
+/* trimmed segments: classification, the bytes passed, the pointer and the halt of a FIN */
+static void test_session_trim(void)
+{
+  enum { RESPONSES = 12, TRIMMED = 3 };
+  uint8_t stream[256], pay[64];
+  uint64_t ids[16];
+  int kinds[2];
+  int64_t at;
+  long long before;
+  for (int k = 0; k < 8; k++)
+    put_message(stream + 12 * k, 12, 0x30, 0x100 + (uint64_t)k);
+
+  session_setup(1000);
+  take_responses(ids, 16);
+  EXPECT(session_payload(1000, 0x18, stream, 12, 0, kinds, &at) == 2 && kinds[1] == 7, "first message in order");
+  EXPECT(take_responses(ids, 16) == 1 && ids[0] == 0x100, "first response");
+
+  /* one byte below the pointer: the rest of the segment is decoded from the pointer */
+  EXPECT(session_payload(1011, 0x18, stream + 11, 13, 0, kinds, &at) == 2 && kinds[0] == TRIMMED && kinds[1] == 7,
+         "overlap of one byte trimmed and committed (%d, %d)", kinds[0], kinds[1]);
+  EXPECT(at > 0, "trimmed classification record at d + 2");
+  EXPECT(session_recv_ptr(now) == 1024, "pointer past the trimmed segment (%u)", session_recv_ptr(now));
+  EXPECT(take_responses(ids, 16) == 1 && ids[0] == 0x101, "response of the bytes above the pointer");
+
+  /* a whole message below the pointer, and a segment that ends inside a message */
+  EXPECT(session_payload(1012, 0x18, stream + 12, 30, 0, kinds, &at) == 2 && kinds[0] == TRIMMED && kinds[1] == 7,
+         "overlap of a whole message");
+  EXPECT(session_recv_ptr(now) == 1042 && lpt_model_resp_state(now) == 1, "pointer and partial message");
+  EXPECT(take_responses(ids, 16) == 1 && ids[0] == 0x102, "one response from the trimmed segment");
+  EXPECT(session_payload(1030, 0x18, stream + 30, 30, 0, kinds, &at) == 2 && kinds[0] == TRIMMED,
+         "trim inside a message");
+  EXPECT(take_responses(ids, 16) == 2 && ids[0] == 0x103 && ids[1] == 0x104, "the cut message completed");
+
+  /* a segment that ends at the pointer is a duplicate */
+  EXPECT(session_payload(1048, 0x18, stream + 48, 12, 0, kinds, &at) == 1 && kinds[0] == 2,
+         "segment ending at the pointer is a duplicate");
+
+  /* a bad checksum drops the trimmed segment and keeps both pointers */
+  before = lpt_model_session_counter(now, RESPONSES);
+  EXPECT(session_payload(1050, 0x18, stream + 50, 22, 1, kinds, &at) == 2 && kinds[0] == TRIMMED && kinds[1] == 6,
+         "trimmed segment with a bad checksum dropped");
+  EXPECT(session_recv_ptr(now) == 1060 && !session_halted(now), "pointer kept after a bad trimmed segment");
+  EXPECT(lpt_model_session_counter(now, RESPONSES) == before + 1, "its response still leaves the decoder");
+  take_responses(ids, 16);
+  EXPECT(session_payload(1059, 0x18, stream + 59, 13, 0, kinds, &at) == 2 && kinds[0] == TRIMMED && kinds[1] == 7,
+         "the same bytes again");
+  EXPECT(take_responses(ids, 16) == 1 && ids[0] == 0x105, "response decoded again from the committed stream");
+
+  /* a FIN at the end of a trimmed segment takes one number and halts */
+  memcpy(pay, stream + 70, 14);
+  EXPECT(session_payload(1070, 0x19, pay, 14, 0, kinds, &at) == 2 && kinds[0] == TRIMMED && kinds[1] == 7,
+         "trimmed segment with a fin");
+  EXPECT(session_recv_ptr(now) == 1085 && session_halted(now), "fin counted and the session halted (%u)",
+         session_recv_ptr(now));
+  EXPECT(session_payload(1080, 0x18, stream + 80, 12, 0, kinds, &at) == 1 && kinds[0] == 6, "dropped while halted");
+  EXPECT(lpt_model_session_counter(now, TRIMMED) == 6, "trimmed records counted (%lld)",
+         lpt_model_session_counter(now, TRIMMED));
+}
+
+/* Segment A fails its tcp checksum and its done is taken off the broadcast, so its capture is held. The session is
+   moved back to A's first byte, and A's done comes back inside B, A's good copy. B's beats from two cycles before
+   the done on give no response, and B's capture holds the stream of before A. */
+static void test_held_verdict(void)
+{
+  enum { RESPONSES = 12 };
+  uint8_t pay[120];
+  uint64_t ids[16];
+  long long beats[16], cyc;
+  frame_t f;
+  int kinds[2], id, got, count;
+  int64_t at, pay_block, done;
+  long long before;
+  for (int k = 0; k < 10; k++)
+    put_message(pay + 12 * k, 12, 0x30, 0x200 + (uint64_t)k);
+
+  session_setup(0);
+  take_responses(ids, 16);
+  id = M->port[2].next_id;
+  lpt_model_drop_done(2, id);
+  EXPECT(session_payload(0, 0x18, pay, 24, 1, kinds, &at) == 1 && kinds[0] == 0, "segment A without a verdict");
+  EXPECT(lpt_model_resp_state(now) == 2, "A's capture held (state %d)", lpt_model_resp_state(now));
+  host(A(SESSION, 0, CONTROL), 0u);
+  host(A(SESSION, 0, RCV_PTR), 0u);
+  host(A(SESSION, 0, CONTROL), 1u);
+  run(10);
+  take_responses(ids, 16);
+  before = lpt_model_session_counter(now, RESPONSES);
+
+  /* payload byte 0 is frame byte 54 in beat 6, at the decoder four cycles after its block. The done comes in the
+     cycle of beat 14, so beats 12 and later give nothing and the last response is the one ending in beat 11. */
+  tcp_frame(&f, 0, 0x18, pay, 96, 0);
+  pay_block = byte_block_cycle(2, 54);
+  done = pay_block + 4 + 6 + 2;
+  queue_frame(2, &f);
+  lpt_model_late_done(2, id, done);
+  run(120);
+  while (lpt_model_next_record(now, 0x04, beats, &count, &cyc))
+    ;
+  got = take_responses(ids, 16);
+  EXPECT(got == 5 && ids[0] == 0x200 && ids[1] == 0x201 && ids[2] == 0x200 && ids[4] == 0x202,
+         "A's two responses judged at the done, then B's first three (%d)", got);
+  EXPECT(lpt_model_session_counter(now, RESPONSES) == before + 3, "B's responses counted (%lld)",
+         lpt_model_session_counter(now, RESPONSES) - before);
+  EXPECT(lpt_model_resp_state(now) == 0 && session_recv_ptr(now) == 96, "B committed with the stream of before A");
+
+  /* the next segment is decoded from that stream */
+  EXPECT(session_payload(96, 0x18, pay + 96, 12, 0, kinds, &at) == 2 && kinds[1] == 7, "segment after B");
+  EXPECT(take_responses(ids, 16) == 1 && ids[0] == 0x208, "its response");
+}
+
+/* an EvMalformed of the response stream and a bad verdict event in one cycle: the first is sent and the other
+   counted in CNT_EVENT_DROPS, and a gap event wins over the first */
+static void test_event_order(void)
+{
+  long long beats[16], cyc;
+  long long drops;
+  int count, malformed = 0, gaps = 0, others = 0;
+  setup_engine();
+  run(50);
+  drops = lpt_model_session_counter(now, PORT_EVENT_DROPS);
+  front_decoder_event(2, now + 20, EV_BAD_VERDICT, 0x1);
+  front_decoder_event(2, now + 20, EV_MALFORMED, 0x30 | 5ull << 24);
+  front_decoder_event(2, now + 30, EV_MALFORMED, 0x40 | 6ull << 24);
+  front_decoder_event(2, now + 30, EV_SEQ_GAP, 0x2);
+  run(60);
+  while (lpt_model_next_event(now, beats, &count, &cyc)) {
+    int code = (int)(beats[0] >> 16 & 0xFF);
+    if (code == EV_MALFORMED && (beats[2] & 0xFF) == 0x30)
+      malformed++;
+    else if (code == EV_SEQ_GAP && (beats[2] & 0xFF) == 0x2)
+      gaps++;
+    else if (code == EV_MALFORMED || code == EV_BAD_VERDICT)
+      others++;
+  }
+  EXPECT(malformed == 1 && gaps == 1 && others == 0, "malformed sent over a bad verdict, gap over malformed (%d, %d, %d)",
+         malformed, gaps, others);
+  EXPECT(lpt_model_session_counter(now, PORT_EVENT_DROPS) == drops + 2, "two events dropped");
+}
+
 int main(int argc, char **argv)
 {
   if (argc == 3 && !strcmp(argv[1], "replay"))
@@ -2174,6 +2345,9 @@ int main(int argc, char **argv)
   test_random_decode();
   test_session();
   test_resp_state();
+  test_session_trim();
+  test_held_verdict();
+  test_event_order();
   test_port_counters();
   failures += kal_selftest();
   if (failures) {
