@@ -86,7 +86,8 @@ class SessionWriter:
 
     def segment(self, tag, payload, seq=None, flags="PA", advance=True, bad_fcs=False, bad_tcp=False,
                 options=None, sport=VENUE_PORT, data_offset=None):
-        """One TCP segment from the venue; seq defaults to the next in-order byte."""
+        """One TCP segment from the venue; seq defaults to the next in-order byte. A segment that starts below
+        the next byte and ends above it moves the next byte to its end."""
         if tag in self.tags:
             raise ValueError("tag %s used twice in %s" % (tag, self.path))
         self.tags.add(tag)
@@ -110,7 +111,8 @@ class SessionWriter:
             fcs ^= 0x5A000000
         data += struct.pack("<I", fcs)
         length = len(payload) + (1 if "F" in flags else 0)
-        if advance and seq == self.next_seq:
+        below = (self.next_seq - seq) % (1 << 32)
+        if advance and (seq == self.next_seq or 0 < below < length):
             self.next_seq = (seq + length) % (1 << 32)
         self.lines.append("frame 2 %d %s" % (len(data), tag))
         for start in range(0, len(data), 32):
@@ -203,9 +205,11 @@ def segments(path):
     w.segment("s3", third)
     w.segment("s2_dup", second, seq=s2, advance=False)
     w.segment("s1_dup", first, seq=s1, advance=False)
-    # overlapping data is not trimmed, so the venue sends the new part again from the pointer
-    w.segment("overlap", third + fill(o2, 1, 3), seq=s3, advance=False)
-    w.segment("overlap_retry", fill(o2, 1, 3))
+    # an overlapping segment is trimmed to its new part, so the copy of that part from the old pointer is a
+    # duplicate
+    retry = w.next_seq
+    w.segment("overlap", third + fill(o2, 1, 3), seq=s3)
+    w.segment("overlap_retry", fill(o2, 1, 3), seq=retry, advance=False)
     # wrapped distances: far behind is a duplicate, far ahead is out of order
     w.segment("far_behind", fill(o1, 1, 3), seq=(w.next_seq - 0x4000_0000) % (1 << 32), advance=False)
     w.segment("far_ahead", fill(o1, 1, 3), seq=(w.next_seq + 0x4000_0000) % (1 << 32), advance=False)
@@ -605,6 +609,165 @@ def random_session(path, seed):
     w.write()
 
 
+class Stream:
+    """The venue's response bytes from RECV_START on, cut into segments by their stream offsets."""
+
+    def __init__(self, writer):
+        self.w = writer
+        self.data = b""
+
+    def add(self, body):
+        self.data += body
+        return len(self.data)
+
+    def send(self, tag, start, end, flags="PA", **options):
+        return self.w.segment(tag, self.data[start:end], seq=(RECV_START + start) % (1 << 32), flags=flags, **options)
+
+
+# a segment that overlaps the received bytes by one byte, twice
+def trim_one_byte(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    o0 = order_id(0, 0)
+    a = st.add(fill(o0, 2, 3))
+    b = st.add(fill(o0, 1, 2))
+    c = st.add(done(o0))
+    st.send("first", 0, a)
+    st.send("trim1", a - 1, b)
+    st.send("trim2", b - 1, c)
+    w.write()
+
+
+# overlaps of a whole message, a segment that ends inside a message, and a trim point inside a message
+def trim_message(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    o0, o1 = order_id(0, 0), order_id(1, 1)
+    a = st.add(fill(o0, 2, 3))
+    b = st.add(fill(o1, 3, 2))
+    c = st.add(done(o0))
+    d = st.add(fill(o1, 2, 0))
+    e = st.add(done(o1))
+    st.send("first", 0, a)
+    st.send("whole", 0, c - 2)
+    st.send("inside", a + 20, d - 14)
+    st.send("rest", d - 14, e)
+    w.write()
+
+
+# the first new byte in every lane of a beat and several beats in: the payload starts at frame byte 54, so a trim
+# of K bytes puts the first new byte in lane (54 + K) mod 8, on a beat boundary for K = 2, 10, 18 and 26
+TRIM_SKIPS = list(range(1, 19)) + [26, 43, 64]
+
+
+def trim_lanes(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    # old bytes for the deepest trim
+    start = st.add(b"".join(response("accepted_short", order_id(0, 0)) for _ in range(6)))
+    st.send("lead", 0, start)
+    for k, skip in enumerate(TRIM_SKIPS):
+        oid = order_id(k, 0)
+        end = st.add(fill(oid, CLIP, 0) + done(oid))
+        st.send("skip%d" % k, start - skip, end)
+        start = end
+    w.write()
+
+
+# a FIN at the end of a trimmed segment, a trimmed segment whose only new part is its FIN, and a FIN that adds
+# nothing, which is a duplicate
+def trim_fin(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    o0 = order_id(0, 0)
+    a = st.add(fill(o0, 2, 3))
+    b = st.add(fill(o0, 3, 0) + done(o0))
+    st.send("first", 0, a)
+    st.send("fin_data", a - 5, b, flags="FPA")
+    # the fin takes sequence number b, so the stream goes on from b + 1
+    st.data += b"\0"
+    o1 = order_id(1, 0)
+    c = st.add(fill(o1, 1, 4))
+    st.send("after_fin", b + 1, c)
+    st.send("fin_only", c - 3, c, flags="FA")
+    st.send("fin_dup", c - 3, c, flags="FA", advance=False)
+    st.data += b"\0"
+    d = st.add(fill(o1, 4, 0) + done(o1))
+    st.send("last", c + 1, d)
+    w.write()
+
+
+# a trimmed segment in a frame with a bad fcs and one with a bad tcp checksum, each followed by a good copy
+def trim_bad_fcs(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    o0 = order_id(0, 0)
+    a = st.add(fill(o0, 2, 3))
+    b = st.add(fill(o0, 1, 2))
+    c = st.add(fill(o0, 2, 0) + done(o0))
+    st.send("first", 0, a)
+    st.send("bad_fcs", a - 10, b, bad_fcs=True, advance=False)
+    st.send("good_fcs", a - 10, b)
+    st.send("bad_tcp", b - 3, c, bad_tcp=True, advance=False)
+    st.send("good_tcp", b - 30, c)
+    w.write()
+
+
+# a bad segment followed at once by a trimmed retransmission from below the pointer, and a bad trimmed segment
+# followed at once by another trimmed copy
+def trim_behind_bad(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    o0, o1 = order_id(0, 0), order_id(1, 1)
+    a = st.add(fill(o0, 2, 3))
+    b = st.add(fill(o1, 1, 4) + done(o0))
+    c = st.add(fill(o1, 4, 0) + done(o1))
+    st.send("first", 0, a)
+    st.send("bad", a, b, bad_fcs=True, advance=False)
+    st.send("retry", a - 7, b)
+    st.send("bad_trim", b - 12, c, bad_fcs=True, advance=False)
+    st.send("retry_trim", b - 1, c)
+    w.write()
+
+
+# the held capture of a bad segment gets its done back inside the next segment, its good copy, which ends with
+# accepted responses; a fill and done of the order then follow in their own segment
+HELD_ACCEPTED = 24
+
+
+def held_verdict(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    o0, o1 = order_id(0, 0), order_id(1, 1)
+    a = st.add(fill(o0, 2, 3) + done(o0))
+    b = st.add(b"".join(response("accepted", o1) for _ in range(HELD_ACCEPTED)) + fill(o1, 1, 4))
+    c = st.add(fill(o1, 4, 0) + done(o1))
+    st.send("held", 0, a, bad_fcs=True, advance=False)
+    st.send("copy", 0, b)
+    st.send("after", b, c)
+    w.write()
+
+
+# a malformed response (length 6) at the start of a segment, sent once a round, and a futures packet of the port
+# whose done comes back in a swept cycle near the finding; the padding keeps the segment's own done clear of it
+def malformed_event(path):
+    w = SessionWriter(path)
+    w.templates()
+    short = bytearray(done(order_id(0, 0)))
+    short[0] = 6
+    w.segment("malformed", bytes(short) + bytes(100), advance=False)
+    o0 = order_id(0, 0)
+    w.segment("after", fill(o0, 2, 0) + done(o0))
+    w.write()
+
+
 def main():
     out = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(__file__).parent / "cases"
     out.mkdir(parents=True, exist_ok=True)
@@ -632,6 +795,14 @@ def main():
     kill_judgment(out / "session_kill_judgment.txt")
     random_session(out / "session_random.txt", 21)
     release_race(out / "session_release_race.txt")
+    trim_one_byte(out / "session_trim_one_byte.txt")
+    trim_message(out / "session_trim_message.txt")
+    trim_lanes(out / "session_trim_lanes.txt")
+    trim_fin(out / "session_trim_fin.txt")
+    trim_bad_fcs(out / "session_trim_bad_fcs.txt")
+    trim_behind_bad(out / "session_trim_behind_bad.txt")
+    held_verdict(out / "session_held_verdict.txt")
+    malformed_event(out / "session_malformed_event.txt")
 
 
 if __name__ == "__main__":
