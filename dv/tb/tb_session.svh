@@ -295,7 +295,7 @@ import "DPI-C" function void lpt_model_drop_done(input int port, input int id);
 // counters of the session, the response queue, the decoder and the parser of port 2, by the model's counter id
 string session_counters[16][3] = '{
   '{"session", "SEG_IN_ORDER", "0"}, '{"session", "SEG_OUT_OF_ORDER", "0"}, '{"session", "SEG_DUPLICATE", "0"},
-  '{"session", "SEG_OVERLAP", "0"}, '{"session", "SEG_RESET", "0"}, '{"session", "SEG_FIN", "0"},
+  '{"session", "SEG_TRIMMED", "0"}, '{"session", "SEG_RESET", "0"}, '{"session", "SEG_FIN", "0"},
   '{"session", "SEG_DROPPED", "0"}, '{"session", "SEG_COMMITTED", "0"}, '{"risk", "RESP_APPLIED", "0"},
   '{"risk", "RESP_DROPPED", "0"}, '{"risk", "RESP_IGNORED", "0"}, '{"risk", "RESP_LOST", "0"},
   '{"decoder", "CNT_RESPONSES", "2"}, '{"risk", "RESP_LEVEL", "0"}, '{"parser", "DROP_TCP", "2"},
@@ -481,14 +481,15 @@ task automatic test_session_segments();
   session_send("s3");
   expect_position(3, 12, 0, "third segment in order");
 
-  // duplicates and an overlap change nothing and do not halt
+  // duplicates change nothing, and an overlap is applied from the pointer without a halt
   session_send("s2_dup");
   session_send("s1_dup");
+  expect_position(3, 12, 0, "duplicates");
   session_send("overlap");
-  expect_position(3, 12, 0, "duplicates and overlap");
+  expect_position(4, 11, 0, "overlap trimmed to its new part");
   expect_halt(0, "duplicates and overlap");
   session_send("overlap_retry");
-  expect_position(4, 11, 0, "new part resent from the pointer");
+  expect_position(4, 11, 0, "new part resent from the old pointer");
 
   session_send("far_behind");
   expect_halt(0, "far behind");
@@ -498,8 +499,8 @@ task automatic test_session_segments();
   session_send("after");
   expect_position(5, 10, 0, "segment after the clear");
   expect_recv(session_recv_end, "last segment");
-  reg_expect("session", "SEG_DUPLICATE", 3);
-  reg_expect("session", "SEG_OVERLAP", 1);
+  reg_expect("session", "SEG_DUPLICATE", 4);
+  reg_expect("session", "SEG_TRIMMED", 1);
   reg_expect("session", "SEG_OUT_OF_ORDER", 2);
   session_finish("segments");
 endtask

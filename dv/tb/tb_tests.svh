@@ -815,6 +815,7 @@ endtask
 `include "tb_session_regs.svh"
 `include "tb_session_events.svh"
 `include "tb_session_reach.svh"
+`include "tb_session_trim.svh"
 `include "tb_host.svh"
 `include "tb_risk.svh"
 `include "tb_kalman.svh"
@@ -887,6 +888,14 @@ task automatic run_test(input string name);
     "session_port_counters": test_session_port_counters();
     "session_full_mismatch": test_session_full_mismatch();
     "session_lost_group": test_session_lost_group();
+    "session_trim_one_byte": test_session_trim_one_byte();
+    "session_trim_message": test_session_trim_message();
+    "session_trim_lanes": test_session_trim_lanes();
+    "session_trim_fin": test_session_trim_fin();
+    "session_trim_bad_fcs": test_session_trim_bad_fcs();
+    "session_trim_behind_bad": test_session_trim_behind_bad();
+    "session_held_verdict": test_session_held_verdict();
+    "session_malformed_event": test_session_malformed_event();
     "orders_host_sweep": test_orders_host_sweep();
     "orders_host_random": test_orders_host_random();
     "orders_host_cases": test_orders_host_cases();
