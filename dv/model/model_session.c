@@ -264,6 +264,10 @@ static int verdict_known(int64_t *v)
   if (s->v < 0) {
     if (!front_holder_verdict(FUT_PORT, s->frame, s->d + 1, &at, &good))
       return 0;
+    /* a pointer write that may drop the segment by then goes first */
+    for (int i = 0; i < S.writes_len; i++)
+      if (S.writes[i].offset == REG(SESSION_RCV_PTR) && S.writes[i].a <= at)
+        return 0;
     s->v = at;
     s->good = good;
 
