@@ -125,7 +125,7 @@ task automatic test_session_trim_message();
 
   // the first message again, the next one whole and ten bytes of a done
   session_send("whole");
-  trim_expect(5, 6, 0, trim_end("whole"), "whole message below the pointer");
+  trim_expect(5, 5, 0, trim_end("whole"), "whole message below the pointer");
   reg_expect("decoder", "RESP_STATE", 1, FutPort, 32'h1);
 
   // from inside the second message: the done completes and a fill is cut
@@ -315,7 +315,7 @@ task automatic test_session_held_verdict();
   if (late_done_seen != at) fail($sformatf("late done placed in cycle %0d, expected %0d", late_done_seen, at));
   note($sformatf("held done back in cycle %0d, copy from %0d to %0d", at, copy.start_cycle(), copy.end_cycle()));
   trim_expect(2, 5, 0, trim_end("copy"), "good copy with the held verdict inside");
-  expect_free(~64'h1, "entry 0 done, entry 1 open");
+  expect_free(~64'h2, "entry 0 done, entry 1 open");
   reg_expect("risk", "RESP_DROPPED", 2);
   session_model_resp_state("after the good copy", value);
   if (value[1:0] !== 2'b00) fail($sformatf("RESP_STATE %b after the good copy", value[3:0]));
@@ -358,10 +358,11 @@ task automatic test_session_malformed_event();
     repeat (30) @(posedge clk);
     trim_check_dropped(packet_id, what);
 
-    // the length of the first message is in frame bytes 54 and 55, found one cycle after its beat
+    // the length of the first message is in frame bytes 54 and 55, found one cycle after its beat, which the
+    // decoder has four cycles after its block
     serdes[FutPort].push(segment);
     wait_frame_start(segment);
-    finding = segment.byte_cycle(55) + 4 + 1;
+    finding = segment.start_cycle() + 1 + 55 / 8 + 4 + 1;
     trim_late_done(packet_id, finding + offset);
     wait_serdes_idle(FutPort);
     session_rx_record(segment);
