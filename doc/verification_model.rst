@@ -105,18 +105,38 @@ the transmitter's cycle *d* and the halt in the risk check. The TCP checksum is
 summed when the beat with the last segment byte arrives, and a failure joins
 the verdict through the flag of cycle *c* + 3.
 
+A segment that starts below the speculative pointer *S* and whose end
+*seq* + *L* + *F* lies above it is classified ``SegTrimmed``. The model opens
+its payload at byte *K* = *S* - *seq*, so the stream takes the bytes from *S*
+on in the beats and lanes in which they arrive, while the segment keeps the
+payload beats, ending beat, capture and verdict of its whole payload. A
+trimmed segment whose only new number is its FIN opens no payload. Its
+pointer, verdict and records follow those of an in-order segment, and a FIN
+halts at its good verdict. A verdict that becomes known while a
+``RCV_PTR`` write of a cycle no later than the verdict is still queued is
+placed only after that write, which may drop the segment.
+
 The response stream of an admitted segment is decoded beat by beat as the
 beats arrive, as one stream of messages across segments. Each response goes
-to the queue in cycle *n* + 3 of the beat with its last byte. The stream
-state is committed or restored by the segment's verdict before the next
-segment's first byte, which the session's one-segment rule allows. A
-capture whose verdict is still unknown when the next segment is captured in
+to the queue in cycle *n* + 3 of the beat with its last byte. The held
+capture's verdict is checked at each beat of the next segment. A good one
+commits the capture's copy. A bad one applied in cycle *v* restores the
+committed copy at the edge that ends *v*. Beats of cycles *v* - 2 and *v* - 1
+then give no response but still give their findings, which come by cycle *v*,
+and the beat of *v* and every later beat of a segment whose payload beats
+started by *v* + 1 give nothing, so that segment's capture holds the
+committed copy. A segment whose payload beats start later is decoded from the
+committed copy. A capture whose verdict is still unknown when the next segment is captured in
 cycle *c* stops the stream. The model then reports the lost responses to the
 session in cycle *c* + 1 with cause 7 and the frame ID of the segment
 captured in *c*, decodes nothing more until ``RESP_RESET`` and shows
-``STOPPED`` from *c* + 1. A verdict can only be missing when the testbench
-takes a ``done`` off the broadcast (``lpt_model_drop_done``), because every
-frame that carries a segment gets one. The queue
+``STOPPED`` from *c* + 1. A verdict can only be missing, or come late, when
+the testbench takes a ``done`` off the broadcast (``lpt_model_drop_done``) and
+perhaps puts it back in a later cycle (``lpt_model_late_done``), because every
+frame that carries a segment gets one in time. An ``EvMalformed`` of the
+response stream joins the decoder events of port 2 with the priority of a
+malformed packet, so it is sent in place of a bad verdict event of its cycle
+and is dropped and counted in ``CNT_EVENT_DROPS`` beside a gap event. The queue
 model counts the responses still held in each capture cycle (a response
 leaving in that cycle still counts), the frame groups, the losses, the
 queue-full halt and its alert, and gives each response its cycles *v*, *r* and
@@ -424,6 +444,21 @@ The SystemVerilog import of each function uses the types below. ``frame`` and
      - the ``done`` of the next frame of the port that closes with frame ID
        ``id`` is taken as missing from the broadcast, so that holders of that
        frame are resolved only by the reuse of its ID
+   * - ``lpt_model_late_done``
+     - ``int port``, ``int id``, ``longint cycle``
+     - the ``done`` taken off for the last frame of the port with frame ID
+       ``id`` is on the broadcast in ``cycle``, with the frame's own verdict
+   * - ``lpt_model_done_cycle``
+     - ``int port``, ``int id``
+     - the cycle of the ``done`` of the last frame of the port with frame ID
+       ``id``, whether or not it was taken off, or -1 while the frame is open
+   * - ``lpt_model_risk_total``
+     - ``longint now``, ``int contract``, ``int which``
+     - the position (``which`` 0), open buy quantity (1) or open sell
+       quantity (2) of a contract as a read in cycle ``now`` returns it
+   * - ``lpt_model_recv_ptr``
+     - ``longint now``
+     - the session's committed receive pointer in cycle ``now``
 
 ``frame`` holds the whole frame from the destination address through the FCS,
 ``length`` bytes. ``tx_cycle`` is the cycle in which the start block is on
@@ -498,14 +533,12 @@ filter when an observation lies more than 2^31 ticks from the level.
 Of the order session it does not model a host ``RCV_PTR`` write that lands
 while a segment's verdict is known to the model but not yet applied, or a
 ``RESP_RESET`` acknowledged while a segment's payload is at the decoder
-input. An ``EvMalformed`` event of the response stream that falls in the cycle
-of another decoder event of port 2 is logged beside it, not in its place, and
-is not counted in ``CNT_EVENT_DROPS``. A held capture whose verdict arrives after
-the next segment's first beat and no later than that segment's capture is
-applied when that segment ends. A good one commits the state of its own
-capture, as the decoder does, but a bad one restores the committed copy over
-the whole of the next segment, where the decoder restores it in the verdict's
-cycle and decodes the later beats from it. The response stream takes the templates as they stand
+input, which also ends the drop behind a bad verdict. The model decides the
+stop of the stream when it has the ending beat of the capturing segment, so a
+held capture's verdict that reaches the broadcast in the four cycles from that
+beat to the capture is taken as missing. Only the start of a frame that reuses
+the ID of a frame whose ``done`` was taken off can give such a verdict, and no
+test does this. The response stream takes the templates as they stand
 when a segment ends, not when each type byte arrives. It takes whole-word writes only,
 so a write with partial byte strobes changes nothing in the model. Two cases
 that the specification shows cannot arise in normal traffic are simplified: a
@@ -601,6 +634,26 @@ model against hand-worked cases before it is trusted.
        the partial message and ``CNT_BAD_VERDICTS`` stays. After
        ``RESP_RESET`` a message of length 4 at a segment's start leaves
        ``PARTIAL`` at 0
+   * - trimmed segments
+     - a fill template of extent 12 and a stream of 12-byte fills: overlaps of
+       one byte, of a whole message and with the trim point inside a message,
+       each classified ``SegTrimmed`` at *d* + 2 and committed, with the pointer
+       at the segment's end and exactly the responses of the new bytes, a
+       segment that ends at the pointer (duplicate), a trimmed segment with a
+       bad TCP checksum (dropped, pointer kept, its response judged bad) and
+       its copy decoded again, a trimmed FIN that takes one number and halts,
+       a segment dropped while halted, and the ``SEG_TRIMMED`` count
+   * - held verdict
+     - segment A with a bad TCP checksum loses its ``done``, the pointer is
+       written back to A's first byte, and A's ``done`` comes back in the
+       cycle of beat 14 of B, A's good copy of eight fills: B's responses end
+       with the fill whose last byte is in beat 11, A's two responses are
+       judged at the late ``done``, B is committed with ``RESP_STATE`` 0, and
+       the next segment is decoded from the committed copy
+   * - event order
+     - a response stream ``EvMalformed`` and a bad verdict event in one cycle,
+       and a gap event and an ``EvMalformed`` in another: the malformed and
+       the gap event are sent and ``CNT_EVENT_DROPS`` moves by two
    * - port 2 counters
      - a packet of two futures messages and a type miss, the same packet as a
        duplicate, a gap, a count one short, a message cut in the beat of its
