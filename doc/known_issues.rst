@@ -131,16 +131,26 @@ Verification not complete
      - The loss of an unmarked lost-response halt event to another session
        event in its cycle is argued out of reach of the ports in the test
        plan, not shown.
-   * - malformed response event in a busy cycle
-     - The model does not follow an ``EvMalformed`` event of the response
-       stream that falls in the cycle of another port 2 decoder event. It
-       logs it beside the other event and does not count it in
-       ``CNT_EVENT_DROPS``. No test reaches this.
-   * - held verdict inside the next segment
-     - When a bad verdict of a held response capture arrives inside the next
-       segment, the model restores the committed stream state over that
-       whole segment, while the design restores it in the verdict's cycle and
-       decodes the later beats from it. No test reaches this.
+   * - forced verdicts of the stream tests
+     - ``session_held_verdict`` and ``session_malformed_event`` reach a held
+       capture's bad verdict inside the next segment and a bad verdict event
+       in the cycle of a response ``EvMalformed`` only by taking a ``done``
+       off the verdict broadcast and putting it back later. Port traffic does
+       not reach either case. The malformed event is checked against a bad
+       verdict event only, not against a gap event, which cannot share its
+       cycle.
+   * - findings beside a held bad verdict
+     - The model reports the findings of the beats at *v* - 2 and *v* - 1 of a
+       segment dropped by a held capture's bad verdict in cycle *v*, and none
+       of the beat at *v*. No test places a malformed response in those
+       beats.
+   * - held verdict before a capture
+     - The model takes a held capture's verdict that reaches the broadcast
+       in the four cycles from the next segment's ending beat to its capture
+       as missing and stops the stream, because it decides the stop at the
+       ending beat. Only the start of a frame that reuses the ID of a frame
+       whose ``done`` was taken off gives such a verdict, and no test does
+       this.
    * - alert order sweep
      - ``session_full_mismatch`` puts a release mismatch in the cycle of the
        queue-full alert in one round of 40 on seeds 1 to 3. A change in the
@@ -309,11 +319,6 @@ Weaknesses
      - The report queue keeps 8 entries for orders already past the risk gate,
        which holds for the transmitter queue of 4, one frame in flight and the
        2 risk stages. A deeper queue needs a larger margin.
-   * - overlapping session segments
-     - The session does not trim a segment that starts below the receive
-       pointer and ends above it. Its new bytes are dropped, so a venue that
-       sends a retransmission in larger segments causes a gap, and the next
-       segment halts trading.
    * - session reset at any sequence number
      - A RST or SYN halts the session whatever its sequence number, because
        the session keeps no receive window. A good verdict is still needed.
