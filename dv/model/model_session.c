@@ -528,6 +528,7 @@ static struct {
   int open_first;
   int64_t open_cycle;
   int open_dropped;
+  int open_stopped;
   int restore_pending;
   int64_t restore_cycle;
   int64_t stopped_from;
@@ -815,6 +816,7 @@ void session_payload_open(int64_t frame, int pay_start, int last_pay, int64_t fi
   R.open_first = 1;
   R.open_cycle = first_cycle;
   R.open_dropped = 0;
+  R.open_stopped = 0;
 }
 
 /* the segment's first byte at the decoder input in cycle n */
@@ -846,12 +848,30 @@ static void restore_apply(void)
   stream_replaced(R.restore_cycle);
 }
 
+/* A segment open across a bad verdict applied in v stops the stream in s, which is v, or v + 1 for a segment whose
+   payload beats start in v + 1. A RESP_RESET of cycle s wins, and a stream already stopped gives no second pulse. */
+static void stop_behind_verdict(int fid)
+{
+  int64_t s = R.open_cycle > R.restore_cycle ? R.open_cycle : R.restore_cycle;
+  if (R.open_stopped)
+    return;
+  R.open_stopped = 1;
+  if (R.reset_at == s || resp_stopped(s))
+    return;
+  model_note("response stream stopped in cycle %lld behind the bad verdict of cycle %lld", (long long)s,
+             (long long)R.restore_cycle);
+  R.stopped_from = s + 1;
+  state_change(s + 1, STATE_STOPPED, STATE_STOPPED);
+  session_lost(s + 1, fid, 7);
+}
+
 /* The held capture's verdict against a beat of the open segment at the decoder input in cycle n. A good one commits.
-   A bad one applied in cycle v restores the stream at the edge that ends v. The beats of cycles v - 2 to v give no
-   response, and so does every later beat of a segment whose payload beats started by v + 1. A finding is still
-   made for a beat of v - 2 or v - 1, because it comes by cycle v. Returns 0 for a beat decoded as usual, 1 for a
-   beat decoded for its findings only and 2 for a dropped beat. */
-static int held_verdict_beat(int64_t n)
+   A bad one applied in cycle v restores the stream at the edge that ends v, and the beats of cycles v - 2 to v give
+   no response. A finding is still made for a beat of v - 2 or v - 1, because it comes by cycle v. A segment whose
+   payload beats started by v + 1 and which has a beat after v stops the stream, and nothing of it after v is
+   decoded. Returns 0 for a beat decoded as usual, 1 for a beat decoded for its findings only and 2 for a dropped
+   beat. */
+static int held_verdict_beat(int64_t n, int fid)
 {
   int64_t at;
   int good;
@@ -869,10 +889,14 @@ static int held_verdict_beat(int64_t n)
       R.open_dropped = R.open_cycle <= v + 1;
     }
   }
-  if (R.open_dropped)
+  if (!R.open_dropped) {
+    restore_apply();
+    return 0;
+  }
+  if (n <= R.restore_cycle)
     return n < R.restore_cycle ? 1 : 2;
-  restore_apply();
-  return 0;
+  stop_behind_verdict(fid);
+  return 2;
 }
 
 /* the open segment's bytes up to last_byte, decoded into responses as their beats arrive */
@@ -900,7 +924,7 @@ static void resp_decode(int64_t frame, int last_byte)
   for (int x = first; x <= last; x++) {
     int64_t n = pt->beat_cycle[x / 8];
     if (n != R.beat || x == first) {
-      held = held_verdict_beat(n);
+      held = held_verdict_beat(n, fid);
       if (n != R.beat) {
         R.beat = n;
         R.beat_partial = s->have > 0;
@@ -986,6 +1010,9 @@ void session_payload_end(int64_t frame, int last_byte, int ending_beat)
   }
   R.open_frame = -1;
   fid = pt->ring[frame % FRAME_RING].id;
+
+  /* an ending beat after the bad verdict, with none of the segment's bytes decoded after it */
+  held_verdict_beat(pt->beat_cycle[ending_beat], fid);
   capture = pt->beat_cycle[ending_beat] + 4;
   resp_waiting_resolve(1);
   restore_apply();

@@ -2243,7 +2243,7 @@ static void test_session_trim(void)
 
 /* Segment A fails its tcp checksum and its done is taken off the broadcast, so its capture is held. The session is
    moved back to A's first byte, and A's done comes back inside B, A's good copy. B's beats from two cycles before
-   the done on give no response, and B's capture holds the stream of before A. */
+   the done on give no response, B stops the stream and the session halts at B's good verdict. */
 static void test_held_verdict(void)
 {
   enum { RESPONSES = 12 };
@@ -2285,9 +2285,20 @@ static void test_held_verdict(void)
          "A's two responses judged at the done, then B's first three (%d)", got);
   EXPECT(lpt_model_session_counter(now, RESPONSES) == before + 3, "B's responses counted (%lld)",
          lpt_model_session_counter(now, RESPONSES) - before);
-  EXPECT(lpt_model_resp_state(now) == 0 && session_recv_ptr(now) == 96, "B committed with the stream of before A");
+  EXPECT(lpt_model_resp_state(now) == 8 && session_recv_ptr(now) == 96 && session_halted(now),
+         "B open across the bad verdict stops the stream, is committed and halts (state %d)",
+         lpt_model_resp_state(now));
+  {
+    int found = 0;
+    while (find_event(EV_SESSION_HALT, beats, &cyc))
+      found += ((beats[2] >> 36) & 0xF) == 7 && ((beats[2] >> 40) & 7) == 0 && (uint32_t)beats[2] == 0;
+    EXPECT(found == 1, "one halt event of cause 7 with B's kind and sequence (%d)", found);
+  }
 
-  /* the next segment is decoded from that stream */
+  /* RESP_RESET and a clear, and the next segment starts a message */
+  host(A(DECODER, 2, RESP_RESET), 1u);
+  host(A(SESSION, 0, CONTROL), 3u);
+  run(10);
   EXPECT(session_payload(96, 0x18, pay + 96, 12, 0, kinds, &at) == 2 && kinds[1] == 7, "segment after B");
   EXPECT(take_responses(ids, 16) == 1 && ids[0] == 0x208, "its response");
 }
