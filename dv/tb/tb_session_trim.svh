@@ -275,8 +275,8 @@ endtask
 
 // Segment A fails its FCS and its done is taken off the broadcast, so its response capture is held. The session is
 // moved back to A's first byte, and A's done comes back inside B, A's good copy, in the accepted responses before
-// B's last fill. Nothing of B from two cycles before the done on is decoded, so that fill is lost although B is
-// committed, and B's capture holds the stream of before A.
+// B's last fill. Nothing of B from two cycles before the done on is decoded, so that fill is lost, and B, open
+// across the bad verdict, stops the stream. B is committed and the session halts at its verdict.
 localparam int HeldDoneByte = 54 + 200;
 
 task automatic test_session_held_verdict();
@@ -317,9 +317,15 @@ task automatic test_session_held_verdict();
   trim_expect(2, 5, 0, trim_end("copy"), "good copy with the held verdict inside");
   expect_free(~64'h2, "entry 0 done, entry 1 open");
   reg_expect("risk", "RESP_DROPPED", 2);
+  expect_halt(1, "good copy open across the bad verdict");
   session_model_resp_state("after the good copy", value);
-  if (value[1:0] !== 2'b00) fail($sformatf("RESP_STATE %b after the good copy", value[3:0]));
+  if (value[3:0] !== 4'b1000) fail($sformatf("RESP_STATE %b after the good copy, expected stopped", value[3:0]));
+  if (session_lost_halts(7, frame_seq("copy"), SegInOrder) != 1) fail("no single halt event of cause 7 for the copy");
+  session_fire(0, id, "buy while halted", 0);
 
+  // RESP_RESET and a clear, and the next segment starts a message
+  reg_write("decoder", "RESP_RESET", 1, FutPort);
+  session_clear_halt();
   session_send("after");
   trim_expect(6, 0, 0, trim_end("after"), "segment after the copy");
   expect_free('1, "both entries done");
