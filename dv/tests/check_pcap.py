@@ -58,9 +58,10 @@ def receive_pointer_steps(path, errors):
 
 
 def expected_ack(start, steps, before_ns, errors):
-    """Receive pointer after the segments that ended by before_ns: a good segment at the pointer advances it
-    by its length and one for a FIN. A good reset, FIN or gap halts the session until the host clears it,
-    which the capture does not show, so a segment after a halt cannot be checked."""
+    """Receive pointer after the segments that ended by before_ns: a good segment that starts at or below the
+    pointer and ends above it, counting one for a FIN, moves it to its end. A good reset, an admitted FIN or a gap
+    halts the session until the host clears it, which the capture does not show, so a segment after a halt cannot
+    be checked."""
     pointer = start
     halted = None
     for number, end_ns, good, seq, length, reset, fin in steps:
@@ -72,10 +73,11 @@ def expected_ack(start, steps, before_ns, errors):
         if not good:
             continue
         gap = (seq - pointer) % (1 << 32)
+        end = (seq + length + (1 if fin else 0)) % (1 << 32)
         if reset or (gap and gap < (1 << 31)):
             halted = number
-        elif not gap:
-            pointer = (pointer + length + (1 if fin else 0)) % (1 << 32)
+        elif (pointer - seq) % (1 << 32) < (end - seq) % (1 << 32):
+            pointer = end
             if fin:
                 halted = number
     return pointer
