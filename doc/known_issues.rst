@@ -135,9 +135,9 @@ Verification not complete
      - ``session_held_verdict`` and ``session_malformed_event`` reach a held
        capture's bad verdict inside the next segment and a bad verdict event
        in the cycle of a response ``EvMalformed`` only by taking a ``done``
-       off the verdict broadcast and putting it back later. Port traffic does
-       not reach either case. The malformed event is checked against a bad
-       verdict event only, not against a gap event, which cannot share its
+       off the verdict broadcast and putting it back later. Both cases are
+       out of reach of the ports. The malformed event is checked against a
+       bad verdict event only, not against a gap event, which cannot share its
        cycle.
    * - findings beside a held bad verdict
      - The model reports the findings of the beats at *v* - 2 and *v* - 1 of a

@@ -123,10 +123,11 @@ capture's verdict is checked at each beat of the next segment. A good one
 commits the capture's copy. A bad one applied in cycle *v* restores the
 committed copy at the edge that ends *v*. Beats of cycles *v* - 2 and *v* - 1
 then give no response but still give their findings, which come by cycle *v*,
-and the beat of *v* and every later beat of a segment whose payload beats
-started by *v* + 1 give nothing, so that segment's capture holds the
-committed copy. A segment whose payload beats start later is decoded from the
-committed copy. A capture whose verdict is still unknown when the next segment is captured in
+and the beat of *v* gives nothing. A segment whose payload beats started by
+*v* + 1 and which has a beat after *v* stops the stream in *v*, or in *v* + 1
+when its payload beats start there, as a capture with a held verdict does,
+and its capture holds the committed copy. A segment whose payload beats start
+later is decoded from the committed copy. A capture whose verdict is still unknown when the next segment is captured in
 cycle *c* stops the stream. The model then reports the lost responses to the
 session in cycle *c* + 1 with cause 7 and the frame ID of the segment
 captured in *c*, decodes nothing more until ``RESP_RESET`` and shows
@@ -648,8 +649,9 @@ model against hand-worked cases before it is trusted.
        written back to A's first byte, and A's ``done`` comes back in the
        cycle of beat 14 of B, A's good copy of eight fills: B's responses end
        with the fill whose last byte is in beat 11, A's two responses are
-       judged at the late ``done``, B is committed with ``RESP_STATE`` 0, and
-       the next segment is decoded from the committed copy
+       judged at the late ``done``, B stops the stream, is committed and halts
+       the session with one halt event of cause 7, and after ``RESP_RESET``
+       the next segment is decoded from a message boundary
    * - event order
      - a response stream ``EvMalformed`` and a bad verdict event in one cycle,
        and a gap event and an ``EvMalformed`` in another: the malformed and
