@@ -534,7 +534,8 @@ filter when an observation lies more than 2^31 ticks from the level.
 Of the order session it does not model a host ``RCV_PTR`` write that lands
 while a segment's verdict is known to the model but not yet applied, or a
 ``RESP_RESET`` acknowledged while a segment's payload is at the decoder
-input, which also ends the drop behind a bad verdict. The model decides the
+input, except that one acknowledged in the cycle of a stop behind a bad
+verdict wins over that stop. The model decides the
 stop of the stream when it has the ending beat of the capturing segment, so a
 held capture's verdict that reaches the broadcast in the four cycles from that
 beat to the capture is taken as missing. Only the start of a frame that reuses
