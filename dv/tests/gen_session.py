@@ -701,7 +701,11 @@ def trim_fin(path):
     w.write()
 
 
-# a trimmed segment in a frame with a bad fcs and one with a bad tcp checksum, each followed by a good copy
+# a trimmed segment in a frame with a bad fcs, one with a bad tcp checksum and one whose frame is cut before its
+# first new byte, each followed by a good copy
+TRIM_CUT_SKIP = 40
+
+
 def trim_bad_fcs(path):
     w = SessionWriter(path)
     w.templates()
@@ -715,6 +719,10 @@ def trim_bad_fcs(path):
     st.send("good_fcs", a - 10, b)
     st.send("bad_tcp", b - 3, c, bad_tcp=True, advance=False)
     st.send("good_tcp", b - 30, c)
+    # sent once cut before its first new byte and closed by its whole copy
+    o1 = order_id(1, 0)
+    d = st.add(fill(o1, CLIP, 0) + done(o1))
+    st.send("deep", c - TRIM_CUT_SKIP, d)
     w.write()
 
 
