@@ -208,6 +208,9 @@ task automatic test_session_trim_fin();
   session_finish("trimmed fins");
 endtask
 
+// the cut frame holds payload bytes 0 to 25 of a segment trimmed by 40
+localparam int TrimCutAt = 80;
+
 task automatic test_session_trim_bad_fcs();
   logic [63:0] id;
   logic [31:0] pointer;
@@ -227,10 +230,28 @@ task automatic test_session_trim_bad_fcs();
   session_send("bad_tcp");
   trim_expect(3, 2, 0, pointer, "trimmed segment with a bad tcp checksum");
   session_send("good_tcp");
-  trim_expect(5, 0, 0, trim_end("good_tcp"), "good copy trimmed deeper");
+  pointer = trim_end("good_tcp");
+  trim_expect(5, 0, 0, pointer, "good copy trimmed deeper");
   expect_free('1, "order done");
-  reg_expect("session", "SEG_TRIMMED", 4);
-  reg_expect("session", "SEG_DROPPED", 2);
+
+  // a frame cut before the first new byte, closed by the Start of its whole copy
+  session_fire(0, id, "second buy");
+  session_expect_id(id, 1, 0, "second buy");
+  begin
+    lpt_tb_frame cut = session_frame("deep");
+    lpt_tb_frame whole = session_frame("deep");
+    cut.cut_at = TrimCutAt;
+    if (pointer - frame_seq("deep") <= TrimCutAt - 54) fail("the cut frame reaches the first new byte");
+    serdes[FutPort].push(cut);
+    serdes[FutPort].push(whole);
+    wait_serdes_idle(FutPort);
+    session_rx_record(whole);
+    repeat (150) @(posedge clk);
+  end
+  trim_expect(10, 0, 0, trim_end("deep"), "whole copy after a cut one");
+  expect_free('1, "second order done");
+  reg_expect("session", "SEG_TRIMMED", 6);
+  reg_expect("session", "SEG_DROPPED", 3);
   expect_halt(0, "bad trimmed segments");
   expect_recv(session_recv_end, "bad trimmed segments");
   session_finish("bad trimmed segments");
