@@ -763,6 +763,26 @@ def held_verdict(path):
     w.write()
 
 
+# rounds of a fill with a bad fcs whose done comes back near the first payload beat of its good copy, which adds
+# the order's done; round k has the order of counter k on entry 0
+HELD_EDGE_ROUNDS = 6
+
+
+def held_verdict_edge(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    start = 0
+    for k in range(HELD_EDGE_ROUNDS):
+        oid = order_id(k, 0)
+        first = st.add(fill(oid, 2, 3))
+        end = st.add(done(oid))
+        st.send("a%d" % k, start, first, bad_fcs=True, advance=False)
+        st.send("b%d" % k, start, end)
+        start = end
+    w.write()
+
+
 # a malformed response (length 6) at the start of a segment, sent once a round, and a futures packet of the port
 # whose done comes back in a swept cycle near the finding; the padding keeps the segment's own done clear of it
 def malformed_event(path):
@@ -810,6 +830,7 @@ def main():
     trim_bad_fcs(out / "session_trim_bad_fcs.txt")
     trim_behind_bad(out / "session_trim_behind_bad.txt")
     held_verdict(out / "session_held_verdict.txt")
+    held_verdict_edge(out / "session_held_verdict_edge.txt")
     malformed_event(out / "session_malformed_event.txt")
 
 
