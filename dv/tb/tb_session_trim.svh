@@ -355,6 +355,75 @@ task automatic test_session_held_verdict();
   session_finish("held verdict inside the next segment");
 endtask
 
+// The held verdict of the test above, put back at a sweep of cycles from the copy's first payload beat, which the
+// decoder has four cycles after the block of frame byte 54. The copy stops the stream when that beat is at the
+// decoder by the verdict's cycle, and is decoded from the committed state otherwise, so the stops form the later
+// part of the sweep.
+localparam int EdgeLow = -3;
+localparam int EdgeHigh = 2;
+
+task automatic test_session_held_verdict_edge();
+  logic [63:0] id;
+  logic [31:0] value;
+  longint position = 0;
+  int stops = 0;
+  int first_stop = EdgeHigh + 1;
+  session_start("session_held_verdict_edge.txt");
+  for (int delta = EdgeLow; delta <= EdgeHigh; delta++) begin
+    int k = delta - EdgeLow;
+    string held = $sformatf("a%0d", k);
+    string tag = $sformatf("b%0d", k);
+    string what = $sformatf("done %0d cycles from the copy's first payload beat", delta);
+    lpt_tb_frame copy;
+    int held_id;
+    longint at;
+    session_fire(0, id, what);
+    session_expect_id(id, k, 0, what);
+    trim_drop_next_done(held_id);
+    session_send(held);
+    trim_check_dropped(held_id, what);
+    reg_write("session", "CONTROL", 0);
+    reg_write("session", "RCV_PTR", frame_seq(held));
+    reg_write("session", "CONTROL", 1);
+
+    copy = session_frame(tag);
+    serdes[FutPort].push(copy);
+    wait_frame_start(copy);
+    at = copy.start_cycle() + 1 + 54 / 8 + 4 + delta;
+    trim_late_done(held_id, at);
+    wait_serdes_idle(FutPort);
+    session_rx_record(copy);
+    repeat (200) @(posedge clk);
+    if (late_done_seen != at) fail($sformatf("%s: late done in cycle %0d", what, late_done_seen));
+
+    session_model_resp_state(what, value);
+    if (value[3]) begin
+      stops++;
+      if (first_stop > EdgeHigh) first_stop = delta;
+      expect_halt(1, what);
+      trim_expect(position, Clip, 0, trim_end(tag), what);
+      reg_write("decoder", "RESP_RESET", 1, FutPort);
+      session_clear_halt();
+      release_order(id);
+      repeat (20) @(posedge clk);
+      trim_expect(position, 0, 0, trim_end(tag), {what, ", order released"});
+    end else begin
+      if (first_stop <= EdgeHigh) fail($sformatf("%s: no stop after the stop at %0d", what, first_stop));
+      position += 2;
+      expect_halt(0, what);
+      trim_expect(position, 0, 0, trim_end(tag), what);
+    end
+    expect_free('1, what);
+  end
+  note($sformatf("held verdict edge: %0d of %0d rounds stopped, from offset %0d", stops, EdgeHigh - EdgeLow + 1,
+                 first_stop));
+  if (stops == 0 || stops == EdgeHigh - EdgeLow + 1) fail("the sweep did not cross the edge of the stop");
+  if (first_stop != 0) fail($sformatf("first stop at offset %0d, where the first payload beat is after the verdict",
+                                      first_stop));
+  expect_recv(session_recv_end, "held verdict edge");
+  session_finish("held verdict edge");
+endtask
+
 // A futures packet of port 2 with a bad FCS loses its done, so its capture is held, and the done comes back bad
 // near the finding of a malformed response at the start of a segment. The offset is swept, and in one round the
 // bad verdict event falls in the cycle of EvMalformed.

@@ -895,6 +895,7 @@ task automatic run_test(input string name);
     "session_trim_bad_fcs": test_session_trim_bad_fcs();
     "session_trim_behind_bad": test_session_trim_behind_bad();
     "session_held_verdict": test_session_held_verdict();
+    "session_held_verdict_edge": test_session_held_verdict_edge();
     "session_malformed_event": test_session_malformed_event();
     "orders_host_sweep": test_orders_host_sweep();
     "orders_host_random": test_orders_host_random();
