@@ -848,11 +848,11 @@ static void restore_apply(void)
   stream_replaced(R.restore_cycle);
 }
 
-/* A segment open across a bad verdict applied in v stops the stream in v. A RESP_RESET of cycle v wins, and a stream
-   already stopped gives no second pulse. */
+/* A segment open across a bad verdict applied in v stops the stream in s, which is v, or v + 1 for a segment whose
+   payload beats start in v + 1. A RESP_RESET of cycle s wins, and a stream already stopped gives no second pulse. */
 static void stop_behind_verdict(int fid)
 {
-  int64_t s = R.restore_cycle;
+  int64_t s = R.open_cycle > R.restore_cycle ? R.open_cycle : R.restore_cycle;
   if (R.open_stopped)
     return;
   R.open_stopped = 1;
@@ -868,7 +868,8 @@ static void stop_behind_verdict(int fid)
 /* The held capture's verdict against a beat of the open segment at the decoder input in cycle n. A good one commits.
    A bad one applied in cycle v restores the stream at the edge that ends v, and the beats of cycles v - 2 to v give
    no response. A finding is still made for a beat of v - 2 or v - 1, because it comes by cycle v. A segment whose
-   payload beats started by v and which has a beat after v stops the stream, and nothing of it after v is decoded. Returns 0 for a beat decoded as usual, 1 for a beat decoded for its findings only and 2 for a dropped
+   payload beats started by v + 1 and which has a beat after v stops the stream, and nothing of it after v is
+   decoded. Returns 0 for a beat decoded as usual, 1 for a beat decoded for its findings only and 2 for a dropped
    beat. */
 static int held_verdict_beat(int64_t n, int fid)
 {
@@ -885,7 +886,7 @@ static int held_verdict_beat(int64_t n, int fid)
       R.capture = 0;
       R.restore_pending = 1;
       R.restore_cycle = v;
-      R.open_dropped = R.open_cycle <= v;
+      R.open_dropped = R.open_cycle <= v + 1;
     }
   }
   if (!R.open_dropped) {
