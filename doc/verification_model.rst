@@ -124,9 +124,10 @@ commits the capture's copy. A bad one applied in cycle *v* restores the
 committed copy at the edge that ends *v*. Beats of cycles *v* - 2 and *v* - 1
 then give no response but still give their findings, which come by cycle *v*,
 and the beat of *v* gives nothing. A segment whose payload beats started by
-*v* and which has a beat after *v* stops the stream in *v*, as a capture with
-a held verdict does, and its capture holds the committed copy. A segment
-whose payload beats start later is decoded from the committed copy. A capture whose verdict is still unknown when the next segment is captured in
+*v* + 1 and which has a beat after *v* stops the stream in *v*, or in *v* + 1
+when its payload beats start there, as a capture with a held verdict does,
+and its capture holds the committed copy. A segment whose payload beats start
+later is decoded from the committed copy. A capture whose verdict is still unknown when the next segment is captured in
 cycle *c* stops the stream. The model then reports the lost responses to the
 session in cycle *c* + 1 with cause 7 and the frame ID of the segment
 captured in *c*, decodes nothing more until ``RESP_RESET`` and shows
