@@ -357,8 +357,8 @@ endtask
 
 // The held verdict of the test above, put back at a sweep of cycles from the copy's first payload beat, which the
 // decoder has four cycles after the block of frame byte 54. The copy stops the stream when that beat is at the
-// decoder by the verdict's cycle, and is decoded from the committed state otherwise, so the stops form the later
-// part of the sweep.
+// decoder by the cycle after the verdict, and is decoded from the committed state otherwise, so the stops form the
+// later part of the sweep.
 localparam int EdgeLow = -3;
 localparam int EdgeHigh = 2;
 
@@ -418,8 +418,9 @@ task automatic test_session_held_verdict_edge();
   note($sformatf("held verdict edge: %0d of %0d rounds stopped, from offset %0d", stops, EdgeHigh - EdgeLow + 1,
                  first_stop));
   if (stops == 0 || stops == EdgeHigh - EdgeLow + 1) fail("the sweep did not cross the edge of the stop");
-  if (first_stop != 0) fail($sformatf("first stop at offset %0d, where the first payload beat is after the verdict",
-                                      first_stop));
+  if (first_stop != -1)
+    fail($sformatf("first stop at offset %0d, where the first payload beat is in the cycle after the verdict",
+                   first_stop));
   expect_recv(session_recv_end, "held verdict edge");
   session_finish("held verdict edge");
 endtask
