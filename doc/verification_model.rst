@@ -653,6 +653,11 @@ model against hand-worked cases before it is trusted.
        judged at the late ``done``, B stops the stream, is committed and halts
        the session with one halt event of cause 7, and after ``RESP_RESET``
        the next segment is decoded from a message boundary
+   * - held verdict edge
+     - the case above with A's ``done`` put back from three cycles before to
+       one cycle after the decoder cycle of B's first payload beat: B stops
+       the stream and halts the session exactly when the ``done`` is at most
+       one cycle before that beat
    * - event order
      - a response stream ``EvMalformed`` and a bad verdict event in one cycle,
        and a gap event and an ``EvMalformed`` in another: the malformed and

@@ -2303,6 +2303,37 @@ static void test_held_verdict(void)
   EXPECT(take_responses(ids, 16) == 1 && ids[0] == 0x208, "its response");
 }
 
+/* the held done of the case above put back from three cycles before to one cycle after the decoder cycle of B's
+   first payload beat: B stops the stream when that beat is at the decoder by the cycle after the done */
+static void test_held_verdict_edge(void)
+{
+  uint8_t pay[24];
+  frame_t f;
+  int kinds[2], id;
+  int64_t at;
+  put_message(pay, 12, 0x30, 0x300);
+  put_message(pay + 12, 12, 0x30, 0x301);
+  for (int offset = -3; offset <= 1; offset++) {
+    int64_t first_beat;
+    session_setup(0);
+    id = M->port[2].next_id;
+    lpt_model_drop_done(2, id);
+    EXPECT(session_payload(0, 0x18, pay, 12, 1, kinds, &at) == 1, "held segment at offset %d", offset);
+    host(A(SESSION, 0, CONTROL), 0u);
+    host(A(SESSION, 0, RCV_PTR), 0u);
+    host(A(SESSION, 0, CONTROL), 1u);
+    run(10);
+    tcp_frame(&f, 0, 0x18, pay, 24, 0);
+    first_beat = byte_block_cycle(2, 54) + 4;
+    queue_frame(2, &f);
+    lpt_model_late_done(2, id, first_beat + offset);
+    run(120);
+    EXPECT((lpt_model_resp_state(now) == 8) == (offset >= -1) && session_halted(now) == (offset >= -1),
+           "done at offset %d from the first payload beat: state %d, halted %d", offset, lpt_model_resp_state(now),
+           session_halted(now));
+  }
+}
+
 /* an EvMalformed of the response stream and a bad verdict event in one cycle: the first is sent and the other
    counted in CNT_EVENT_DROPS, and a gap event wins over the first */
 static void test_event_order(void)
@@ -2358,6 +2389,7 @@ int main(int argc, char **argv)
   test_resp_state();
   test_session_trim();
   test_held_verdict();
+  test_held_verdict_edge();
   test_event_order();
   test_port_counters();
   failures += kal_selftest();
