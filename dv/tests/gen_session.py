@@ -783,6 +783,29 @@ def held_verdict_edge(path):
     w.write()
 
 
+# a pointer write while an in-order and then a trimmed segment of accepted responses and a fill arrive; the host
+# writes the pointer to each segment's end, and the next segment starts there
+POINTER_ACCEPTED = 40
+
+
+def pointer_write(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    o0 = order_id(0, 0)
+    a = st.add(fill(o0, 1, 4))
+    st.send("first", 0, a)
+    b = st.add(b"".join(response("accepted", o0) for _ in range(POINTER_ACCEPTED)) + fill(o0, 1, 3))
+    st.send("in_order", a, b)
+    c = st.add(fill(o0, 1, 2))
+    st.send("next1", b, c)
+    d = st.add(b"".join(response("accepted", o0) for _ in range(POINTER_ACCEPTED)) + fill(o0, 1, 1))
+    st.send("trimmed", c - 10, d)
+    e = st.add(fill(o0, 1, 0) + done(o0))
+    st.send("next2", d, e)
+    w.write()
+
+
 # a malformed response (length 6) at the start of a segment, sent once a round, and a futures packet of the port
 # whose done comes back in a swept cycle near the finding; the padding keeps the segment's own done clear of it
 def malformed_event(path):
@@ -832,6 +855,7 @@ def main():
     held_verdict(out / "session_held_verdict.txt")
     held_verdict_edge(out / "session_held_verdict_edge.txt")
     malformed_event(out / "session_malformed_event.txt")
+    pointer_write(out / "session_pointer_write.txt")
 
 
 if __name__ == "__main__":
