@@ -487,3 +487,57 @@ task automatic test_session_malformed_event();
   expect_halt(0, "malformed event sweep");
   session_finish("malformed event beside a bad verdict event");
 endtask
+
+// a pointer write with the session disabled while a segment of responses arrives: the session drops the segment, and
+// nothing of it after the write reaches the response stream
+localparam int PointerWriteDelay = 20;
+
+task automatic trim_write_during(input string tag, input logic [31:0] pointer, input string what);
+  lpt_tb_frame f = session_frame(tag);
+  longint written;
+  serdes[FutPort].push(f);
+  wait_frame_start(f);
+  repeat (PointerWriteDelay) @(posedge clk);
+  reg_write("session", "CONTROL", 0);
+  reg_write("session", "RCV_PTR", pointer);
+  written = cycle;
+  reg_write("session", "CONTROL", 1);
+  wait_serdes_idle(FutPort);
+  session_rx_record(f);
+  if (f.end_cycle() <= written)
+    fail($sformatf("%s: pointer written in cycle %0d, after the segment ended in %0d", what, written, f.end_cycle()));
+  note($sformatf("%s: pointer written in cycle %0d, segment from %0d to %0d", what, written, f.start_cycle(),
+                 f.end_cycle()));
+  repeat (150) @(posedge clk);
+endtask
+
+task automatic test_session_pointer_write();
+  logic [63:0] id;
+  logic [31:0] value;
+  session_start("session_pointer_write.txt");
+  session_fire(0, id, "buy");
+  session_send("first");
+  trim_expect(1, 4, 0, trim_end("first"), "first fill");
+
+  // the fill at the end of the in-order segment comes after the write
+  trim_write_during("in_order", trim_end("in_order"), "in-order segment");
+  trim_expect(1, 4, 0, trim_end("in_order"), "in-order segment dropped by a pointer write");
+  expect_halt(0, "in-order segment dropped by a pointer write");
+  reg_write("decoder", "RESP_RESET", 1, FutPort);
+  session_model_resp_state("RESP_RESET after the in-order segment", value);
+  if (value[3:0] !== 4'b0000) fail($sformatf("RESP_STATE %b after RESP_RESET", value[3:0]));
+  session_send("next1");
+  trim_expect(2, 3, 0, trim_end("next1"), "segment from the written pointer");
+
+  // the same for a trimmed segment
+  trim_write_during("trimmed", trim_end("trimmed"), "trimmed segment");
+  trim_expect(2, 3, 0, trim_end("trimmed"), "trimmed segment dropped by a pointer write");
+  expect_halt(0, "trimmed segment dropped by a pointer write");
+  reg_write("decoder", "RESP_RESET", 1, FutPort);
+  session_send("next2");
+  trim_expect(3, 0, 0, trim_end("next2"), "segment from the second written pointer");
+  expect_free('1, "order done");
+  reg_expect("session", "SEG_TRIMMED", 1);
+  expect_recv(session_recv_end, "pointer writes");
+  session_finish("pointer writes during segments");
+endtask

@@ -897,6 +897,7 @@ task automatic run_test(input string name);
     "session_held_verdict": test_session_held_verdict();
     "session_held_verdict_edge": test_session_held_verdict_edge();
     "session_malformed_event": test_session_malformed_event();
+    "session_pointer_write": test_session_pointer_write();
     "orders_host_sweep": test_orders_host_sweep();
     "orders_host_random": test_orders_host_random();
     "orders_host_cases": test_orders_host_cases();
