@@ -127,8 +127,8 @@ and the beat of *v* gives nothing. A segment whose payload beats started by
 *v* + 1 and which has a beat after *v* stops the stream in *v*, or in *v* + 1
 when its payload beats start there, as a capture with a held verdict does,
 and its capture holds the committed copy. A segment whose payload beats start
-later is decoded from the committed copy. A capture whose verdict is still unknown when the next segment is captured in
-cycle *c* stops the stream. The model then reports the lost responses to the
+later is decoded from the committed copy. A capture whose verdict is still
+unknown when the next segment is captured in cycle *c* stops the stream. The model then reports the lost responses to the
 session in cycle *c* + 1 with cause 7 and the frame ID of the segment
 captured in *c*, decodes nothing more until ``RESP_RESET`` and shows
 ``STOPPED`` from *c* + 1. A verdict can only be missing, or come late, when
