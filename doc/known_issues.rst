@@ -328,3 +328,23 @@ Weaknesses
        table of fewer than 64 entries. The bounded proofs keep those entries
        inside the table by assumption, and the induction attempt on the
        two-entry table failed on it.
+   * - stop behind a bad verdict
+     - The stop of the response stream for a segment open across a bad
+       verdict, or admitted in its cycle, cannot arise from the engine's
+       ports, which put the next payload start at least three cycles after
+       the verdict. That bound is argued in the feed decoder section, not
+       proved, and the ``resp_reach`` decoder proof assumes it. The stop is
+       reached only by tests that move a ``done`` on the broadcast.
+   * - trimmed and dropped segments in the proofs
+     - The ``resp_reach`` wrapper of ``lpt_feed_resp`` ties the segment header
+       and the session's drop input to zero, so the decoder proofs cover no
+       trimmed segment and no segment dropped by a pointer write. The
+       parser proof takes the session settings free, so its properties hold
+       for trimmed segments too, but no proof checks which bytes the decoder
+       takes. Both are checked by the top-level tests only.
+   * - trim reset mutant
+     - Mutant ``m61`` sets the reset value of the trim lane of
+       ``lpt_feed_resp``, which the first payload beat of every segment loads
+       before any read, so no test can kill it. Its equivalence proof failed
+       on one partition (the lane select, then the start lane) and the two
+       waivers of the table are taken, so the row stays open.
