@@ -227,6 +227,8 @@ static void verdict_edge(int64_t v)
   s->active = 0;
 }
 
+static void resp_segment_dropped(int64_t x, int64_t frame);
+
 /* a write at the edge that ends a */
 static void write_edge(const swrite_t *w)
 {
@@ -249,6 +251,8 @@ static void write_edge(const swrite_t *w)
     if (S.halted || !S.enable) {
       S.committed = S.speculative = d;
       history_set(&S.ptr_history, w->a + 1, d);
+      if (S.seg.active && admitted_kind(S.seg.kind))
+        resp_segment_dropped(w->a + 1, S.seg.frame);
       S.seg.active = 0;
     }
   }
@@ -352,27 +356,39 @@ int session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_
   uint32_t ack = (uint32_t)tcp[8] << 24 | (uint32_t)tcp[9] << 16 | (uint32_t)tcp[10] << 8 | tcp[11];
   int flags = tcp[13];
   int kind;
+  uint32_t pointer;
+  int64_t v = -1;
+  int previous = 0;
 
   *skip = 0;
   session_to(d);
+
+  /* the verdict of the segment before can be applied at the edge that ends d, after this classification */
   if (s->active) {
-    model_error("session segment of cycle %lld decided while the previous one awaits its verdict", (long long)d);
-    s->active = 0;
+    if (verdict_known(&v) && v <= d) {
+      previous = 1;
+    } else {
+      model_error("session segment of cycle %lld decided while the previous one awaits its verdict", (long long)d);
+      s->active = 0;
+    }
   }
+  pointer = S.speculative;
   if (S.halted)
     kind = SEG_DROPPED;
   else if (flags & (TCP_RST | TCP_SYN))
     kind = SEG_RESET;
-  else if (seq == S.speculative && (flags & TCP_FIN))
+  else if (seq == pointer && (flags & TCP_FIN))
     kind = SEG_FIN;
-  else if (seq == S.speculative)
+  else if (seq == pointer)
     kind = SEG_IN_ORDER;
-  else if (seq_diff(seq, S.speculative) > 0)
+  else if (seq_diff(seq, pointer) > 0)
     kind = SEG_OUT_OF_ORDER;
-  else if (seq_diff(seq + (uint32_t)length + ((flags & TCP_FIN) ? 1u : 0u), S.speculative) <= 0)
+  else if (seq_diff(seq + (uint32_t)length + ((flags & TCP_FIN) ? 1u : 0u), pointer) <= 0)
     kind = SEG_DUPLICATE;
   else
     kind = SEG_TRIMMED;
+  if (previous)
+    verdict_edge(v);
 
   memset(s, 0, sizeof *s);
   s->active = 1;
@@ -394,7 +410,7 @@ int session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_
     s->active = 0;
   }
   if (admitted_kind(kind)) {
-    *skip = (int)(S.speculative - seq);
+    *skip = (int)(pointer - seq);
     S.speculative = seq + (uint32_t)length + ((flags & TCP_FIN) ? 1u : 0u);
     return 1;
   }
@@ -529,6 +545,8 @@ static struct {
   int64_t open_cycle;
   int open_dropped;
   int open_stopped;
+  int64_t open_drop;
+  int64_t capture_drop;
   int restore_pending;
   int64_t restore_cycle;
   int64_t stopped_from;
@@ -564,6 +582,8 @@ void resp_reset(void)
   R.beat = -1;
   R.stopped_from = -1;
   R.open_frame = -1;
+  R.open_drop = -1;
+  R.capture_drop = -1;
   R.last_r = M->reset_cycle;
   R.full_clear_a = -1;
   R.lost_cycle = -1;
@@ -735,6 +755,18 @@ static uint64_t rd_field(const uint8_t *b, int off, int width)
 }
 
 /* the held capture's verdict commits or restores the stream when it is on the broadcast by cycle x */
+/* the held capture's verdict: its frame's own, or a bad one in the cycle of a session drop that names it first */
+static int held_verdict(int64_t *at, int *good)
+{
+  int known = front_holder_verdict(FUT_PORT, R.capture_frame, R.capture_cycle, at, good);
+  if (R.capture_drop >= 0 && (!known || *at >= R.capture_drop)) {
+    *at = R.capture_drop;
+    *good = 0;
+    return 1;
+  }
+  return known;
+}
+
 static int resp_capture_resolve(int64_t x)
 {
   int64_t at;
@@ -743,7 +775,7 @@ static int resp_capture_resolve(int64_t x)
     return 1;
   if (R.waiting_capture)
     return 0;
-  if (!front_holder_verdict(FUT_PORT, R.capture_frame, R.capture_cycle, &at, &good) || at > x)
+  if (!held_verdict(&at, &good) || at > x)
     return 0;
   R.capture = 0;
   {
@@ -770,6 +802,7 @@ static void capture_hold(int64_t frame, int64_t c, const rstream_t *state)
   R.capture = 1;
   R.capture_frame = frame;
   R.capture_cycle = c;
+  R.capture_drop = -1;
   memcpy(&R.held, state, sizeof *state);
   R.captures[R.captures_len % CAPTURE_RING].frame = frame;
   R.captures[R.captures_len % CAPTURE_RING].c = c;
@@ -817,6 +850,7 @@ void session_payload_open(int64_t frame, int pay_start, int last_pay, int64_t fi
   R.open_cycle = first_cycle;
   R.open_dropped = 0;
   R.open_stopped = 0;
+  R.open_drop = -1;
 }
 
 /* the segment's first byte at the decoder input in cycle n */
@@ -875,7 +909,7 @@ static int held_verdict_beat(int64_t n, int fid)
 {
   int64_t at;
   int good;
-  if (R.capture && !R.waiting_capture && front_holder_verdict(FUT_PORT, R.capture_frame, R.capture_cycle, &at, &good)) {
+  if (R.capture && !R.waiting_capture && held_verdict(&at, &good)) {
     int64_t v = at > R.capture_cycle ? at : R.capture_cycle;
     if (good && v <= n) {
       resp_capture_resolve(v);
@@ -924,7 +958,8 @@ static void resp_decode(int64_t frame, int last_byte)
   for (int x = first; x <= last; x++) {
     int64_t n = pt->beat_cycle[x / 8];
     if (n != R.beat || x == first) {
-      held = held_verdict_beat(n, fid);
+      session_to(n);
+      held = R.open_drop >= 0 && n >= R.open_drop ? 2 : held_verdict_beat(n, fid);
       if (n != R.beat) {
         R.beat = n;
         R.beat_partial = s->have > 0;
@@ -996,6 +1031,26 @@ void session_payload_bytes(int64_t frame, int last_byte)
 }
 
 /* the segment ends with its ending beat; the frame can end before the segment does */
+/* drop_i of cycle x from the session: the open segment of that frame takes nothing more and its capture is bad, and
+   a held capture of that frame takes a bad verdict in x */
+static void resp_segment_dropped(int64_t x, int64_t frame)
+{
+  model_note("segment of frame %lld dropped by the session in cycle %lld", (long long)frame, (long long)x);
+  if (frame == R.open_frame)
+    R.open_drop = x;
+  else if (R.capture && frame == R.capture_frame)
+    R.capture_drop = x;
+}
+
+/* the capture of a segment dropped by the session applies a bad verdict in its own cycle */
+static void segment_drop_capture(int64_t c)
+{
+  model_note("capture of cycle %lld of a dropped segment applied as bad", (long long)c);
+  memcpy(&R.live, &R.committed, sizeof R.live);
+  stream_replaced(c);
+  R.open_drop = -1;
+}
+
 void session_payload_end(int64_t frame, int last_byte, int ending_beat)
 {
   port_t *pt = &M->port[FUT_PORT];
@@ -1008,6 +1063,7 @@ void session_payload_end(int64_t frame, int last_byte, int ending_beat)
     R.open_first = 0;
     payload_first(pt->beat_cycle[ending_beat]);
   }
+  session_to(pt->beat_cycle[ending_beat]);
   R.open_frame = -1;
   fid = pt->ring[frame % FRAME_RING].id;
 
@@ -1031,10 +1087,18 @@ void session_payload_end(int64_t frame, int last_byte, int ending_beat)
       state_change(capture + 1, STATE_STOPPED, STATE_STOPPED);
       session_lost(capture + 1, fid, 7);
     }
+    if (R.open_drop >= 0) {
+      segment_drop_capture(capture);
+      return;
+    }
     R.waiting_capture = 1;
     R.waiting_frame = frame;
     R.waiting_cycle = capture;
     memcpy(&R.waiting, &R.live, sizeof R.live);
+    return;
+  }
+  if (R.open_drop >= 0) {
+    segment_drop_capture(capture);
     return;
   }
   capture_hold(frame, capture, &R.live);
@@ -1050,7 +1114,8 @@ static int resp_state(int64_t x)
   resp_waiting_resolve(0);
   if (R.restore_pending && R.restore_cycle < x)
     restore_apply();
-  if (R.capture && front_holder_verdict(FUT_PORT, R.capture_frame, R.capture_cycle, &at, &good) && at < x)
+  session_to(x);
+  if (R.capture && !R.waiting_capture && held_verdict(&at, &good) && at < x)
     resp_capture_resolve(at);
 
   for (int i = 0; i < R.changes_len; i++) {
