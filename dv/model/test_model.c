@@ -1867,7 +1867,8 @@ static void test_session(void)
   EXPECT(session_step(20, 0x18, 8, 0, kinds, &at) == 1 && kinds[0] == 1, "out of order");
   EXPECT(session_halted(now) && session_recv_ptr(now) == 9, "gap halts with the pointer kept");
 
-  /* a segment whose done is taken off the broadcast holds its capture, and the next segment stops the stream */
+  /* a segment whose done is taken off the broadcast holds its capture, and the pointer write that drops the
+     segment gives that capture a bad verdict, so the next segment is decoded and committed without a stop */
   host(A(SESSION, 0, CONTROL), 3u);
   run(10);
   lpt_model_drop_done(2, M->port[2].next_id);
@@ -1877,27 +1878,14 @@ static void test_session(void)
   host(A(SESSION, 0, RCV_PTR), 17u);
   host(A(SESSION, 0, CONTROL), 1u);
   run(10);
+  EXPECT(lpt_model_resp_state(now) == 0, "capture released by the pointer write (state %d)", lpt_model_resp_state(now));
   EXPECT(session_step(17, 0x18, 8, 0, kinds, &at) == 2 && kinds[0] == 0 && kinds[1] == 7,
-         "segment after the held one committed");
-  EXPECT(session_halted(now) && session_recv_ptr(now) == 25, "stopped stream halts at the segment's verdict");
-  {
-    int found = 0;
-    while (find_event(EV_SESSION_HALT, beats, &cyc))
-      if (((beats[2] >> 36) & 0xF) == 7)
-        found = ((beats[2] >> 40) & 7) == 0 && (uint32_t)beats[2] == 17;
-    EXPECT(found, "halt event of cause 7 with the segment's kind and sequence");
-  }
-  /* the stopping segment's verdict comes after its capture, so that capture takes the place of the first and
-     is held until its verdict */
-  {
-    int64_t stop = state_reaches(10, now - 80);
-    EXPECT(stop > 0 && lpt_model_resp_state(stop - 1) == 2 && lpt_model_resp_state(now) == 8,
-           "stopped from cycle %lld with the stopping capture held, then only stopped (state %d)", (long long)stop,
-           lpt_model_resp_state(now));
-  }
+         "segment after the dropped one committed");
+  EXPECT(!session_halted(now) && session_recv_ptr(now) == 25 && lpt_model_resp_state(now) == 0,
+         "no stop and no halt (state %d)", lpt_model_resp_state(now));
   host(A(DECODER, 2, RESP_RESET), 1u);
   run(10);
-  EXPECT(lpt_model_resp_state(now) == 0, "RESP_RESET clears the stop");
+  EXPECT(lpt_model_resp_state(now) == 0, "RESP_RESET leaves the stream empty");
   EXPECT(lpt_model_session_counter(now, 0) == 5 && lpt_model_session_counter(now, 7) == 4,
          "in-order and committed records counted (%lld, %lld)", lpt_model_session_counter(now, 0),
          lpt_model_session_counter(now, 7));
@@ -2241,9 +2229,10 @@ static void test_session_trim(void)
          lpt_model_session_counter(now, TRIMMED));
 }
 
-/* Segment A fails its tcp checksum and its done is taken off the broadcast, so its capture is held. The session is
-   moved back to A's first byte, and A's done comes back inside B, A's good copy. B's beats from two cycles before
-   the done on give no response, B stops the stream and the session halts at B's good verdict. */
+/* Segment A fails its tcp checksum and its done is taken off the broadcast, so its capture is held, and B, A's copy
+   followed by six more fills, comes right behind it. A's done comes back in B's decision cycle, so B is classified
+   against the pointer of before the restore and trimmed, its payload beats start in the cycle after the verdict, and
+   B stops the stream and halts the session at its good verdict with nothing of it decoded. */
 static void test_held_verdict(void)
 {
   enum { RESPONSES = 12 };
@@ -2251,47 +2240,39 @@ static void test_held_verdict(void)
   uint64_t ids[16];
   long long beats[16], cyc;
   frame_t f;
-  int kinds[2], id, got, count;
-  int64_t at, pay_block, done;
+  int kinds[2], id, count, n = 0;
+  int64_t at, pay_block;
   long long before;
   for (int k = 0; k < 10; k++)
     put_message(pay + 12 * k, 12, 0x30, 0x200 + (uint64_t)k);
 
   session_setup(0);
   take_responses(ids, 16);
+  before = lpt_model_session_counter(now, RESPONSES);
   id = M->port[2].next_id;
   lpt_model_drop_done(2, id);
-  EXPECT(session_payload(0, 0x18, pay, 24, 1, kinds, &at) == 1 && kinds[0] == 0, "segment A without a verdict");
-  EXPECT(lpt_model_resp_state(now) == 2, "A's capture held (state %d)", lpt_model_resp_state(now));
-  host(A(SESSION, 0, CONTROL), 0u);
-  host(A(SESSION, 0, RCV_PTR), 0u);
-  host(A(SESSION, 0, CONTROL), 1u);
-  run(10);
-  take_responses(ids, 16);
-  before = lpt_model_session_counter(now, RESPONSES);
+  tcp_frame(&f, 0, 0x18, pay, 24, 1);
+  queue_frame(2, &f);
 
-  /* payload byte 0 is frame byte 54 in beat 6, at the decoder four cycles after its block. The done comes in the
-     cycle of beat 14, so beats 12 and later give nothing and the last response is the one ending in beat 11. */
+  /* B's decision beat 6 and its first payload byte share a block, at the parser three cycles later */
   tcp_frame(&f, 0, 0x18, pay, 96, 0);
   pay_block = byte_block_cycle(2, 54);
-  done = pay_block + 4 + 6 + 2;
   queue_frame(2, &f);
-  lpt_model_late_done(2, id, done);
-  run(120);
-  while (lpt_model_next_record(now, 0x04, beats, &count, &cyc))
-    ;
-  got = take_responses(ids, 16);
-  EXPECT(got == 5 && ids[0] == 0x200 && ids[1] == 0x201 && ids[2] == 0x200 && ids[4] == 0x202,
-         "A's two responses judged at the done, then B's first three (%d)", got);
-  EXPECT(lpt_model_session_counter(now, RESPONSES) == before + 3, "B's responses counted (%lld)",
-         lpt_model_session_counter(now, RESPONSES) - before);
+  run((int)(pay_block - 1 - now));
+  lpt_model_late_done(2, id, pay_block + 3);
+  run(200);
+  while (n < 4 && lpt_model_next_record(now, 0x04, beats, &count, &cyc))
+    kinds[n++ < 2 ? 0 : 1] = (int)(beats[0] >> 8 & 7);
+  EXPECT(n == 4 && kinds[0] == 6 && kinds[1] == 7, "A dropped, B classified and committed (%d records)", n);
+  EXPECT(take_responses(ids, 16) == 2 && ids[0] == 0x200 && ids[1] == 0x201, "A's two responses only");
+  EXPECT(lpt_model_session_counter(now, RESPONSES) == before + 2, "nothing of B counted");
+  EXPECT(lpt_model_session_counter(now, 3) == 1, "B trimmed against the pointer of before the restore");
   EXPECT(lpt_model_resp_state(now) == 8 && session_recv_ptr(now) == 96 && session_halted(now),
-         "B open across the bad verdict stops the stream, is committed and halts (state %d)",
-         lpt_model_resp_state(now));
+         "B stops the stream, is committed and halts (state %d)", lpt_model_resp_state(now));
   {
     int found = 0;
     while (find_event(EV_SESSION_HALT, beats, &cyc))
-      found += ((beats[2] >> 36) & 0xF) == 7 && ((beats[2] >> 40) & 7) == 0 && (uint32_t)beats[2] == 0;
+      found += ((beats[2] >> 36) & 0xF) == 7 && ((beats[2] >> 40) & 7) == 3 && (uint32_t)beats[2] == 0;
     EXPECT(found == 1, "one halt event of cause 7 with B's kind and sequence (%d)", found);
   }
 
@@ -2303,34 +2284,42 @@ static void test_held_verdict(void)
   EXPECT(take_responses(ids, 16) == 1 && ids[0] == 0x208, "its response");
 }
 
-/* the held done of the case above put back from three cycles before to one cycle after the decoder cycle of B's
-   first payload beat: B stops the stream when that beat is at the decoder by the cycle after the done */
+/* the case above with A's done back from four cycles to one cycle before B's first payload beat: B, A's copy and
+   one more fill, stops the stream exactly when the done is in B's decision cycle, and is otherwise in order and
+   decoded */
 static void test_held_verdict_edge(void)
 {
+  enum { RESPONSES = 12 };
   uint8_t pay[24];
   frame_t f;
-  int kinds[2], id;
-  int64_t at;
+  int id;
   put_message(pay, 12, 0x30, 0x300);
   put_message(pay + 12, 12, 0x30, 0x301);
-  for (int offset = -3; offset <= 1; offset++) {
+  for (int offset = -4; offset <= -1; offset++) {
     int64_t first_beat;
+    long long before;
     session_setup(0);
+    before = lpt_model_session_counter(now, RESPONSES);
     id = M->port[2].next_id;
     lpt_model_drop_done(2, id);
-    EXPECT(session_payload(0, 0x18, pay, 12, 1, kinds, &at) == 1, "held segment at offset %d", offset);
-    host(A(SESSION, 0, CONTROL), 0u);
-    host(A(SESSION, 0, RCV_PTR), 0u);
-    host(A(SESSION, 0, CONTROL), 1u);
-    run(10);
+    tcp_frame(&f, 0, 0x18, pay, 12, 1);
+    queue_frame(2, &f);
     tcp_frame(&f, 0, 0x18, pay, 24, 0);
     first_beat = byte_block_cycle(2, 54) + 4;
     queue_frame(2, &f);
+    run((int)(first_beat - 6 - now));
     lpt_model_late_done(2, id, first_beat + offset);
-    run(120);
-    EXPECT((lpt_model_resp_state(now) == 8) == (offset >= -1) && session_halted(now) == (offset >= -1),
-           "done at offset %d from the first payload beat: state %d, halted %d", offset, lpt_model_resp_state(now),
-           session_halted(now));
+    run(200);
+    if (offset == -1)
+      EXPECT(lpt_model_resp_state(now) == 8 && session_halted(now) &&
+                 lpt_model_session_counter(now, RESPONSES) == before + 1,
+             "done in B's decision cycle: B stops the stream (state %d, halted %d)", lpt_model_resp_state(now),
+             session_halted(now));
+    else
+      EXPECT(lpt_model_resp_state(now) == 0 && !session_halted(now) &&
+                 lpt_model_session_counter(now, RESPONSES) == before + 3,
+             "done %d cycles before B's first payload beat: B decoded (state %d, halted %d)", -offset,
+             lpt_model_resp_state(now), session_halted(now));
   }
 }
 
