@@ -370,21 +370,24 @@ def split_bad(path):
     w.write()
 
 
-# CR-8: the first five bytes of a fill lose their verdict, the rest of the fill and a done stop the stream, and
-# after RESP_RESET a new stream from the pointer of the host fills the next order
+# CR-8: the first five bytes of a fill lose their verdict, the pointer write that lets the session go of them
+# releases their capture, and the whole fill and done sent again from there, then the next order's fill
 def cr8_stopped(path):
     w = SessionWriter(path)
     w.templates()
     o0 = order_id(0, 0)
     body = fill(o0, 2, 3) + done(o0)
     w.segment("head", body[:5])
+    whole = w.next_seq - 5
     w.segment("tail", body[5:])
+    w.segment("whole", body, seq=whole, advance=False)
     o1 = order_id(1, 0)
     w.segment("after", fill(o1, 4, 1) + done(o1))
     w.write()
 
 
-# a stopped stream whose segment the session has let go of: the halt comes with the lost pulse itself
+# the rest of a fill after its first five bytes were dropped, which the stream takes from a message boundary and
+# finds malformed, and a pointer write that drops it as well; then the next order's fill
 def lost_unfollowed(path):
     w = SessionWriter(path)
     w.templates()
@@ -744,8 +747,9 @@ def trim_behind_bad(path):
     w.write()
 
 
-# the held capture of a bad segment gets its done back inside the next segment, its good copy, which ends with
-# accepted responses; a fill and done of the order then follow in their own segment
+# the held capture of a bad segment gets its done back in the decision cycle of the next segment, its good copy,
+# which ends with accepted responses and a fill; a fill and done of the second order then follow in their own
+# segment
 HELD_ACCEPTED = 24
 
 
@@ -763,9 +767,9 @@ def held_verdict(path):
     w.write()
 
 
-# rounds of a fill with a bad fcs whose done comes back near the first payload beat of its good copy, which adds
-# the order's done; round k has the order of counter k on entry 0
-HELD_EDGE_ROUNDS = 6
+# rounds of a fill with a bad fcs whose done comes back up to the decision cycle of its good copy, which adds the
+# order's done; round k has the order of counter k on entry 0
+HELD_EDGE_ROUNDS = 4
 
 
 def held_verdict_edge(path):
