@@ -1017,11 +1017,13 @@ always @(posedge clk) begin : drop_done
   end
 end
 
-// CR-8: a segment whose verdict never comes holds its response capture, and the next segment stops the stream
+// CR-8: a segment whose verdict never comes holds its response capture. The pointer write that lets the session go
+// of it drops it, which gives the capture a bad verdict, so the stream does not stop and the whole fill sent again
+// is applied.
 task automatic test_review_cr8_stopped_responses();
   logic [63:0] id;
   logic [31:0] value;
-  logic [31:0] tail;
+  logic [31:0] head;
   session_start("session_cr8.txt");
   session_fire(0, id, "CR-8 buy");
   session_expect_id(id, 0, 0, "CR-8 buy");
@@ -1038,39 +1040,30 @@ task automatic test_review_cr8_stopped_responses();
   session_model_resp_state("CR-8 capture without a verdict", value);
   if (value[1:0] !== 2'b11) fail($sformatf("CR-8: RESP_STATE %b without a verdict, expected partial and held", value[3:0]));
 
-  // the session lets go of the segment through a pointer write while disabled
-  tail = frame_seq("tail");
+  // the pointer write while disabled drops the segment and releases its capture with a bad verdict
+  head = frame_seq("head");
   reg_write("session", "CONTROL", 0);
-  reg_write("session", "RCV_PTR", tail);
+  reg_write("session", "RCV_PTR", head);
   reg_write("session", "CONTROL", 1);
   reg_expect("session", "STATUS", 0, 0, 32'h3);
-  expect_recv(tail, "CR-8 pointer past the first segment");
+  expect_recv(head, "CR-8 pointer back at the first segment");
+  session_model_resp_state("CR-8 capture released", value);
+  if (value[3:0] !== 4'b0000) fail($sformatf("CR-8: RESP_STATE %b after the pointer write", value[3:0]));
 
-  // the rest of the fill and the done leave before the stop, and the session halts at their verdict
-  session_send("tail");
-  expect_halt(1, "CR-8 stopped stream");
-  expect_position(2, 0, 0, "CR-8 responses ahead of the stop");
-  expect_free('1, "CR-8 entry released ahead of the stop");
-  expect_recv(tail + frame_payload("tail"), "CR-8 stopped stream");
-  if (session_lost_halts(7, tail, SegInOrder) != 1) fail("CR-8: no single halt event of cause 7");
-  session_model_resp_state("CR-8 stopped stream", value);
-  if (value[3] !== 1'b1) fail($sformatf("CR-8: RESP_STATE %b, expected stopped", value[3:0]));
-  note($sformatf("CR-8: done taken off in cycle %0d, RESP_STATE %b after the stop", drop_done_cycle, value[3:0]));
-  session_model_counters("CR-8 stopped stream");
-  session_fire(0, id, "CR-8 buy while halted", 0);
-
-  // RESP_RESET and a clear let trading resume on the new stream
-  reg_write("decoder", "RESP_RESET", 1, FutPort);
-  session_model_resp_state("CR-8 after RESP_RESET", value);
-  if (value[3:0] !== 4'b0000) fail($sformatf("CR-8: RESP_STATE %b after RESP_RESET", value[3:0]));
-  session_clear_halt();
-  session_fire(0, id, "CR-8 buy after the clear");
-  session_expect_id(id, 1, 0, "CR-8 buy after the clear");
+  // the whole fill and done from the pointer, then the next order
+  session_send("whole");
+  expect_halt(0, "CR-8 whole fill");
+  expect_position(2, 0, 0, "CR-8 whole fill");
+  expect_free('1, "CR-8 entry released");
+  expect_recv(head + frame_payload("whole"), "CR-8 whole fill");
+  session_model_counters("CR-8 whole fill");
+  session_fire(0, id, "CR-8 buy after the fill");
+  session_expect_id(id, 1, 0, "CR-8 buy after the fill");
   session_send("after");
-  expect_position(6, 0, 0, "CR-8 fill of the new stream");
+  expect_position(6, 0, 0, "CR-8 fill of the next order");
   expect_free('1, "CR-8 every entry released");
-  expect_halt(0, "CR-8 new stream");
-  expect_recv(session_recv_end, "CR-8 new stream");
+  expect_halt(0, "CR-8 next order");
+  expect_recv(session_recv_end, "CR-8 next order");
   session_finish("CR-8");
 endtask
 
@@ -1216,19 +1209,20 @@ task automatic test_session_kill_judgment();
   session_finish("kill beside a judgment");
 endtask
 
-// the response stream stops at the capture of a segment that the session no longer follows, because a pointer
-// write while disabled dropped it, so the lost pulse halts at once with the committed pointer in its event
+// A pointer write drops the head of a fill whose done is taken off the broadcast, so its capture is released and
+// the stream returns to the message boundary before it. The tail, sent next, is then framed from its first byte
+// and found malformed, which marks it lost, and a second pointer write drops it while it arrives. Neither drop
+// halts the session, and the next order trades after RESP_RESET.
 task automatic test_session_lost_unfollowed();
   logic [63:0] id;
+  logic [63:0] first_id;
   logic [31:0] value;
   logic [31:0] tail;
   logic [31:0] next;
-  logic [3:0] fid;
   longint written;
-  int seen = 0;
   lpt_tb_frame f;
   session_start("session_lost_unfollowed.txt");
-  session_fire(0, id, "buy");
+  session_fire(0, first_id, "buy");
 
   // the head of a fill loses its done, and the session is moved past it
   reg_read("mac", "NEXT_FRAME_ID", value, FutPort);
@@ -1243,10 +1237,10 @@ task automatic test_session_lost_unfollowed();
   reg_write("session", "CONTROL", 0);
   reg_write("session", "RCV_PTR", tail);
   reg_write("session", "CONTROL", 1);
+  session_model_resp_state("head dropped", value);
+  if (value[3:0] !== 4'b0000) fail($sformatf("RESP_STATE %b after the head was dropped", value[3:0]));
 
-  // the session lets go of the tail while its payload still arrives
-  reg_read("mac", "NEXT_FRAME_ID", value, FutPort);
-  fid = value[3:0];
+  // the tail is found malformed at its first message and dropped while it arrives
   f = session_frame("tail");
   serdes[FutPort].push(f);
   wait_frame_start(f);
@@ -1260,33 +1254,27 @@ task automatic test_session_lost_unfollowed();
                                                f.end_cycle()));
   repeat (150) @(posedge clk);
 
-  expect_halt(1, "stopped stream of a dropped segment");
-  reg_expect("session", "STATUS", 32'h1, 0, 32'h3);
-  expect_recv(next, "stopped stream of a dropped segment");
-  expect_position(2, 0, 0, "responses ahead of the stop");
-  expect_free('1, "entry released ahead of the stop");
-  if (session_lost_halts(7, next, SegDropped) != 1) fail("no single halt event of cause 7 and kind SegDropped");
-  foreach (events_seen[i])
-    if (events_seen[i].code == EvSessionHalt && events_seen[i].source == EvSrcSession &&
-        events_seen[i].data[39:36] == 4'd7) begin
-      seen++;
-      if (events_seen[i].data[35:32] !== fid)
-        fail($sformatf("halt event names frame %0d, the tail was frame %0d", events_seen[i].data[35:32], fid));
-    end
-  if (seen != 1) fail($sformatf("%0d halt events of cause 7", seen));
-  session_model_resp_state("stopped stream of a dropped segment", value);
-  if (value[3] !== 1'b1) fail($sformatf("RESP_STATE %b, expected stopped", value[3:0]));
-  session_model_counters("stopped stream of a dropped segment");
+  expect_halt(0, "tail dropped after its finding");
+  reg_expect("session", "STATUS", 0, 0, 32'h3);
+  expect_recv(next, "tail dropped after its finding");
+  expect_position(0, Clip, 0, "nothing of the fill applied");
+  if (count_events(EvMalformed, EvSrcDecoder + FutPort) != 1)
+    fail($sformatf("%0d malformed events of port 2, expected 1", count_events(EvMalformed, EvSrcDecoder + FutPort)));
+  if (session_lost_halts(5, tail, SegInOrder) != 0) fail("halt event for the dropped tail");
+  session_model_resp_state("tail dropped after its finding", value);
+  session_model_counters("tail dropped after its finding");
 
-  // RESP_RESET, enable and clear, and the next order trades on the new stream
+  // RESP_RESET, enable, the host releases the order whose fill was lost, and the next order trades
   reg_write("decoder", "RESP_RESET", 1, FutPort);
   reg_write("session", "CONTROL", 1);
-  session_clear_halt();
-  session_fire(0, id, "buy after the clear");
-  session_expect_id(id, 1, 0, "buy after the clear");
+  release_order(first_id);
+  repeat (20) @(posedge clk);
+  expect_position(0, 0, 0, "lost order released");
+  session_fire(0, id, "buy after the release");
+  session_expect_id(id, 1, 0, "buy after the release");
   session_send("after");
-  expect_position(6, 0, 0, "fill of the new stream");
+  expect_position(4, 0, 0, "fill of the next order");
   expect_free('1, "every entry released");
-  expect_recv(session_recv_end, "new stream");
-  session_finish("lost responses of a dropped segment");
+  expect_recv(session_recv_end, "next order");
+  session_finish("drop of a malformed segment");
 endtask

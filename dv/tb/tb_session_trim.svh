@@ -35,6 +35,7 @@ endfunction
 int late_done_id = -1;
 longint late_done_at = -1;
 longint late_done_seen = -1;
+longint late_done_own = -1;
 
 always @(posedge clk) begin : late_done
   vbus_t [NumPorts-1:0] value;
@@ -66,26 +67,34 @@ task automatic trim_drop_next_done(output int id);
 `endif
   drop_done_cycle = -1;
   drop_done_id = id;
+  late_done_own = -1;
 endtask
 
-// the removed done was in the cycle in which the model has it
+// the removed done was in the cycle in which the model has it, which a late done already placed has replaced
 task automatic trim_check_dropped(input int id, input string what);
+  longint own;
   if (drop_done_cycle < 0) begin
     fail($sformatf("%s: the done of frame %0d was not on the broadcast", what, id));
     return;
   end
 `ifdef TB_MODEL
-  if (model_on && lpt_model_done_cycle(FutPort, id) != drop_done_cycle)
-    fail($sformatf("%s: done taken off in cycle %0d, model has it in %0d", what, drop_done_cycle,
-                   lpt_model_done_cycle(FutPort, id)));
+  if (model_on) begin
+    own = (late_done_own >= 0) ? late_done_own : lpt_model_done_cycle(FutPort, id);
+    if (own != drop_done_cycle)
+      fail($sformatf("%s: done taken off in cycle %0d, model has it in %0d", what, drop_done_cycle, own));
+  end
 `endif
+  late_done_own = -1;
 endtask
 
 // the removed done of frame ID id comes back bad in cycle at
 task automatic trim_late_done(input int id, input longint at);
   if (at <= cycle + 4) fail($sformatf("late done in cycle %0d set in cycle %0d", at, cycle));
 `ifdef TB_MODEL
-  if (model_on) lpt_model_late_done(FutPort, id, at);
+  if (model_on) begin
+    late_done_own = lpt_model_done_cycle(FutPort, id);
+    lpt_model_late_done(FutPort, id, at);
+  end
 `endif
   late_done_seen = -1;
   late_done_at = at;
@@ -294,73 +303,73 @@ task automatic test_session_trim_behind_bad();
   session_finish("trimmed segments behind bad ones");
 endtask
 
-// Segment A fails its FCS and its done is taken off the broadcast, so its response capture is held. The session is
-// moved back to A's first byte, and A's done comes back inside B, A's good copy, in the accepted responses before
-// B's last fill. Nothing of B from two cycles before the done on is decoded, so that fill is lost, and B, open
-// across the bad verdict, stops the stream. B is committed and the session halts at its verdict.
-localparam int HeldDoneByte = 54 + 200;
-
-task automatic test_session_held_verdict();
-  logic [63:0] id;
-  logic [31:0] value;
-  lpt_tb_frame copy;
+// Segment A fails its FCS and its done is taken off the broadcast, so its response capture is held and the session
+// waits for A. B, A's good copy followed by accepted responses and a fill, comes right behind A, and A's done comes
+// back in B's decision cycle. B is classified against the pointer of before the restore, so it is trimmed, and its
+// payload beats start in the cycle after the verdict, so B stops the stream with nothing of it decoded. B is
+// committed and the session halts at its verdict.
+task automatic trim_held_pair(input string held, input string tag, input int offset, output lpt_tb_frame copy);
   int held_id;
   longint at;
-  session_start("session_held_verdict.txt");
-  session_fire(0, id, "buy on entry 0");
-  session_fire(0, id, "buy on entry 1");
-  session_expect_id(id, 1, 1, "buy on entry 1");
-
   trim_drop_next_done(held_id);
-  session_send("held");
-  trim_check_dropped(held_id, "held segment");
-  reg_expect("session", "STATUS", 32'h2, 0, 32'h3);
-  session_model_resp_state("capture of the held segment", value);
-  if (value[1] !== 1'b1) fail($sformatf("RESP_STATE %b, expected a held capture", value[3:0]));
-  expect_position(0, 10, 0, "held segment");
-
-  reg_write("session", "CONTROL", 0);
-  reg_write("session", "RCV_PTR", frame_seq("held"));
-  reg_write("session", "CONTROL", 1);
-  reg_expect("session", "STATUS", 0, 0, 32'h3);
-
-  // the done is placed from the block of frame byte HeldDoneByte, which the decoder has four cycles later
-  copy = session_frame("copy");
+  copy = session_frame(tag);
+  serdes[FutPort].push(session_frame(held));
   serdes[FutPort].push(copy);
   wait_frame_start(copy);
-  at = copy.start_cycle() + 1 + HeldDoneByte / 8 + 4;
+
+  // the copy's first payload beat is at the decoder four cycles after the block of frame byte 54, in the cycle
+  // after its decision cycle
+  at = copy.start_cycle() + 1 + 54 / 8 + 4 + offset;
   trim_late_done(held_id, at);
   wait_serdes_idle(FutPort);
   session_rx_record(copy);
   repeat (200) @(posedge clk);
-  if (late_done_seen != at) fail($sformatf("late done placed in cycle %0d, expected %0d", late_done_seen, at));
-  note($sformatf("held done back in cycle %0d, copy from %0d to %0d", at, copy.start_cycle(), copy.end_cycle()));
-  trim_expect(2, 5, 0, trim_end("copy"), "good copy with the held verdict inside");
-  expect_free(~64'h2, "entry 0 done, entry 1 open");
+  trim_check_dropped(held_id, held);
+  if (late_done_seen != at) fail($sformatf("late done of %s in cycle %0d, expected %0d", held, late_done_seen, at));
+  note($sformatf("done of %s back in cycle %0d, %s from %0d to %0d", held, at, tag, copy.start_cycle(),
+                 copy.end_cycle()));
+endtask
+
+task automatic test_session_held_verdict();
+  logic [63:0] id;
+  logic [63:0] first_id;
+  logic [31:0] value;
+  lpt_tb_frame copy;
+  session_start("session_held_verdict.txt");
+  session_fire(0, first_id, "buy on entry 0");
+  session_fire(0, id, "buy on entry 1");
+  session_expect_id(id, 1, 1, "buy on entry 1");
+
+  trim_held_pair("held", "copy", -1, copy);
+  trim_expect(0, 10, 0, trim_end("copy"), "copy behind the held segment");
   reg_expect("risk", "RESP_DROPPED", 2);
-  expect_halt(1, "good copy open across the bad verdict");
-  session_model_resp_state("after the good copy", value);
-  if (value[3:0] !== 4'b1000) fail($sformatf("RESP_STATE %b after the good copy, expected stopped", value[3:0]));
-  if (session_lost_halts(7, frame_seq("copy"), SegInOrder) != 1) fail("no single halt event of cause 7 for the copy");
+  reg_expect("session", "SEG_TRIMMED", 1);
+  expect_halt(1, "copy open across the bad verdict");
+  session_model_resp_state("after the copy", value);
+  if (value[3:0] !== 4'b1000) fail($sformatf("RESP_STATE %b after the copy, expected stopped", value[3:0]));
+  if (session_lost_halts(7, frame_seq("copy"), SegTrimmed) != 1) fail("no single halt event of cause 7 for the copy");
   session_fire(0, id, "buy while halted", 0);
 
-  // RESP_RESET and a clear, and the next segment starts a message
+  // RESP_RESET and a clear, the next segment starts a message, and the host releases the order whose fill was lost
   reg_write("decoder", "RESP_RESET", 1, FutPort);
   session_clear_halt();
   session_send("after");
-  trim_expect(6, 0, 0, trim_end("after"), "segment after the copy");
-  expect_free('1, "both entries done");
+  trim_expect(4, 5, 0, trim_end("after"), "segment after the copy");
+  release_order(first_id);
+  repeat (20) @(posedge clk);
+  trim_expect(4, 0, 0, trim_end("after"), "lost order released");
+  expect_free('1, "both entries free");
   expect_halt(0, "held verdict");
   expect_recv(session_recv_end, "held verdict");
-  session_finish("held verdict inside the next segment");
+  session_finish("held verdict in the next segment's decision cycle");
 endtask
 
-// The held verdict of the test above, put back at a sweep of cycles from the copy's first payload beat, which the
-// decoder has four cycles after the block of frame byte 54. The copy stops the stream when that beat is at the
-// decoder by the cycle after the verdict, and is decoded from the committed state otherwise, so the stops form the
-// later part of the sweep.
-localparam int EdgeLow = -3;
-localparam int EdgeHigh = 2;
+// The held verdict of the test above, put back from four cycles to one cycle before the copy's first payload beat.
+// Only a done in the copy's decision cycle makes it trimmed and stops the stream. An earlier one restores the
+// pointer first, so the copy is in order and decoded from the committed state. A later one would meet the
+// session's rule of one segment at a time.
+localparam int EdgeLow = -4;
+localparam int EdgeHigh = -1;
 
 task automatic test_session_held_verdict_edge();
   logic [63:0] id;
@@ -369,37 +378,18 @@ task automatic test_session_held_verdict_edge();
   int stops = 0;
   int first_stop = EdgeHigh + 1;
   session_start("session_held_verdict_edge.txt");
-  for (int delta = EdgeLow; delta <= EdgeHigh; delta++) begin
-    int k = delta - EdgeLow;
-    string held = $sformatf("a%0d", k);
+  for (int offset = EdgeLow; offset <= EdgeHigh; offset++) begin
+    int k = offset - EdgeLow;
     string tag = $sformatf("b%0d", k);
-    string what = $sformatf("done %0d cycles from the copy's first payload beat", delta);
+    string what = $sformatf("done %0d cycles from the copy's first payload beat", offset);
     lpt_tb_frame copy;
-    int held_id;
-    longint at;
     session_fire(0, id, what);
     session_expect_id(id, k, 0, what);
-    trim_drop_next_done(held_id);
-    session_send(held);
-    trim_check_dropped(held_id, what);
-    reg_write("session", "CONTROL", 0);
-    reg_write("session", "RCV_PTR", frame_seq(held));
-    reg_write("session", "CONTROL", 1);
-
-    copy = session_frame(tag);
-    serdes[FutPort].push(copy);
-    wait_frame_start(copy);
-    at = copy.start_cycle() + 1 + 54 / 8 + 4 + delta;
-    trim_late_done(held_id, at);
-    wait_serdes_idle(FutPort);
-    session_rx_record(copy);
-    repeat (200) @(posedge clk);
-    if (late_done_seen != at) fail($sformatf("%s: late done in cycle %0d", what, late_done_seen));
-
+    trim_held_pair($sformatf("a%0d", k), tag, offset, copy);
     session_model_resp_state(what, value);
     if (value[3]) begin
       stops++;
-      if (first_stop > EdgeHigh) first_stop = delta;
+      if (first_stop > EdgeHigh) first_stop = offset;
       expect_halt(1, what);
       trim_expect(position, Clip, 0, trim_end(tag), what);
       reg_write("decoder", "RESP_RESET", 1, FutPort);
@@ -408,7 +398,6 @@ task automatic test_session_held_verdict_edge();
       repeat (20) @(posedge clk);
       trim_expect(position, 0, 0, trim_end(tag), {what, ", order released"});
     end else begin
-      if (first_stop <= EdgeHigh) fail($sformatf("%s: no stop after the stop at %0d", what, first_stop));
       position += 2;
       expect_halt(0, what);
       trim_expect(position, 0, 0, trim_end(tag), what);
@@ -417,9 +406,8 @@ task automatic test_session_held_verdict_edge();
   end
   note($sformatf("held verdict edge: %0d of %0d rounds stopped, from offset %0d", stops, EdgeHigh - EdgeLow + 1,
                  first_stop));
-  if (stops == 0 || stops == EdgeHigh - EdgeLow + 1) fail("the sweep did not cross the edge of the stop");
-  if (first_stop != -1)
-    fail($sformatf("first stop at offset %0d, where the first payload beat is in the cycle after the verdict",
+  if (stops != 1 || first_stop != -1)
+    fail($sformatf("%0d stops from offset %0d, expected one at offset -1, the copy's decision cycle", stops,
                    first_stop));
   expect_recv(session_recv_end, "held verdict edge");
   session_finish("held verdict edge");
