@@ -280,12 +280,14 @@ the test or run that would fail on the old behaviour. A bare name is a test of
        error there, so a fault in the halt, its event, ``RESP_STATE`` or
        ``RESP_RESET`` on that path would have gone unseen.
      - low
-     - The model follows the stopped stream with the specification's cycles,
-       and the test takes one ``done`` of port 2 off the broadcast to reach
-       it. The design met the specification on this path, so the RTL is
-       unchanged. A proof shows that port traffic and host writes never
-       reach the stopped stream, so the guard stays as a defence.
-     - ``review_cr8_stopped_responses``, ``make formal`` (``resp_reach``)
+     - The model follows the stopped stream with the specification's cycles.
+       A proof shows that port traffic and host writes never reach the
+       stopped stream, so the guard stays as a defence. Since a pointer write
+       that drops a segment gives its held capture a bad verdict, the test
+       that takes one ``done`` of port 2 off the broadcast checks that
+       release and no longer reaches the stop.
+     - ``review_cr8_stopped_responses`` (release only), ``make formal``
+       (``resp_reach``)
    * - CR-9
      - The testbench did not give ``m_axis_tready`` to the C model, and the
        model let a record start during the clearing. Drops and refusals for

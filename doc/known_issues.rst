@@ -132,13 +132,17 @@ Verification not complete
        event in its cycle is argued out of reach of the ports in the test
        plan, not shown.
    * - forced verdicts of the stream tests
-     - ``session_held_verdict`` and ``session_malformed_event`` reach a held
-       capture's bad verdict inside the next segment and a bad verdict event
-       in the cycle of a response ``EvMalformed`` only by taking a ``done``
-       off the verdict broadcast and putting it back later. Both cases are
-       out of reach of the ports. The malformed event is checked against a
-       bad verdict event only, not against a gap event, which cannot share its
-       cycle.
+     - ``session_held_verdict``, ``session_held_verdict_edge`` and
+       ``session_malformed_event`` reach a held capture's bad verdict in the
+       next segment's decision cycle and a bad verdict event in the cycle of
+       a response ``EvMalformed`` only by taking a ``done`` off the verdict
+       broadcast and putting it back later. Both cases are out of reach of
+       the ports. A held capture's bad verdict after the next segment's first
+       payload beat, and the stop of the stream at a capture while another is
+       held, are not reached even so, because a pointer write that lets the
+       session go of the held segment gives its capture a bad verdict at
+       once. The malformed event is checked against a bad verdict event only,
+       not against a gap event, which cannot share its cycle.
    * - findings beside a held bad verdict
      - The model reports the findings of the beats at *v* - 2 and *v* - 1 of a
        segment dropped by a held capture's bad verdict in cycle *v*, and none

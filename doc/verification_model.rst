@@ -114,7 +114,14 @@ trimmed segment whose only new number is its FIN opens no payload. Its
 pointer, verdict and records follow those of an in-order segment, and a FIN
 halts at its good verdict. A verdict that becomes known while a
 ``RCV_PTR`` write of a cycle no later than the verdict is still queued is
-placed only after that write, which may drop the segment.
+placed only after that write, which may drop the segment. A segment decided
+in the verdict cycle of the segment before is classified against the
+pointers of that cycle, and the verdict's edge is applied before the new
+segment's admission. A taken ``RCV_PTR`` write in cycle *a* that drops an
+admitted segment is passed to the response stream for cycle *a* + 1: if
+that segment is open, none of its beats from *a* + 1 on is decoded and its
+capture applies a bad verdict in its own cycle and is not held, and if it is
+the held capture, that capture takes a bad verdict in *a* + 1.
 
 The response stream of an admitted segment is decoded beat by beat as the
 beats arrive, as one stream of messages across segments. Each response goes
@@ -540,7 +547,9 @@ stop of the stream when it has the ending beat of the capturing segment, so a
 held capture's verdict that reaches the broadcast in the four cycles from that
 beat to the capture is taken as missing. Only the start of a frame that reuses
 the ID of a frame whose ``done`` was taken off can give such a verdict, and no
-test does this. The response stream takes the templates as they stand
+test does this. For the same reason a pointer write that drops a segment in
+the four cycles from its ending beat to its capture leaves that capture to
+its own verdict. The response stream takes the templates as they stand
 when a segment ends, not when each type byte arrives. It takes whole-word writes only,
 so a write with partial byte strobes changes nothing in the model. Two cases
 that the specification shows cannot arise in normal traffic are simplified: a
@@ -619,12 +628,11 @@ model against hand-worked cases before it is trusted.
        admitted and then dropped by its verdict, a FIN that takes one
        sequence number and halts, a segment dropped while halted, an
        out-of-order segment that halts with the pointer kept, and a segment
-       whose ``done`` is taken away: the capture is held, the next segment
-       stops the stream and halts at its verdict with an event of cause 7,
-       takes the place of the held capture and is held until its own
-       verdict, ``RESP_STATE`` shows the stop until ``RESP_RESET``, the record
-       counters, and a segment that ends inside a message, with one change
-       of ``PARTIAL``
+       whose ``done`` is taken away: the capture is held, the pointer write
+       that lets the session go of the segment gives the capture a bad
+       verdict, and the next segment is committed without a stop or halt,
+       the record counters, and a segment that ends inside a message, with
+       one change of ``PARTIAL``
    * - response stream
      - A segment holds a fill, a type miss and five bytes of a second fill.
        ``PARTIAL`` is set five cycles before ``CNT_RESPONSES`` moves (beat
@@ -646,18 +654,18 @@ model against hand-worked cases before it is trusted.
        its copy decoded again, a trimmed FIN that takes one number and halts,
        a segment dropped while halted, and the ``SEG_TRIMMED`` count
    * - held verdict
-     - segment A with a bad TCP checksum loses its ``done``, the pointer is
-       written back to A's first byte, and A's ``done`` comes back in the
-       cycle of beat 14 of B, A's good copy of eight fills: B's responses end
-       with the fill whose last byte is in beat 11, A's two responses are
-       judged at the late ``done``, B stops the stream, is committed and halts
-       the session with one halt event of cause 7, and after ``RESP_RESET``
-       the next segment is decoded from a message boundary
+     - segment A with a bad TCP checksum loses its ``done``, B, A's copy
+       followed by six more fills, comes right behind it, and A's ``done``
+       comes back in B's decision cycle: A is dropped by its verdict, B is
+       trimmed against the pointer of before the restore and committed, only
+       A's two responses leave, B stops the stream and halts the session
+       with one halt event of cause 7 and kind ``SegTrimmed``, and after
+       ``RESP_RESET`` the next segment is decoded from a message boundary
    * - held verdict edge
-     - the case above with A's ``done`` put back from three cycles before to
-       one cycle after the decoder cycle of B's first payload beat: B stops
-       the stream and halts the session exactly when the ``done`` is at most
-       one cycle before that beat
+     - the case above with A's ``done`` back four to one cycles before B's
+       first payload beat: B stops the stream and halts the session only
+       with the ``done`` in B's decision cycle, and is otherwise in order and
+       decoded
    * - event order
      - a response stream ``EvMalformed`` and a bad verdict event in one cycle,
        and a gap event and an ``EvMalformed`` in another: the malformed and
