@@ -45,7 +45,19 @@ Rows m52 to m59 were appended by ``draw.py --new-since 112e994 --add-control 4
 filter engine (``lpt_kalman_engine.sv``, ``lpt_kalman_mul.sv`` and
 ``lpt_kalman_recip.sv``), the estimator's fresh flags and the host release by
 client order ID. Its pool of 223 lines held no session, response or host frame
-line, because none of those had changed since 112e994. The generated seed table of the filter is left out of every draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
+line, because none of those had changed since 112e994. Rows m60 to m65 were appended by ``draw.py --new-since c8b9879
+--add-control 3 --add-data 3``, which read its lines from commit 10b0af8, the
+trimming of overlapping session segments and the drop of a response segment
+admitted behind a bad verdict. When the drop became a stop of the stream, the
+text of row m60 (``trim_wait_q <= 1'b0;``) stood on two lines of its file, and
+``--follow`` took the nearer one, so the row was pointed back at the reset
+branch, where it was drawn, by hand. Row m62 (``if (first) begin``) was
+pointed by hand at the trim state's update in the same way, after a line of
+the same text above it became the nearer one. Rows m66 to m68 were appended by
+``draw.py --new-since 842ac23 --add-control 2 --add-data 1``, which read its
+lines from commit 43a1a8d, the treatment of a segment that a pointer write
+drops. Before any run they were given ``session_pointer_write``, because the
+decoder's own testbench ties the drop input to zero. The generated seed table of the filter is left out of every draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
 line that now holds the old text, and a row whose text is gone would leave the
 table.
 
@@ -275,6 +287,32 @@ killed, three survive and are proved equivalent, and two survive and are
 waived. Every test named in the table passed on the unchanged design when its
 rows were run.
 
+Rows m60 to m65 were run by ``dv/mutants/run.py --only
+m60,m61,m62,m63,m64,m65 --jobs 2`` on the design of commit 1d1a418 merged
+with the trimmed segment tests, before those tests were merged into the main
+line. Every baseline run passed. Rows m62 to m65 are killed by failed checks
+of their tests (position, pointer and counter mismatches, and the
+assertions that the parser and session agree on a trimmed segment and that a
+trimmed segment never ends before its first new byte). Rows m60 and m61
+survive ``test-feed-decoder random``. Each sets a reset value of the trim
+state (``trim_wait_q`` and ``trim_lane_q``), which the first payload beat of
+every segment loads before any read. ``m60`` is proved equivalent by
+``equiv.py --only m60 --jobs 2`` (about 6 minutes), last on the sources of
+commit 5f62ed6. The proof of ``m61`` failed on
+one partition each time, first on the lane select ``take_lane`` and, with
+that signal left unmatched, on the start lane ``lo``, because the proof does
+not know that the lane is read only after a first payload beat has loaded it.
+``m61`` is therefore an open survivor, and no test can kill it.
+
+Rows m66 to m68 were run in the same way with ``--only m66,m67,m68`` on the
+design of commit ea24df7 merged with the pointer write test. The baseline
+passed, and ``m66`` and ``m67`` are killed by ``session_pointer_write``
+(responses of the dropped segment applied). ``m68`` marks every segment's
+capture as dropped, which only a message split across segments shows, so it
+survived ``session_pointer_write``. Run by the runner's probe option
+(``--test "tb-test session_split"``) it is killed by ``session_split``, which
+its row now names.
+
 .. csv-table:: Results of the mutant run
    :header: Mutant, Unit, Class, Test, Outcome
 
@@ -335,6 +373,15 @@ rows were run.
    ``m57``, kalman, data, ``tb-test kalman_random``, killed
    ``m58``, kalman, control, ``tb-test kalman_random``, survived (proved equivalent)
    ``m59``, kalman, data, ``test-kalman``, killed
+   ``m60``, feed_decoder, control, ``test-feed-decoder random``, survived (proved equivalent)
+   ``m61``, feed_decoder, control, ``test-feed-decoder random``, survived
+   ``m62``, feed_decoder, control, ``tb-test session_trim_lanes``, killed
+   ``m63``, hdr_parser, data, ``tb-test session_trim_one_byte``, killed
+   ``m64``, hdr_parser, data, ``tb-test session_trim_one_byte``, killed
+   ``m65``, session, data, ``tb-test session_random``, killed
+   ``m66``, feed_decoder, control, ``tb-test session_pointer_write``, killed
+   ``m67``, feed_decoder, data, ``tb-test session_pointer_write``, killed
+   ``m68``, feed_decoder, control, ``tb-test session_split``, killed (survived ``session_pointer_write``)
 
 Three mutants survive their test and are proved equivalent.
 
@@ -401,7 +448,10 @@ the TCP checksum rows name ``session_bad_frames``, the frame ID row names
 ``review_rr2_id_reuse``, and the session register rows name
 ``session_registers``, which was written for them after they first survived.
 Row m33 names ``orders_directed``, whose order reports use the changed record
-end, after it survived ``event_queue_full``.
+end, after it survived ``event_queue_full``. Before any run, row m62 was given
+``session_trim_lanes`` and rows m63 and m64 ``session_trim_one_byte`` in place
+of the script's choice, because the decoder's own testbench sends no trimmed
+segment and ``parser_layouts`` no session segment.
 
 Three of the rows m52 to m59 survived the test chosen at the draw.
 

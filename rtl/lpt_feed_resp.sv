@@ -2,6 +2,7 @@ module lpt_feed_resp
   import lpt_pkg::*;
 #(
     parameter type pbeat_t = lpt_pkg::pbeat_t,
+    parameter type seg_hdr_t = lpt_pkg::seg_hdr_t,
     parameter type resp_t = lpt_pkg::resp_t,
     localparam int unsigned IdxW = $clog2(NumTemplates),
     localparam int unsigned NumLanes = 8,
@@ -9,9 +10,11 @@ module lpt_feed_resp
     localparam int unsigned OffW = 16,
     localparam int unsigned LenW = 16
 ) (
-    input logic   clk,
-    input logic   rst_ni,
-    input pbeat_t pbeat_i,
+    input logic     clk,
+    input logic     rst_ni,
+    input pbeat_t   pbeat_i,
+    input seg_hdr_t segment_i,
+    input vflag_t   drop_i,
 
     // type lookup of every lane of the input beat
     input logic [NumLanes-1:0]           lane_hit_i,
@@ -52,6 +55,7 @@ module lpt_feed_resp
   localparam int unsigned FieldOrderId = 4;
   localparam int unsigned FieldLeaves = 5;
   localparam int unsigned LaneW = 4;
+  localparam int unsigned TrimW = 14;
   localparam int unsigned CaptureDelay = 4;
   localparam logic [3:0] CauseShort = 4'd5;
   localparam logic [3:0] CauseExtent = 4'd6;
@@ -129,6 +133,30 @@ module lpt_feed_resp
   tod_t seg_stamp;
   logic [CaptureDelay-1:0] end_valid_q;
   logic [CaptureDelay-1:0][FrameIdW-1:0] end_frame_q;
+
+  // bytes of a trimmed segment below the pointer
+  logic trim_first;
+  logic [3:0] first_sum;
+  logic first_here;
+  logic [16:0] first_pos;
+  logic trim_wait_q;
+  logic [TrimW-1:0] trim_left_q;
+  logic [2:0] trim_lane_q;
+  logic take;
+  logic take_first;
+  logic [2:0] take_lane;
+
+  // segment dropped by a pointer write
+  logic drop_open;
+  logic cut_q;
+  logic [CaptureDelay-1:0] end_cut_q;
+  logic capture_cut;
+  logic held_cut;
+
+  // segment open across a bad verdict
+  logic arm_q;
+  logic guard;
+  logic capture_stop;
 
   // framing of this beat
   logic live;
@@ -226,8 +254,11 @@ module lpt_feed_resp
     return result;
   endfunction
 
-  // the lane past the beat never selects, the capture stage needs no template index
-  assign unused = pbeat_i.sof ^ type_lane[LaneW-1] ^ token.hit ^ (|token.tmpl);
+  // the lane past the beat never selects, the capture stage needs no template index, and
+  // of the segment header only the trim is used
+  assign unused = pbeat_i.sof ^ type_lane[LaneW-1] ^ token.hit ^ (|token.tmpl)
+                ^ (|{segment_i.in_order, segment_i.halted, segment_i.frame_id, segment_i.stamp,
+                     segment_i.seq, segment_i.ack, segment_i.flags, segment_i.length});
 
   // segment bounds
   assign tcp = pbeat_i.valid && pbeat_i.pay && pbeat_i.kind == PayTcp;
@@ -236,11 +267,35 @@ module lpt_feed_resp
   assign seg_frame = first ? pbeat_i.frame_id : seg_frame_q;
   assign seg_channel = first ? pbeat_i.channel : seg_channel_q;
   assign seg_stamp = first ? pbeat_i.stamp : seg_stamp_q;
-  assign live = tcp && !frame_q.stop && !stopped_q && !restore && !reset_i;
+  assign live = take && !guard && !cut_q && !drop_open && !frame_q.stop && !stopped_q && !restore && !reset_i;
+
+  // the stream of a trimmed segment starts with payload byte skip, in this beat or a later one
+  assign trim_first = first && segment_i.valid && segment_i.trimmed;
+  assign first_sum = {1'b0, segment_i.skip[2:0]} + {1'b0, pbeat_i.pay_start};
+  assign first_here = !trim_first || (segment_i.skip[15:3] == '0 && !first_sum[3]);
+  assign first_pos = {1'b0, segment_i.skip} + 17'(pbeat_i.pay_start);
+  assign take_first = first ? first_here : tcp && trim_wait_q && trim_left_q == '0;
+  assign take = first ? first_here : tcp && (!trim_wait_q || trim_left_q == '0);
+  always_comb begin
+    if (!first) begin
+      take_lane = trim_lane_q;
+    end else if (trim_first) begin
+      take_lane = first_sum[2:0];
+    end else begin
+      take_lane = pbeat_i.pay_start;
+    end
+  end
+
+  // a segment dropped by the session passes nothing more and is captured as bad
+  assign drop_open = drop_i.valid && (seg_open_q || first) && drop_i.frame_id == seg_frame;
+
+  // The rest of a segment open across a bad verdict, or starting right after it, does not follow
+  // the committed state, so the stream stops rather than decode it from there.
+  assign guard = (restore && (seg_open_q || first) && !end_beat) || (arm_q && first);
 
   // message boundaries, at most one message ends and one starts in a beat
   always_comb begin
-    lo = first ? LaneW'(pbeat_i.pay_start) : '0;
+    lo = take_first ? LaneW'(take_lane) : '0;
     hi = pbeat_i.pay_last ? LaneW'(pbeat_i.pay_end) : LaneW'(7);
     count = hi - lo + LaneW'(1);
 
@@ -373,9 +428,12 @@ module lpt_feed_resp
   always_comb begin
     capture = end_valid_q[CaptureDelay-1];
     capture_frame = end_frame_q[CaptureDelay-1];
+    capture_cut = end_cut_q[CaptureDelay-1] || (drop_i.valid && drop_i.frame_id == capture_frame);
     capture_resolved = 1'b1;
     capture_bad = vsb_i.bad[capture_frame];
-    if (vsb_i.pending[capture_frame]) begin
+    if (capture_cut) begin
+      capture_bad = 1'b1;
+    end else if (vsb_i.pending[capture_frame]) begin
       if (vbus_i.done && vbus_i.done_id == capture_frame) begin
         capture_bad = !vbus_i.good;
       end else if (vbus_i.start && vbus_i.start_id == capture_frame) begin
@@ -388,9 +446,10 @@ module lpt_feed_resp
 
     held_done_hit = vbus_i.done && vbus_i.done_id == held_frame_q;
     held_start_hit = vbus_i.start && vbus_i.start_id == held_frame_q;
-    held_resolved = held_valid_q && (held_done_hit || held_start_hit);
-    held_bad = held_resolved && !(held_done_hit && vbus_i.good);
-    held_good = held_resolved && held_done_hit && vbus_i.good;
+    held_cut = drop_i.valid && drop_i.frame_id == held_frame_q;
+    held_resolved = held_valid_q && (held_done_hit || held_start_hit || held_cut);
+    held_bad = held_resolved && !(held_done_hit && vbus_i.good && !held_cut);
+    held_good = held_resolved && held_done_hit && vbus_i.good && !held_cut;
 
     live_state.frame = frame_q;
     live_state.ctx = ctx_q;
@@ -402,7 +461,8 @@ module lpt_feed_resp
       committed_d = live_state;
     end
     restore = held_bad || (capture && capture_resolved && capture_bad);
-    stop = capture && held_valid_q && !held_resolved && !stopped_q && !reset_i;
+    capture_stop = capture && held_valid_q && !held_resolved;
+    stop = (capture_stop || guard) && !stopped_q && !reset_i;
   end
 
   // segment state
@@ -430,6 +490,43 @@ module lpt_feed_resp
       if (reset_i) begin
         end_valid_q <= '0;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trim_wait_q <= 1'b0;
+      trim_left_q <= '0;
+      trim_lane_q <= '0;
+      arm_q <= 1'b0;
+      cut_q <= 1'b0;
+      end_cut_q <= '0;
+    end else begin
+      if (end_beat) begin
+        cut_q <= 1'b0;
+      end else if (drop_open) begin
+        cut_q <= 1'b1;
+      end
+      for (int stage = 0; stage < CaptureDelay - 1; stage++) begin
+        end_cut_q[stage+1] <= end_cut_q[stage]
+            || (drop_i.valid && end_valid_q[stage] && drop_i.frame_id == end_frame_q[stage]);
+      end
+      end_cut_q[0] <= end_beat && (cut_q || drop_open);
+      if (first) begin
+        trim_wait_q <= !first_here;
+        trim_left_q <= first_pos[16:3] - 1'b1;
+        trim_lane_q <= first_pos[2:0];
+      end else if (tcp && trim_wait_q) begin
+        if (trim_left_q == '0) begin
+          trim_wait_q <= 1'b0;
+        end else begin
+          trim_left_q <= trim_left_q - 1'b1;
+        end
+      end
+      if (end_beat) begin
+        trim_wait_q <= 1'b0;
+      end
+      arm_q <= restore && !reset_i;
     end
   end
 
@@ -485,7 +582,7 @@ module lpt_feed_resp
         stopped_q <= 1'b1;
       end
       stop_q <= stop;
-      stop_frame_q <= capture_frame;
+      stop_frame_q <= capture_stop ? capture_frame : seg_frame;
 
       found_q <= found;
       found_cause_q <= found_cause;
@@ -542,6 +639,17 @@ module lpt_feed_resp
   assert property (@(posedge clk) disable iff (!rst_ni)
     !(held_bad && capture && capture_resolved && !capture_bad))
   else $error("good segment captured behind a bad one");
+  a_trim_before_end :
+  assert property (@(posedge clk) disable iff (!rst_ni) tcp && pbeat_i.pay_last |-> take)
+  else $error("trimmed segment ends before its first byte past the pointer");
+  a_take_in_bounds :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    take_first && pbeat_i.pay_last |-> take_lane <= pbeat_i.pay_end)
+  else $error("first byte past the pointer beyond the payload");
+  c_trim_later_beat :
+  cover property (@(posedge clk) disable iff (!rst_ni) take_first && !first);
+  c_stop_behind_bad :
+  cover property (@(posedge clk) disable iff (!rst_ni) guard && !stopped_q);
   c_split_response :
   cover property (@(posedge clk) disable iff (!rst_ni) capture && frame_q.index != '0);
   c_restore :

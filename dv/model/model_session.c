@@ -11,7 +11,7 @@
 #define MAX_CLEARS 256
 
 /* segment kinds */
-enum { SEG_IN_ORDER, SEG_OUT_OF_ORDER, SEG_DUPLICATE, SEG_OVERLAP, SEG_RESET, SEG_FIN, SEG_DROPPED, SEG_COMMITTED };
+enum { SEG_IN_ORDER, SEG_OUT_OF_ORDER, SEG_DUPLICATE, SEG_TRIMMED, SEG_RESET, SEG_FIN, SEG_DROPPED, SEG_COMMITTED };
 
 #define TCP_FIN 0x01
 #define TCP_SYN 0x02
@@ -159,6 +159,20 @@ static uint32_t history_at(const history_t *h, int64_t x)
 
 static void session_record(int64_t cycle, const segment_t *s, int kind);
 
+/* kinds whose payload reaches the decoder and whose verdict moves the pointers */
+static int admitted_kind(int kind)
+{
+  return kind == SEG_IN_ORDER || kind == SEG_FIN || kind == SEG_TRIMMED;
+}
+
+/* an admitted segment that ends in a FIN, and the other kinds that halt at a good verdict */
+static int halts_when_good(const segment_t *s)
+{
+  if (admitted_kind(s->kind))
+    return (s->flags & TCP_FIN) != 0;
+  return s->kind == SEG_RESET || s->kind == SEG_OUT_OF_ORDER;
+}
+
 static uint64_t event_data(int kind, int cause, int fid, uint32_t seq)
 {
   return (uint64_t)seq | (uint64_t)(fid & 0xF) << 32 | (uint64_t)(cause & 0xF) << 36 | (uint64_t)(kind & 7) << 40;
@@ -198,8 +212,7 @@ void session_reset(void)
 static void verdict_edge(int64_t v)
 {
   segment_t *s = &S.seg;
-  int admitted = s->kind == SEG_IN_ORDER || s->kind == SEG_FIN;
-  if (admitted) {
+  if (admitted_kind(s->kind)) {
     if (s->good) {
       S.committed = S.speculative;
       history_set(&S.ptr_history, v + 1, S.committed);
@@ -207,12 +220,14 @@ static void verdict_edge(int64_t v)
       S.speculative = S.committed;
     }
   }
-  if (s->lost || (s->good && (s->kind == SEG_FIN || s->kind == SEG_RESET || s->kind == SEG_OUT_OF_ORDER))) {
+  if (s->lost || (s->good && halts_when_good(s))) {
     S.halted = 1;
     history_set(&S.halt_history, v + 1, 1);
   }
   s->active = 0;
 }
+
+static void resp_segment_dropped(int64_t x, int64_t frame);
 
 /* a write at the edge that ends a */
 static void write_edge(const swrite_t *w)
@@ -236,6 +251,8 @@ static void write_edge(const swrite_t *w)
     if (S.halted || !S.enable) {
       S.committed = S.speculative = d;
       history_set(&S.ptr_history, w->a + 1, d);
+      if (S.seg.active && admitted_kind(S.seg.kind))
+        resp_segment_dropped(w->a + 1, S.seg.frame);
       S.seg.active = 0;
     }
   }
@@ -251,15 +268,19 @@ static int verdict_known(int64_t *v)
   if (s->v < 0) {
     if (!front_holder_verdict(FUT_PORT, s->frame, s->d + 1, &at, &good))
       return 0;
+    /* a pointer write that may drop the segment by then goes first */
+    for (int i = 0; i < S.writes_len; i++)
+      if (S.writes[i].offset == REG(SESSION_RCV_PTR) && S.writes[i].a <= at)
+        return 0;
     s->v = at;
     s->good = good;
 
     /* the verdict's record and halt event are placed as soon as the verdict is known */
-    if (s->kind == SEG_IN_ORDER || s->kind == SEG_FIN)
+    if (admitted_kind(s->kind))
       session_record(at + 1, s, good ? SEG_COMMITTED : SEG_DROPPED);
     if (s->lost)
       session_log(at + 1, EV_SESSION_HALT, event_data(s->kind, s->lost_cause, s->fid, s->seq), 0);
-    else if (good && (s->kind == SEG_FIN || s->kind == SEG_RESET || s->kind == SEG_OUT_OF_ORDER))
+    else if (good && halts_when_good(s))
       session_log(at + 1, EV_SESSION_HALT, event_data(s->kind, 0, s->fid, s->seq), 0);
   }
   *v = s->v;
@@ -326,34 +347,48 @@ static int32_t seq_diff(uint32_t x, uint32_t y)
   return (int32_t)(x - y);
 }
 
-/* the header of a session segment decided in cycle d; returns 1 when it is admitted */
-int session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_t *tcp, int length)
+/* the header of a session segment decided in cycle d; returns 1 when it is admitted, with the number of its
+   payload bytes below the pointer in *skip */
+int session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_t *tcp, int length, int *skip)
 {
   segment_t *s = &S.seg;
   uint32_t seq = (uint32_t)tcp[4] << 24 | (uint32_t)tcp[5] << 16 | (uint32_t)tcp[6] << 8 | tcp[7];
   uint32_t ack = (uint32_t)tcp[8] << 24 | (uint32_t)tcp[9] << 16 | (uint32_t)tcp[10] << 8 | tcp[11];
   int flags = tcp[13];
   int kind;
+  uint32_t pointer;
+  int64_t v = -1;
+  int previous = 0;
 
+  *skip = 0;
   session_to(d);
+
+  /* the verdict of the segment before can be applied at the edge that ends d, after this classification */
   if (s->active) {
-    model_error("session segment of cycle %lld decided while the previous one awaits its verdict", (long long)d);
-    s->active = 0;
+    if (verdict_known(&v) && v <= d) {
+      previous = 1;
+    } else {
+      model_error("session segment of cycle %lld decided while the previous one awaits its verdict", (long long)d);
+      s->active = 0;
+    }
   }
+  pointer = S.speculative;
   if (S.halted)
     kind = SEG_DROPPED;
   else if (flags & (TCP_RST | TCP_SYN))
     kind = SEG_RESET;
-  else if (seq == S.speculative && (flags & TCP_FIN))
+  else if (seq == pointer && (flags & TCP_FIN))
     kind = SEG_FIN;
-  else if (seq == S.speculative)
+  else if (seq == pointer)
     kind = SEG_IN_ORDER;
-  else if (seq_diff(seq, S.speculative) > 0)
+  else if (seq_diff(seq, pointer) > 0)
     kind = SEG_OUT_OF_ORDER;
-  else if (seq_diff(seq + (uint32_t)length, S.speculative) <= 0)
+  else if (seq_diff(seq + (uint32_t)length + ((flags & TCP_FIN) ? 1u : 0u), pointer) <= 0)
     kind = SEG_DUPLICATE;
   else
-    kind = SEG_OVERLAP;
+    kind = SEG_TRIMMED;
+  if (previous)
+    verdict_edge(v);
 
   memset(s, 0, sizeof *s);
   s->active = 1;
@@ -368,14 +403,15 @@ int session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_
   s->length = length;
   s->v = -1;
   session_record(d + 2, s, kind);
-  if (kind == SEG_OUT_OF_ORDER || kind == SEG_DUPLICATE || kind == SEG_OVERLAP)
+  if (kind == SEG_OUT_OF_ORDER || kind == SEG_DUPLICATE)
     session_log(d + 2, EV_SEGMENT, event_data(kind, 0, fid, seq), 0);
   if (kind == SEG_DROPPED) {
     /* nothing follows a dropped segment's verdict */
     s->active = 0;
   }
-  if (kind == SEG_IN_ORDER || kind == SEG_FIN) {
-    S.speculative += (uint32_t)length + ((flags & TCP_FIN) ? 1u : 0u);
+  if (admitted_kind(kind)) {
+    *skip = (int)(pointer - seq);
+    S.speculative = seq + (uint32_t)length + ((flags & TCP_FIN) ? 1u : 0u);
     return 1;
   }
   return 0;
@@ -392,7 +428,7 @@ static void session_lost(int64_t p, int fid, int cause)
     if (S.writes[i].a == p && S.writes[i].offset == REG(SESSION_RCV_PTR) && (S.halted || !S.enable))
       taken = 1;
   model_note("responses of frame id %d lost in cycle %lld, cause %d", fid, (long long)p, cause);
-  if (s->active && s->fid == fid && (s->kind == SEG_IN_ORDER || s->kind == SEG_FIN) && !taken) {
+  if (s->active && s->fid == fid && admitted_kind(s->kind) && !taken) {
     if (s->v >= 0)
       model_error("lost response of cycle %lld reported after its segment's verdict was placed", (long long)p);
     s->lost = 1;
@@ -505,6 +541,14 @@ static struct {
   int open_start;
   int open_next;
   int open_last;
+  int open_first;
+  int64_t open_cycle;
+  int open_dropped;
+  int open_stopped;
+  int64_t open_drop;
+  int64_t capture_drop;
+  int restore_pending;
+  int64_t restore_cycle;
   int64_t stopped_from;
   rchange_t *changes;
   int changes_len;
@@ -538,6 +582,8 @@ void resp_reset(void)
   R.beat = -1;
   R.stopped_from = -1;
   R.open_frame = -1;
+  R.open_drop = -1;
+  R.capture_drop = -1;
   R.last_r = M->reset_cycle;
   R.full_clear_a = -1;
   R.lost_cycle = -1;
@@ -709,6 +755,18 @@ static uint64_t rd_field(const uint8_t *b, int off, int width)
 }
 
 /* the held capture's verdict commits or restores the stream when it is on the broadcast by cycle x */
+/* the held capture's verdict: its frame's own, or a bad one in the cycle of a session drop that names it first */
+static int held_verdict(int64_t *at, int *good)
+{
+  int known = front_holder_verdict(FUT_PORT, R.capture_frame, R.capture_cycle, at, good);
+  if (R.capture_drop >= 0 && (!known || *at >= R.capture_drop)) {
+    *at = R.capture_drop;
+    *good = 0;
+    return 1;
+  }
+  return known;
+}
+
 static int resp_capture_resolve(int64_t x)
 {
   int64_t at;
@@ -717,7 +775,7 @@ static int resp_capture_resolve(int64_t x)
     return 1;
   if (R.waiting_capture)
     return 0;
-  if (!front_holder_verdict(FUT_PORT, R.capture_frame, R.capture_cycle, &at, &good) || at > x)
+  if (!held_verdict(&at, &good) || at > x)
     return 0;
   R.capture = 0;
   {
@@ -744,6 +802,7 @@ static void capture_hold(int64_t frame, int64_t c, const rstream_t *state)
   R.capture = 1;
   R.capture_frame = frame;
   R.capture_cycle = c;
+  R.capture_drop = -1;
   memcpy(&R.held, state, sizeof *state);
   R.captures[R.captures_len % CAPTURE_RING].frame = frame;
   R.captures[R.captures_len % CAPTURE_RING].c = c;
@@ -780,29 +839,100 @@ static void resp_waiting_resolve(int force)
   capture_hold(R.waiting_frame, c, &R.waiting);
 }
 
+/* an admitted segment whose payload beats start in cycle first_cycle, decoded from byte pay_start on */
 void session_payload_open(int64_t frame, int pay_start, int last_pay, int64_t first_cycle)
 {
+  R.open_frame = frame;
+  R.open_start = pay_start;
+  R.open_next = pay_start;
+  R.open_last = last_pay;
+  R.open_first = 1;
+  R.open_cycle = first_cycle;
+  R.open_dropped = 0;
+  R.open_stopped = 0;
+  R.open_drop = -1;
+}
+
+/* the segment's first byte at the decoder input in cycle n */
+static void payload_first(int64_t n)
+{
   /* RESP_RESET drops both copies of the stream, any held capture and a stop */
-  if (R.reset_at >= 0 && R.reset_at < first_cycle) {
+  if (R.reset_at >= 0 && R.reset_at < n) {
     R.partial = 0;
     R.malformed = 0;
     memset(&R.live, 0, sizeof R.live);
     memset(&R.committed, 0, sizeof R.committed);
     R.capture = 0;
+    R.restore_pending = 0;
     R.stopped_from = -1;
     R.reset_at = -1;
   }
 
   /* a verdict still missing here is looked for again when this segment is captured */
   resp_waiting_resolve(1);
-  resp_capture_resolve(first_cycle);
-  R.open_frame = frame;
-  R.open_start = pay_start;
-  R.open_next = pay_start;
-  R.open_last = last_pay;
 }
 
-/* the segment's bytes up to last_byte, decoded into responses; the frame can end before the segment does */
+/* a bad verdict of the held capture restores the live stream at the edge that ends its cycle */
+static void restore_apply(void)
+{
+  if (!R.restore_pending)
+    return;
+  R.restore_pending = 0;
+  memcpy(&R.live, &R.committed, sizeof R.live);
+  stream_replaced(R.restore_cycle);
+}
+
+/* A segment open across a bad verdict applied in v stops the stream in s, which is v, or v + 1 for a segment whose
+   payload beats start in v + 1. A RESP_RESET of cycle s wins, and a stream already stopped gives no second pulse. */
+static void stop_behind_verdict(int fid)
+{
+  int64_t s = R.open_cycle > R.restore_cycle ? R.open_cycle : R.restore_cycle;
+  if (R.open_stopped)
+    return;
+  R.open_stopped = 1;
+  if (R.reset_at == s || resp_stopped(s))
+    return;
+  model_note("response stream stopped in cycle %lld behind the bad verdict of cycle %lld", (long long)s,
+             (long long)R.restore_cycle);
+  R.stopped_from = s + 1;
+  state_change(s + 1, STATE_STOPPED, STATE_STOPPED);
+  session_lost(s + 1, fid, 7);
+}
+
+/* The held capture's verdict against a beat of the open segment at the decoder input in cycle n. A good one commits.
+   A bad one applied in cycle v restores the stream at the edge that ends v, and the beats of cycles v - 2 to v give
+   no response. A finding is still made for a beat of v - 2 or v - 1, because it comes by cycle v. A segment whose
+   payload beats started by v + 1 and which has a beat after v stops the stream, and nothing of it after v is
+   decoded. Returns 0 for a beat decoded as usual, 1 for a beat decoded for its findings only and 2 for a dropped
+   beat. */
+static int held_verdict_beat(int64_t n, int fid)
+{
+  int64_t at;
+  int good;
+  if (R.capture && !R.waiting_capture && held_verdict(&at, &good)) {
+    int64_t v = at > R.capture_cycle ? at : R.capture_cycle;
+    if (good && v <= n) {
+      resp_capture_resolve(v);
+    } else if (!good && v - 2 <= n) {
+      rcapture_t *k = &R.captures[(R.captures_len - 1) % CAPTURE_RING];
+      if (k->end < 0)
+        k->end = v + 1;
+      R.capture = 0;
+      R.restore_pending = 1;
+      R.restore_cycle = v;
+      R.open_dropped = R.open_cycle <= v + 1;
+    }
+  }
+  if (!R.open_dropped) {
+    restore_apply();
+    return 0;
+  }
+  if (n <= R.restore_cycle)
+    return n < R.restore_cycle ? 1 : 2;
+  stop_behind_verdict(fid);
+  return 2;
+}
+
 /* the open segment's bytes up to last_byte, decoded into responses as their beats arrive */
 static void resp_decode(int64_t frame, int last_byte)
 {
@@ -812,19 +942,33 @@ static void resp_decode(int64_t frame, int last_byte)
   int last = last_byte < R.open_last ? last_byte : R.open_last;
   int first = R.open_next;
   int fid = pt->ring[frame % FRAME_RING].id;
-  if (last >= R.open_next)
-    R.open_next = last + 1;
+  int held = 0;
+  if (last < first)
+    return;
+  R.open_next = last + 1;
+  if (R.open_first) {
+    R.open_first = 0;
+    payload_first(pt->beat_cycle[first / 8]);
+  }
 
   /* nothing of a stopped stream is decoded until RESP_RESET */
   if (resp_stopped(pt->beat_cycle[R.open_start / 8]))
     return;
 
-  for (int x = first; x <= last && !s->stopped; x++) {
+  for (int x = first; x <= last; x++) {
     int64_t n = pt->beat_cycle[x / 8];
-    if (n != R.beat) {
-      R.beat = n;
-      R.beat_partial = s->have > 0;
+    if (n != R.beat || x == first) {
+      session_to(n);
+      held = R.open_drop >= 0 && n >= R.open_drop ? 2 : held_verdict_beat(n, fid);
+      if (n != R.beat) {
+        R.beat = n;
+        R.beat_partial = s->have > 0;
+      }
     }
+    if (s->stopped)
+      break;
+    if (held == 2)
+      continue;
     s->stopped_partial = R.beat_partial;
     s->bytes[s->have++] = pt->buf[x];
     if (s->have == 2) {
@@ -834,7 +978,7 @@ static void resp_decode(int64_t frame, int last_byte)
         session_lost(n + 1, fid, 5);
         count(PORT_MALFORMED, n + 2);
         front_verdict_flag(FUT_PORT, frame, n + 2);
-        log_event(n + 2, EV_MALFORMED, EV_SRC_DECODER + FUT_PORT, (uint64_t)(fid & 0xF) << 4 | 5ull << 24);
+        front_decoder_event(FUT_PORT, n + 2, EV_MALFORMED, (uint64_t)(fid & 0xF) << 4 | 5ull << 24);
       } else {
         s->need = length;
       }
@@ -847,7 +991,7 @@ static void resp_decode(int64_t frame, int last_byte)
             session_lost(n + 1, fid, 6);
             count(PORT_MALFORMED, n + 2);
             front_verdict_flag(FUT_PORT, frame, n + 2);
-            log_event(n + 2, EV_MALFORMED, EV_SRC_DECODER + FUT_PORT, (uint64_t)(fid & 0xF) << 4 | 6ull << 24);
+            front_decoder_event(FUT_PORT, n + 2, EV_MALFORMED, (uint64_t)(fid & 0xF) << 4 | 6ull << 24);
           }
           break;
         }
@@ -863,7 +1007,7 @@ static void resp_decode(int64_t frame, int last_byte)
         template_t *t = &pt->tmpl[i];
         if (!(pt->type_valid[i] && t->valid && pt->type_value[i] == type))
           continue;
-        if (t->kind >= KIND_ACCEPTED && t->kind <= KIND_REJECT) {
+        if (t->kind >= KIND_ACCEPTED && t->kind <= KIND_REJECT && !held) {
           uint64_t value[NUM_FIELDS];
           for (int k = 0; k < NUM_FIELDS; k++)
             value[k] = t->enable[k] ? rd_field(s->bytes, t->offset[k], width[k]) : 0;
@@ -887,6 +1031,26 @@ void session_payload_bytes(int64_t frame, int last_byte)
 }
 
 /* the segment ends with its ending beat; the frame can end before the segment does */
+/* drop_i of cycle x from the session: the open segment of that frame takes nothing more and its capture is bad, and
+   a held capture of that frame takes a bad verdict in x */
+static void resp_segment_dropped(int64_t x, int64_t frame)
+{
+  model_note("segment of frame %lld dropped by the session in cycle %lld", (long long)frame, (long long)x);
+  if (frame == R.open_frame)
+    R.open_drop = x;
+  else if (R.capture && frame == R.capture_frame)
+    R.capture_drop = x;
+}
+
+/* the capture of a segment dropped by the session applies a bad verdict in its own cycle */
+static void segment_drop_capture(int64_t c)
+{
+  model_note("capture of cycle %lld of a dropped segment applied as bad", (long long)c);
+  memcpy(&R.live, &R.committed, sizeof R.live);
+  stream_replaced(c);
+  R.open_drop = -1;
+}
+
 void session_payload_end(int64_t frame, int last_byte, int ending_beat)
 {
   port_t *pt = &M->port[FUT_PORT];
@@ -895,10 +1059,19 @@ void session_payload_end(int64_t frame, int last_byte, int ending_beat)
   if (frame != R.open_frame)
     return;
   resp_decode(frame, last_byte);
+  if (R.open_first) {
+    R.open_first = 0;
+    payload_first(pt->beat_cycle[ending_beat]);
+  }
+  session_to(pt->beat_cycle[ending_beat]);
   R.open_frame = -1;
   fid = pt->ring[frame % FRAME_RING].id;
+
+  /* an ending beat after the bad verdict, with none of the segment's bytes decoded after it */
+  held_verdict_beat(pt->beat_cycle[ending_beat], fid);
   capture = pt->beat_cycle[ending_beat] + 4;
   resp_waiting_resolve(1);
+  restore_apply();
 
   /* a capture still held when this one is made, with no verdict on the broadcast in its cycle, stops the stream.
      Every response of this segment has left by then, and its frame ID goes to the session in the next cycle. */
@@ -914,10 +1087,18 @@ void session_payload_end(int64_t frame, int last_byte, int ending_beat)
       state_change(capture + 1, STATE_STOPPED, STATE_STOPPED);
       session_lost(capture + 1, fid, 7);
     }
+    if (R.open_drop >= 0) {
+      segment_drop_capture(capture);
+      return;
+    }
     R.waiting_capture = 1;
     R.waiting_frame = frame;
     R.waiting_cycle = capture;
     memcpy(&R.waiting, &R.live, sizeof R.live);
+    return;
+  }
+  if (R.open_drop >= 0) {
+    segment_drop_capture(capture);
     return;
   }
   capture_hold(frame, capture, &R.live);
@@ -931,7 +1112,10 @@ static int resp_state(int64_t x)
   int value = 0;
   int64_t best[4] = {INT64_MIN, INT64_MIN, INT64_MIN, INT64_MIN};
   resp_waiting_resolve(0);
-  if (R.capture && front_holder_verdict(FUT_PORT, R.capture_frame, R.capture_cycle, &at, &good) && at < x)
+  if (R.restore_pending && R.restore_cycle < x)
+    restore_apply();
+  session_to(x);
+  if (R.capture && !R.waiting_capture && held_verdict(&at, &good) && at < x)
     resp_capture_resolve(at);
 
   for (int i = 0; i < R.changes_len; i++) {
@@ -1119,5 +1303,52 @@ void lpt_model_drop_done(int port, int id)
   model_lock();
   if (M && port >= 0 && port < NUM_PORTS)
     front_drop_done(port, id);
+  model_unlock();
+}
+
+/* the cycle of the done of the last frame of the port with this id, taken away or not, or -1 */
+long long lpt_model_done_cycle(int port, int id)
+{
+  long long value = -1;
+  model_lock();
+  if (M && port >= 0 && port < NUM_PORTS)
+    value = front_done_cycle(port, id);
+  model_unlock();
+  return value;
+}
+
+uint32_t lpt_model_recv_ptr(long long now)
+{
+  uint32_t value = 0;
+  model_lock();
+  if (M) {
+    if (now > M->input_cycle)
+      lpt_model_advance(now);
+    value = session_recv_ptr(now);
+  }
+  model_unlock();
+  return value;
+}
+
+/* position (which 0), open buy (1) and open sell (2) quantity of a contract as a read in cycle now returns them */
+long long lpt_model_risk_total(long long now, int contract, int which)
+{
+  long long value = 0;
+  model_lock();
+  if (M && contract >= 0 && contract < MAX_CONTRACTS) {
+    if (now > M->input_cycle)
+      lpt_model_advance(now);
+    value = which == 0 ? (long long)M->position[contract] :
+            which == 1 ? (long long)M->open_buy[contract] : (long long)M->open_sell[contract];
+  }
+  model_unlock();
+  return value;
+}
+
+void lpt_model_late_done(int port, int id, long long cycle)
+{
+  model_lock();
+  if (M && port >= 0 && port < NUM_PORTS)
+    front_late_done(port, id, cycle);
   model_unlock();
 }
