@@ -4,6 +4,7 @@ module lpt_blk_feed_decoder_1
     input  logic           clk,
     input  logic           rst_ni,
     input  pbeat_t         pbeat_i,
+    input  seg_hdr_t       segment_i,
     input  vbus_t          vbus_i,
     input  vsb_t           vsb_i,
     input  logic           link_up_i,
@@ -15,10 +16,12 @@ module lpt_blk_feed_decoder_1
     output reg_rsp_t       reg_rsp_o
 );
 
-  // responses, losses and fault pulses of a cash port are left open in lpt_top
+  // a cash port has no session drop, and its responses, losses and fault
+  // pulses are left open in lpt_top
   lpt_feed_decoder #(
       .Port   (1),
       .pbeat_t(pbeat_t),
+      .seg_hdr_t(seg_hdr_t),
       .trig_t (trig_t),
       .resp_t (resp_t),
       .req_t  (reg_req_t),
@@ -27,6 +30,8 @@ module lpt_blk_feed_decoder_1
       .clk          (clk),
       .rst_ni       (rst_ni),
       .pbeat_i      (pbeat_i),
+      .segment_i    (segment_i),
+      .drop_i       ('0),
       .vbus_i       (vbus_i),
       .vsb_i        (vsb_i),
       .link_up_i    (link_up_i),

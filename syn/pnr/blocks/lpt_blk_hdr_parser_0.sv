@@ -6,12 +6,12 @@ module lpt_blk_hdr_parser_0
     input  beat_t    beat_i,
     output pbeat_t   pbeat_o,
     output vflag_t   flag_o,
+    output seg_hdr_t segment_o,
     input  reg_req_t reg_req_i,
     output reg_rsp_t reg_rsp_o
 );
 
-  // a cash port has no order session, so lpt_top ties its session off and
-  // leaves its segment output open
+  // a cash port has no order session, so lpt_top ties its session off
   lpt_hdr_parser #(
       .Port   (0),
       .beat_t (beat_t),
@@ -25,7 +25,7 @@ module lpt_blk_hdr_parser_0
       .pbeat_o  (pbeat_o),
       .flag_o   (flag_o),
       .session_i('0),
-      .segment_o(),
+      .segment_o(segment_o),
       .reg_req_i(reg_req_i),
       .reg_rsp_o(reg_rsp_o)
   );
