@@ -26,7 +26,7 @@ Targets not met
    * - layout block sizes
      - Four blocks are laid out whole past the 40,000-cell size of a
        layout, each of them one unit: the index estimator (107,057 cells
-       after synthesis), the port 2 feed decoder (46,957), the basis filter
+       after synthesis), the port 2 feed decoder (47,624), the basis filter
        (43,426) and the risk gate (41,483).
    * - register-file abstracts
      - The layout reads copies of the platform's ``fakeregfile`` abstracts
@@ -95,9 +95,10 @@ Verification not complete
        of the block (up to about 23,600 in the index estimator) unbuffered
        until placement builds its tree.
    * - layout wall time
-     - A complete ``make pnr`` has not been timed in one run. The figures
-       come from one synthesis of every block and one layout of each, run
-       two at a time, whose layouts took 107 minutes added up.
+     - A complete ``make pnr`` of all 19 blocks has not been timed in one
+       run. ``make pnr`` of the seven blocks that the last RTL change touched
+       took 22 minutes, and the other twelve layouts, run earlier two at a
+       time, took from 2 to 18 minutes each.
    * - stopped response stream
      - ``review_cr8_stopped_responses`` and ``session_lost_unfollowed`` reach
        a stream stopped by a missing verdict only by forcing the port 2

@@ -37,7 +37,7 @@ Blocks
      - 107,057
    * - ``feed_decoder_2``
      - ``lpt_feed_decoder``, ``Port`` 2 (futures and responses)
-     - 46,957
+     - 47,624
    * - ``kalman``
      - ``lpt_kalman`` (basis filter)
      - 43,426
@@ -46,7 +46,7 @@ Blocks
      - 41,483
    * - ``feed_decoder_0``, ``feed_decoder_1``
      - ``lpt_feed_decoder``, ``Port`` 0 and 1 (cash ports)
-     - 36,115 and 36,069
+     - 36,209 and 36,052
    * - ``order_tx``
      - ``lpt_order_tx``
      - 35,957
@@ -58,10 +58,10 @@ Blocks
      - 31,605
    * - ``hdr_parser_2``
      - ``lpt_hdr_parser``, ``Port`` 2 (with the session's segment decode)
-     - 27,082
+     - 27,611
    * - ``hdr_parser_0``, ``hdr_parser_1``
      - ``lpt_hdr_parser``, ``Port`` 0 and 1
-     - 24,559 each
+     - 24,751 each
    * - ``inst_lookup``
      - ``lpt_inst_lookup``, ``Lane`` 0 and 1
      - 9,145
@@ -77,7 +77,7 @@ Blocks
      - 6,282
    * - ``tcp_session``
      - ``lpt_tcp_session``
-     - 3,731
+     - 3,691
 
 ``syn/pnr/blocks.mk`` lists the blocks with their tops, wrappers and netlists.
 ``make pnr`` synthesizes every block and then lays them out two at a time on
@@ -255,16 +255,16 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 0 of 127,363
      - not run
    * - ``feed_decoder_2``
-     - 19,932
-     - 43.5%
-     - 56,153
+     - 20,107
+     - 43.6%
+     - 56,963
      - 0
-     - 275.7
-     - 30.7
-     - 485.0
-     - 22.4
+     - 240.4
+     - 32.7
+     - 475.8
+     - 20.9
      - 0
-     - 0 of 55,140
+     - 0 of 55,957
      - not run
    * - ``kalman``
      - 18,658
@@ -291,28 +291,28 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 0 of 53,916
      - not run
    * - ``feed_decoder_0``
-     - 15,796
-     - 43.3%
-     - 42,813
+     - 15,813
+     - 43.2%
+     - 42,797
      - 0
-     - 272.5
-     - 28.0
-     - 532.1
-     - 25.7
+     - 261.6
+     - 30.1
+     - 534.1
+     - 25.9
      - 0
-     - 0 of 41,487
+     - 0 of 41,475
      - not run
    * - ``feed_decoder_1``
-     - 15,808
-     - 43.3%
-     - 42,457
+     - 15,788
+     - 43.5%
+     - 42,886
      - 0
-     - 303.1
-     - 27.4
-     - 533.8
-     - 27.4
+     - 396.3
+     - 29.4
+     - 529.4
+     - 18.9
      - 0
-     - 0 of 41,133
+     - 0 of 41,565
      - not run
    * - ``order_tx``
      - 14,600
@@ -351,40 +351,40 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 0 of 41,478
      - not run
    * - ``hdr_parser_2``
-     - 11,539
-     - 43.8%
-     - 32,879
+     - 11,684
+     - 43.7%
+     - 33,313
      - 0
-     - 232.3
-     - 31.8
-     - 538.2
-     - 22.9
+     - 100.6
+     - 26.7
+     - 528.0
+     - 26.9
      - 0
-     - 0 of 31,917
+     - 0 of 32,374
      - not run
    * - ``hdr_parser_0``
-     - 10,482
-     - 43.4%
-     - 28,948
+     - 10,518
+     - 43.3%
+     - 29,242
      - 0
-     - 166.8
-     - 29.4
-     - 527.6
-     - 28.8
+     - 80.6
+     - 30.8
+     - 527.3
+     - 28.9
      - 0
-     - 0 of 27,955
+     - 0 of 28,246
      - not run
    * - ``hdr_parser_1``
-     - 10,482
-     - 43.4%
-     - 28,948
+     - 10,518
+     - 43.3%
+     - 29,242
      - 0
-     - 166.8
-     - 29.4
-     - 527.6
-     - 28.8
+     - 80.6
+     - 30.8
+     - 527.3
+     - 28.9
      - 0
-     - 0 of 27,955
+     - 0 of 28,246
      - not run
    * - ``inst_lookup``
      - 90,036
@@ -459,19 +459,27 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 0 of 7,972
      - not run
    * - ``tcp_session``
-     - 1,714
+     - 1,706
      - 48.8%
-     - 5,360
+     - 5,300
      - 0
-     - 273.5
-     - 45.2
-     - 510.7
-     - 19.7
+     - 258.7
+     - 39.9
+     - 516.2
+     - 19.1
      - 0
-     - 0 of 5,290
+     - 0 of 5,207
      - not run
 
-Cells are the standard cells of the routed block with taps, ties and repair buffers, without fillers, and the area is that of the die. Slacks are in picoseconds, from the final report timed with extracted parasitics. A complete ``make pnr`` was not timed in one run. In the run that gave these figures, synthesis of the 19 blocks took about 6 minutes, and the layouts took from 2 to 18 minutes each on two cores (107 minutes added up), two at a time.
+Cells are the standard cells of the routed block with taps, ties and repair
+buffers, without fillers, and the area is that of the die. Slacks are in
+picoseconds, from the final report timed with extracted parasitics. A complete
+``make pnr`` of all 19 blocks was not timed in one run. The seven blocks that
+changed with the last RTL change (feed decoders, header parsers and session)
+come from ``make pnr`` of those blocks, which took 22 minutes (1,302 s) with
+two layouts at a time on two cores each. The other twelve come from an earlier
+pass over the same RTL of those units, in which their layouts took from 2 to
+18 minutes each.
 
 Checks
 ------
