@@ -147,14 +147,12 @@ Verification not complete
        register write latency could move it out of the sweep, and the test
        would then fail.
    * - session tests and backpressure
-     - The session and filter tests run under random ``m_axis_tready`` at one
-       rate per seed, from 300 to 900 per mille, drawn afresh in each cycle.
-       Long stretches of low ``tready`` are reached only by the stalls of
-       ``review_cr9_stream_backpressure``. ``kalman_all_contracts``,
-       ``kalman_snapshot_order``, ``kalman_dense`` and ``kalman_host_timing``
-       compare every record with the model but not the event log's drop
-       counters, and no filter test dropped a record on seeds 1 to 3 and
-       153.
+     - The session tests run under random ``m_axis_tready`` at one rate per
+       seed, from 300 to 900 per mille, drawn afresh in each cycle. Long
+       stretches of low ``tready`` are reached only by the stalls of
+       ``review_cr9_stream_backpressure`` and by
+       ``kalman_dense_slow_stream``, which holds 40 per mille and drops
+       events only, no response, segment or host frame record.
    * - stream hold after reset
      - The first cycle in which the model lets a record start after reset is
        its reading of the specification (the ready cycle). No test can

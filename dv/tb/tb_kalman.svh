@@ -14,6 +14,9 @@ localparam int KalAllContractsCycles = KalUpdateCycles * Cfg.NumContracts;
 localparam int NumKalWords = 15;
 localparam logic signed [63:0] KalNever = 64'sh7FFF_FFFF_FFFF_FFFF;
 
+// stream rate of the slow-stream run, low enough for the event queue to overflow
+localparam int KalSlowStreamPermille = 40;
+
 // the model is asked two cycles back, so that every write of the current cycles has reached it
 function automatic longint kal_now();
   return cycle - 2;
@@ -467,6 +470,7 @@ task automatic test_kalman_all_contracts();
   longint last_bound;
   logic [31:0] old_low[MaxContracts];
   logic signed [63:0] value;
+  int drops;
   kal_start();
   kal_add_contracts(contracts);
   for (int c = 0; c < contracts; c++) begin
@@ -547,6 +551,8 @@ task automatic test_kalman_all_contracts();
   if (last_write > last_bound)
     fail($sformatf("all contracts: model writes the last snapshot in cycle %0d, bound %0d", last_write, last_bound));
   for (int c = 0; c < contracts; c++) kal_expect_state(c, $sformatf("all contracts, contract %0d", c));
+  collect_records();
+  stream_expect_drops("all contracts", drops);
 endtask
 
 // freeze during an update lets it finish and holds the next; init during an update cancels it
@@ -683,6 +689,7 @@ task automatic test_kalman_snapshot_order();
   int hit_old = 0;
   int hit_new = 0;
   longint offset = -1;
+  int drops;
   kal_start(1);
   reg_write64("decision", "C0_SELL_THR", KalNever);
   kal_params(0, 32'h0, 32'h0, 32'h0000_0001);
@@ -731,6 +738,7 @@ task automatic test_kalman_snapshot_order();
     fail($sformatf("snapshot order: %0d decisions in the write cycle and %0d in the next, both needed", hit_old,
                    hit_new));
   collect_records();
+  stream_expect_drops("snapshot order", drops);
 endtask
 
 // DR-7: gain near 1/32, observations 15 LSB above the level, the level must follow the double filter
@@ -804,11 +812,17 @@ task automatic test_kalman_random();
 `endif
 endtask
 
-// several contracts, bubbles, bad frames and host writes to the filter under traffic, all against the model
-task automatic test_kalman_dense();
+// several contracts, bubbles, bad frames and host writes to the filter under traffic, all against the model.
+// A stream rate above zero replaces the drawn one and must make the event log drop records.
+task automatic test_kalman_dense(input int ready_permille = 0);
   lpt_tb_rng rng = new(seed + 79);
   int contracts = (Cfg.NumContracts < 4) ? Cfg.NumContracts : 4;
+  int drops;
   kal_start(1);
+  if (ready_permille > 0) begin
+    u_axis.ready_permille = ready_permille;
+    note($sformatf("stream tready held at %0d permille", ready_permille));
+  end
   for (int c = 1; c < contracts; c++) begin
     reg_write("book", $sformatf("C%0d_INST_ID", c), FutId + 32'(16 * c));
     reg_write("book", $sformatf("C%0d_VALID", c), 1);
@@ -861,6 +875,7 @@ task automatic test_kalman_dense();
       end
       kal_expect_counters($sformatf("dense traffic %0d", n + 1));
       collect_records();
+      stream_expect_drops($sformatf("dense traffic %0d", n + 1), drops);
       release_entries();
     end
   end
@@ -874,6 +889,9 @@ task automatic test_kalman_dense();
   if (lpt_model_kalman_counter(kal_now(), 5) < 20) fail("dense traffic gave fewer than 20 filter updates");
 `endif
   collect_records();
+  stream_expect_drops("dense traffic end", drops);
+  if (ready_permille > 0 && drops == 0)
+    fail($sformatf("dense traffic: no record dropped at %0d permille tready", ready_permille));
 endtask
 
 // a filter register write aimed so that its acknowledge cycle is target, from the delay of the last one
@@ -899,6 +917,7 @@ task automatic test_kalman_host_timing();
   string kinds[4] = '{"R_OBS at the start", "init at the start", "init at the write", "capture at the write"};
   int first[4] = '{0, -1, KalUpdateCycles - 1, KalUpdateCycles - 1};
   longint delay = 4;
+  int drops;
   kal_start();
   for (int kind = 0; kind < 4; kind++)
     for (int want = first[kind]; want <= first[kind] + 1; want++) begin
@@ -958,6 +977,7 @@ task automatic test_kalman_host_timing();
       if (!hit) fail($sformatf("host timing: %s never acknowledged at the aimed cycle", kinds[kind]));
     end
   collect_records();
+  stream_expect_drops("host timing", drops);
 endtask
 
 // contract set-up of the review tests: books two-sided, observations taken from here on

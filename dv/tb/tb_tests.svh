@@ -913,6 +913,7 @@ task automatic run_test(input string name);
     "kalman_snapshot_order": test_kalman_snapshot_order();
     "kalman_random": test_kalman_random();
     "kalman_dense": test_kalman_dense();
+    "kalman_dense_slow_stream": test_kalman_dense(KalSlowStreamPermille);
     "kalman_host_timing": test_kalman_host_timing();
     "review_dr7_guard_bits": test_review_dr7_guard_bits();
     "review_fr1_ready_slot": test_review_fr1_ready_slot();
