@@ -31,6 +31,7 @@ task automatic run_coverage_test(input string name);
     "review_dr5_one_sided": test_review_dr5_one_sided();
     "session_bad_frames": test_session_bad_frames();
     "session_random": test_session_random();
+    "session_trim_random": test_session_trim_random();
     "orders_host_random": test_orders_host_random();
     "kalman_max_innovation": test_kalman_max_innovation();
     "kalman_all_contracts": test_kalman_all_contracts();

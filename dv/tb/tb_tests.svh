@@ -815,6 +815,7 @@ endtask
 `include "tb_session_regs.svh"
 `include "tb_session_events.svh"
 `include "tb_session_reach.svh"
+`include "tb_session_stream.svh"
 `include "tb_host.svh"
 `include "tb_risk.svh"
 `include "tb_kalman.svh"
@@ -878,6 +879,7 @@ task automatic run_test(input string name);
     "session_split_bad": test_session_split_bad();
     "session_reset_mid": test_session_reset_mid();
     "session_random": test_session_random();
+    "session_trim_random": test_session_trim_random();
     "session_release_race": test_session_release_race();
     "review_cr8_stopped_responses": test_review_cr8_stopped_responses();
     "session_halt_request": test_session_halt_request();
