@@ -30,6 +30,11 @@ Ports
      - in
      - ``pbeat_t``
      - parser beat with payload bounds, channel, frame ID and time stamp
+   * - ``segment_i``
+     - in
+     - ``seg_hdr_t``
+     - session segment header from the parser of the decoder's own port,
+       used on port 2 only (``trimmed`` and ``skip``)
    * - ``vbus_i``
      - in
      - ``vbus_t``
@@ -336,15 +341,28 @@ Order responses
 ^^^^^^^^^^^^^^^
 
 On port 2 the decoder reads the order session's TCP payload beats (``kind``
-equal to ``PayTcp``), which the parser passes only for segments in order
-against its speculative receive pointer. Their payload forms one byte stream of
-response messages in the message format above, back to back and without a
-packet header. A segment's payload bounds are given as for a packet, and its
-``frame_id``, ``channel`` and ``stamp`` are taken from its ``pay_first`` beat.
-The segment's ending beat is its ``pay_last`` beat, or its ``eof`` beat if the
-frame ends first. After reset or a ``RESP_RESET`` write, the next TCP payload
-byte is byte 0 of a message. On ports 0 and 1 TCP payload beats are ignored
-and ``resp_o`` stays zero.
+equal to ``PayTcp``), which the parser passes only for segments that it
+admits against its speculative receive pointer. Their payload forms one byte
+stream of response messages in the message format above, back to back and
+without a packet header. A segment's payload bounds are given as for a
+packet, and its ``frame_id``, ``channel`` and ``stamp`` are taken from its
+``pay_first`` beat. The segment's ending beat is its ``pay_last`` beat, or its
+``eof`` beat if the frame ends first. After reset or a ``RESP_RESET`` write,
+the next TCP payload byte taken by the stream is byte 0 of a message. On
+ports 0 and 1 TCP payload beats and ``segment_i`` are ignored and ``resp_o``
+stays zero.
+
+A segment is trimmed when ``segment_i.valid`` and ``segment_i.trimmed`` are
+set in the cycle of its ``pay_first`` beat, which is always the cycle of the
+segment's header. The stream then drops payload bytes 0 to *K* - 1, with *K*
+equal to ``segment_i.skip``, and takes payload byte *K* as the next byte after
+the last byte of the segment before. A dropped byte is neither decoded nor
+checked. Every other rule of this section holds for a trimmed segment as it
+stands, with its bytes in the beats and lanes in which they arrive: response
+and finding cycles follow from the beats holding bytes *K* onward, and the
+ending beat, capture and verdict are those of the whole segment, also when
+the frame ends before byte *K*. A segment that is not trimmed is taken from
+payload byte 0.
 
 A message can be split across any number of segments, and the longest
 response is the longest message, 65,535 bytes. The decoder keeps the position
@@ -397,14 +415,24 @@ separately from the packet capture.
        the cycle in which the verdict is applied
 
 A bad verdict applied in cycle *v* drops the TCP beats at the input in cycles
-*v* - 2 to *v*, so none of their responses leaves, and the later beats of
-their segment are decoded from the committed state. A finding already made
-for a dropped beat is still reported. The decoder relies on the session's chain rule
-for this: a segment accepted while the verdict of an earlier segment is
-pending is made bad when that verdict is bad, so every response decoded
-before the restore is in a bad segment and is discarded by its consumer. After
-a bad segment the session's receive pointer returns to that segment's first
-byte, and the decoder's stream returns to the same point.
+*v* - 2 to *v*, so none of their responses leaves. It also drops every later
+beat of a segment whose ``pay_first`` beat is at the input in cycle *v* + 1
+or earlier and whose ending beat is at the input after cycle *v*. Such a
+segment was admitted behind the bad one, so its bytes do not follow the
+committed state, and decoding them from it would corrupt the stream. Nothing
+of a dropped beat is decoded, found or sent, the stream keeps the committed
+state to the segment's capture, and the capture and its verdict are applied
+as usual. A ``RESP_RESET`` acknowledged in cycle *a* ends the drop after
+cycle *a*. A segment whose ``pay_first`` beat is at the input in cycle
+*v* + 2 or later is decoded from the committed state. A finding already made
+for a dropped beat is still reported.
+
+The decoder relies on the session's chain rule for this: a segment accepted
+while the verdict of an earlier segment is pending is made bad when that
+verdict is bad, so every response decoded before the restore is in a bad
+segment and is discarded by its consumer. After a bad segment the session's
+receive pointer returns to that segment's first byte, and the decoder's
+stream returns to the same point.
 
 A partial message at the end of a good segment waits for the next segment
 that reaches the decoder, however late. A segment that is lost or out of order
@@ -655,8 +683,13 @@ packet.
      - 0
 
 When events coincide, the one highest in this list is sent and the others are
-dropped and counted in ``CNT_EVENT_DROPS``: gap, malformed, bad verdict of a
-held capture, bad verdict applied at *e* + 4.
+dropped and counted in ``CNT_EVENT_DROPS``: gap, malformed (of a packet or of
+the response stream), bad verdict of a held capture, bad verdict applied at
+*e* + 4. An ``EvMalformed`` of the response stream is thus sent in place of a
+bad verdict event of its cycle, and is dropped and counted when a gap event
+falls in its cycle. A packet and the response stream are never found
+malformed in the same cycle, because their payload beats never share a cycle
+and each finding is made at most one cycle after its beat.
 
 Counters
 ^^^^^^^^
