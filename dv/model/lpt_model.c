@@ -476,19 +476,3 @@ long long lpt_model_session_value(long long now, int which)
   model_unlock();
   return value;
 }
-
-long long lpt_model_risk_total(long long now, int contract, int which)
-{
-  long long value = 0;
-  model_lock();
-  if (M && contract >= 0 && contract < MAX_CONTRACTS) {
-    if (now > M->input_cycle)
-      lpt_model_advance(now);
-    if (which == 0)
-      value = M->position[contract];
-    else
-      value = (long long)(which == 1 ? M->open_buy[contract] : M->open_sell[contract]);
-  }
-  model_unlock();
-  return value;
-}

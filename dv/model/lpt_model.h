@@ -68,10 +68,8 @@ int lpt_model_kalman_obs_status(long long now, int contract);
 long long lpt_model_kalman_value(long long now, int contract, int which);
 double lpt_model_kalman_accuracy(int which);
 
-/* testbench read-back: the session's committed pointer (0) and halt (1), and a contract's position (0), open buy
-   (1) and open sell (2) quantities, each in cycle now */
+/* the session's committed pointer (0) and halt (1) in cycle now */
 long long lpt_model_session_value(long long now, int which);
-long long lpt_model_risk_total(long long now, int contract, int which);
 
 #ifdef __cplusplus
 }
