@@ -1,6 +1,5 @@
 `ifdef TB_MODEL
 import "DPI-C" function longint lpt_model_session_value(input longint now, input int which);
-import "DPI-C" function longint lpt_model_risk_total(input longint now, input int contract, input int which);
 `endif
 
 // venue side of the order session, the reverse of the order template
@@ -209,7 +208,8 @@ task automatic test_session_trim_random();
   int kinds[3] = '{0, 0, 0};
   int bad_segments = 0;
   int checks = 0;
-  int rounds = 50;
+  int rounds = 80;
+  bit [7:0] skip_lanes = '0;
   trim_start();
 
   for (int round = 0; round < rounds; round++) begin
@@ -274,16 +274,17 @@ task automatic test_session_trim_random();
           lpt_tb_frame f;
 
           // 0 in order, 1 from below the pointer to above it, 2 wholly below it
-          if (pointer == 0 || kind < 35) kind = 0;
-          else if (kind < 80) kind = 1;
+          if (pointer == 0 || kind < 30) kind = 0;
+          else if (kind < 75) kind = 1;
           else kind = 2;
           if (kind == 0) begin
             first = pointer;
-            last = pointer + rng.range(1, rng.chance(100) ? 600 : 120);
+            last = pointer + rng.range(1, rng.chance(100) ? 600 : 64);
           end else if (kind == 1) begin
             int reach = rng.chance(100) ? 400 : 90;
             first = pointer - rng.range(1, (pointer < reach) ? pointer : reach);
-            last = pointer + rng.range(1, rng.chance(100) ? 600 : 120);
+            last = pointer + rng.range(1, rng.chance(100) ? 600 : 64);
+            skip_lanes[(pointer - first) % 8] = 1;
           end else begin
             first = pointer - rng.range(1, (pointer < 120) ? pointer : 120);
             last = first + rng.range(1, pointer - first);
@@ -327,6 +328,7 @@ task automatic test_session_trim_random();
   note($sformatf("trim: %0d bytes, %0d in order, %0d across the pointer, %0d below it, %0d bad, %0d checks",
                  stream.size(), kinds[0], kinds[1], kinds[2], bad_segments, checks));
   if (kinds[1] < 10 || kinds[2] < 3) fail("trim: too few segments across or below the pointer");
+  if (skip_lanes != '1) fail($sformatf("trim: skipped byte counts modulo 8 seen %b, all eight needed", skip_lanes));
   session_finish("trim random");
 endtask
 
