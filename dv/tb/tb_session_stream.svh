@@ -265,6 +265,7 @@ task automatic test_session_trim_random();
       int guard = 0;
       while (pointer < target && guard++ < 200) begin
         int burst = rng.range(1, 4);
+        lpt_tb_frame sent[$];
         for (int b = 0; b < burst && pointer < target; b++) begin
           int kind = rng.below(100);
           int first;
@@ -294,12 +295,13 @@ task automatic test_session_trim_random();
           for (int i = first; i < last; i++) payload.push_back(stream[i]);
           f = venue_segment(session_recv_start + 32'(first), payload, 0, bad);
           serdes[FutPort].push(f);
-          session_rx_record(f);
+          sent.push_back(f);
           kinds[kind]++;
           if (bad) bad_segments++;
           else if (kind != 2) pointer = last;
         end
         wait_serdes_idle(FutPort);
+        foreach (sent[i]) session_rx_record(sent[i]);
         repeat (150) @(posedge clk);
         book.commit(pointer);
         trim_check(book, session_recv_start + 32'(pointer), 0, what);
@@ -317,8 +319,8 @@ task automatic test_session_trim_random();
     for (int i = first; i < stream.size(); i++) payload.push_back(stream[i]);
     f = venue_segment(session_recv_start + 32'(first), payload, 1);
     serdes[FutPort].push(f);
-    session_rx_record(f);
     wait_serdes_idle(FutPort);
+    session_rx_record(f);
     repeat (150) @(posedge clk);
     pointer = stream.size();
     book.commit(pointer);
