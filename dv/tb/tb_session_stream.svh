@@ -207,6 +207,9 @@ task automatic test_session_trim_random();
   int pointer = 0;
   int kinds[3] = '{0, 0, 0};
   int bad_segments = 0;
+  int committed = 0;
+  int dropped = 0;
+  bit fin_trimmed;
   int checks = 0;
   int rounds = 80;
   bit [7:0] skip_lanes = '0;
@@ -298,7 +301,11 @@ task automatic test_session_trim_random();
           sent.push_back(f);
           kinds[kind]++;
           if (bad) bad_segments++;
-          else if (kind != 2) pointer = last;
+          if (kind != 2 && bad) dropped++;
+          if (kind != 2 && !bad) begin
+            committed++;
+            pointer = last;
+          end
         end
         wait_serdes_idle(FutPort);
         foreach (sent[i]) session_rx_record(sent[i]);
@@ -318,6 +325,7 @@ task automatic test_session_trim_random();
     lpt_tb_frame f;
     for (int i = first; i < stream.size(); i++) payload.push_back(stream[i]);
     f = venue_segment(session_recv_start + 32'(first), payload, 1);
+    fin_trimmed = first < pointer;
     serdes[FutPort].push(f);
     wait_serdes_idle(FutPort);
     session_rx_record(f);
@@ -330,6 +338,15 @@ task automatic test_session_trim_random();
   note($sformatf("trim: %0d bytes, %0d in order, %0d across the pointer, %0d below it, %0d bad, %0d checks",
                  stream.size(), kinds[0], kinds[1], kinds[2], bad_segments, checks));
   if (kinds[1] < 10 || kinds[2] < 3) fail("trim: too few segments across or below the pointer");
+
+  // segment counts by kind, the fin segment committed as well
+  reg_expect("session", "SEG_IN_ORDER", kinds[0]);
+  reg_expect("session", "SEG_TRIMMED", kinds[1] + fin_trimmed);
+  reg_expect("session", "SEG_DUPLICATE", kinds[2]);
+  reg_expect("session", "SEG_OUT_OF_ORDER", 0);
+  reg_expect("session", "SEG_FIN", !fin_trimmed);
+  reg_expect("session", "SEG_COMMITTED", committed + 1);
+  reg_expect("session", "SEG_DROPPED", dropped);
   if (skip_lanes != '1) fail($sformatf("trim: skipped byte counts modulo 8 seen %b, all eight needed", skip_lanes));
   session_finish("trim random");
 endtask
