@@ -48,7 +48,10 @@ client order ID. Its pool of 223 lines held no session, response or host frame
 line, because none of those had changed since 112e994. Rows m60 to m65 were appended by ``draw.py --new-since c8b9879
 --add-control 3 --add-data 3``, which read its lines from commit 10b0af8, the
 trimming of overlapping session segments and the drop of a response segment
-admitted behind a bad verdict. The generated seed table of the filter is left out of every draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
+admitted behind a bad verdict. When the drop became a stop of the stream, the
+text of row m60 (``trim_wait_q <= 1'b0;``) stood on two lines of its file, and
+``--follow`` took the nearer one, so the row was pointed back at the reset
+branch, where it was drawn, by hand. The generated seed table of the filter is left out of every draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
 line that now holds the old text, and a row whose text is gone would leave the
 table.
 
@@ -404,7 +407,10 @@ the TCP checksum rows name ``session_bad_frames``, the frame ID row names
 ``review_rr2_id_reuse``, and the session register rows name
 ``session_registers``, which was written for them after they first survived.
 Row m33 names ``orders_directed``, whose order reports use the changed record
-end, after it survived ``event_queue_full``.
+end, after it survived ``event_queue_full``. Before any run, row m62 was given
+``session_trim_lanes`` and rows m63 and m64 ``session_trim_one_byte`` in place
+of the script's choice, because the decoder's own testbench sends no trimmed
+segment and ``parser_layouts`` no session segment.
 
 Three of the rows m52 to m59 survived the test chosen at the draw.
 
