@@ -208,6 +208,9 @@ task automatic test_session_trim_fin();
   session_finish("trimmed fins");
 endtask
 
+// the cut frame holds payload bytes 0 to 25 of a segment trimmed by 40
+localparam int TrimCutAt = 80;
+
 task automatic test_session_trim_bad_fcs();
   logic [63:0] id;
   logic [31:0] pointer;
@@ -227,10 +230,28 @@ task automatic test_session_trim_bad_fcs();
   session_send("bad_tcp");
   trim_expect(3, 2, 0, pointer, "trimmed segment with a bad tcp checksum");
   session_send("good_tcp");
-  trim_expect(5, 0, 0, trim_end("good_tcp"), "good copy trimmed deeper");
+  pointer = trim_end("good_tcp");
+  trim_expect(5, 0, 0, pointer, "good copy trimmed deeper");
   expect_free('1, "order done");
-  reg_expect("session", "SEG_TRIMMED", 4);
-  reg_expect("session", "SEG_DROPPED", 2);
+
+  // a frame cut before the first new byte, closed by the Start of its whole copy
+  session_fire(0, id, "second buy");
+  session_expect_id(id, 1, 0, "second buy");
+  begin
+    lpt_tb_frame cut = session_frame("deep");
+    lpt_tb_frame whole = session_frame("deep");
+    cut.cut_at = TrimCutAt;
+    if (pointer - frame_seq("deep") <= TrimCutAt - 54) fail("the cut frame reaches the first new byte");
+    serdes[FutPort].push(cut);
+    serdes[FutPort].push(whole);
+    wait_serdes_idle(FutPort);
+    session_rx_record(whole);
+    repeat (150) @(posedge clk);
+  end
+  trim_expect(10, 0, 0, trim_end("deep"), "whole copy after a cut one");
+  expect_free('1, "second order done");
+  reg_expect("session", "SEG_TRIMMED", 6);
+  reg_expect("session", "SEG_DROPPED", 3);
   expect_halt(0, "bad trimmed segments");
   expect_recv(session_recv_end, "bad trimmed segments");
   session_finish("bad trimmed segments");
@@ -275,8 +296,8 @@ endtask
 
 // Segment A fails its FCS and its done is taken off the broadcast, so its response capture is held. The session is
 // moved back to A's first byte, and A's done comes back inside B, A's good copy, in the accepted responses before
-// B's last fill. Nothing of B from two cycles before the done on is decoded, so that fill is lost although B is
-// committed, and B's capture holds the stream of before A.
+// B's last fill. Nothing of B from two cycles before the done on is decoded, so that fill is lost, and B, open
+// across the bad verdict, stops the stream. B is committed and the session halts at its verdict.
 localparam int HeldDoneByte = 54 + 200;
 
 task automatic test_session_held_verdict();
@@ -317,15 +338,91 @@ task automatic test_session_held_verdict();
   trim_expect(2, 5, 0, trim_end("copy"), "good copy with the held verdict inside");
   expect_free(~64'h2, "entry 0 done, entry 1 open");
   reg_expect("risk", "RESP_DROPPED", 2);
+  expect_halt(1, "good copy open across the bad verdict");
   session_model_resp_state("after the good copy", value);
-  if (value[1:0] !== 2'b00) fail($sformatf("RESP_STATE %b after the good copy", value[3:0]));
+  if (value[3:0] !== 4'b1000) fail($sformatf("RESP_STATE %b after the good copy, expected stopped", value[3:0]));
+  if (session_lost_halts(7, frame_seq("copy"), SegInOrder) != 1) fail("no single halt event of cause 7 for the copy");
+  session_fire(0, id, "buy while halted", 0);
 
+  // RESP_RESET and a clear, and the next segment starts a message
+  reg_write("decoder", "RESP_RESET", 1, FutPort);
+  session_clear_halt();
   session_send("after");
   trim_expect(6, 0, 0, trim_end("after"), "segment after the copy");
   expect_free('1, "both entries done");
   expect_halt(0, "held verdict");
   expect_recv(session_recv_end, "held verdict");
   session_finish("held verdict inside the next segment");
+endtask
+
+// The held verdict of the test above, put back at a sweep of cycles from the copy's first payload beat, which the
+// decoder has four cycles after the block of frame byte 54. The copy stops the stream when that beat is at the
+// decoder by the cycle after the verdict, and is decoded from the committed state otherwise, so the stops form the
+// later part of the sweep.
+localparam int EdgeLow = -3;
+localparam int EdgeHigh = 2;
+
+task automatic test_session_held_verdict_edge();
+  logic [63:0] id;
+  logic [31:0] value;
+  longint position = 0;
+  int stops = 0;
+  int first_stop = EdgeHigh + 1;
+  session_start("session_held_verdict_edge.txt");
+  for (int delta = EdgeLow; delta <= EdgeHigh; delta++) begin
+    int k = delta - EdgeLow;
+    string held = $sformatf("a%0d", k);
+    string tag = $sformatf("b%0d", k);
+    string what = $sformatf("done %0d cycles from the copy's first payload beat", delta);
+    lpt_tb_frame copy;
+    int held_id;
+    longint at;
+    session_fire(0, id, what);
+    session_expect_id(id, k, 0, what);
+    trim_drop_next_done(held_id);
+    session_send(held);
+    trim_check_dropped(held_id, what);
+    reg_write("session", "CONTROL", 0);
+    reg_write("session", "RCV_PTR", frame_seq(held));
+    reg_write("session", "CONTROL", 1);
+
+    copy = session_frame(tag);
+    serdes[FutPort].push(copy);
+    wait_frame_start(copy);
+    at = copy.start_cycle() + 1 + 54 / 8 + 4 + delta;
+    trim_late_done(held_id, at);
+    wait_serdes_idle(FutPort);
+    session_rx_record(copy);
+    repeat (200) @(posedge clk);
+    if (late_done_seen != at) fail($sformatf("%s: late done in cycle %0d", what, late_done_seen));
+
+    session_model_resp_state(what, value);
+    if (value[3]) begin
+      stops++;
+      if (first_stop > EdgeHigh) first_stop = delta;
+      expect_halt(1, what);
+      trim_expect(position, Clip, 0, trim_end(tag), what);
+      reg_write("decoder", "RESP_RESET", 1, FutPort);
+      session_clear_halt();
+      release_order(id);
+      repeat (20) @(posedge clk);
+      trim_expect(position, 0, 0, trim_end(tag), {what, ", order released"});
+    end else begin
+      if (first_stop <= EdgeHigh) fail($sformatf("%s: no stop after the stop at %0d", what, first_stop));
+      position += 2;
+      expect_halt(0, what);
+      trim_expect(position, 0, 0, trim_end(tag), what);
+    end
+    expect_free('1, what);
+  end
+  note($sformatf("held verdict edge: %0d of %0d rounds stopped, from offset %0d", stops, EdgeHigh - EdgeLow + 1,
+                 first_stop));
+  if (stops == 0 || stops == EdgeHigh - EdgeLow + 1) fail("the sweep did not cross the edge of the stop");
+  if (first_stop != -1)
+    fail($sformatf("first stop at offset %0d, where the first payload beat is in the cycle after the verdict",
+                   first_stop));
+  expect_recv(session_recv_end, "held verdict edge");
+  session_finish("held verdict edge");
 endtask
 
 // A futures packet of port 2 with a bad FCS loses its done, so its capture is held, and the done comes back bad

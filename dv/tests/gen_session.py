@@ -701,7 +701,11 @@ def trim_fin(path):
     w.write()
 
 
-# a trimmed segment in a frame with a bad fcs and one with a bad tcp checksum, each followed by a good copy
+# a trimmed segment in a frame with a bad fcs, one with a bad tcp checksum and one whose frame is cut before its
+# first new byte, each followed by a good copy
+TRIM_CUT_SKIP = 40
+
+
 def trim_bad_fcs(path):
     w = SessionWriter(path)
     w.templates()
@@ -715,6 +719,10 @@ def trim_bad_fcs(path):
     st.send("good_fcs", a - 10, b)
     st.send("bad_tcp", b - 3, c, bad_tcp=True, advance=False)
     st.send("good_tcp", b - 30, c)
+    # sent once cut before its first new byte and closed by its whole copy
+    o1 = order_id(1, 0)
+    d = st.add(fill(o1, CLIP, 0) + done(o1))
+    st.send("deep", c - TRIM_CUT_SKIP, d)
     w.write()
 
 
@@ -752,6 +760,26 @@ def held_verdict(path):
     st.send("held", 0, a, bad_fcs=True, advance=False)
     st.send("copy", 0, b)
     st.send("after", b, c)
+    w.write()
+
+
+# rounds of a fill with a bad fcs whose done comes back near the first payload beat of its good copy, which adds
+# the order's done; round k has the order of counter k on entry 0
+HELD_EDGE_ROUNDS = 6
+
+
+def held_verdict_edge(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    start = 0
+    for k in range(HELD_EDGE_ROUNDS):
+        oid = order_id(k, 0)
+        first = st.add(fill(oid, 2, 3))
+        end = st.add(done(oid))
+        st.send("a%d" % k, start, first, bad_fcs=True, advance=False)
+        st.send("b%d" % k, start, end)
+        start = end
     w.write()
 
 
@@ -802,6 +830,7 @@ def main():
     trim_bad_fcs(out / "session_trim_bad_fcs.txt")
     trim_behind_bad(out / "session_trim_behind_bad.txt")
     held_verdict(out / "session_held_verdict.txt")
+    held_verdict_edge(out / "session_held_verdict_edge.txt")
     malformed_event(out / "session_malformed_event.txt")
 
 
