@@ -32,7 +32,7 @@ task automatic run_coverage_test(input string name);
     "session_bad_frames": test_session_bad_frames();
     "session_random": test_session_random();
     "session_trim_random": test_session_trim_random();
-    "session_trim_lanes": test_session_trim_lanes();
+    "session_trim_behind_bad": test_session_trim_behind_bad();
     "orders_host_random": test_orders_host_random();
     "kalman_max_innovation": test_kalman_max_innovation();
     "kalman_all_contracts": test_kalman_all_contracts();
