@@ -51,7 +51,12 @@ trimming of overlapping session segments and the drop of a response segment
 admitted behind a bad verdict. When the drop became a stop of the stream, the
 text of row m60 (``trim_wait_q <= 1'b0;``) stood on two lines of its file, and
 ``--follow`` took the nearer one, so the row was pointed back at the reset
-branch, where it was drawn, by hand. The generated seed table of the filter is left out of every draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
+branch, where it was drawn, by hand. Row m62 (``if (first) begin``) was
+pointed by hand at the trim state's update in the same way, after a line of
+the same text above it became the nearer one. Rows m66 to m68 were appended by
+``draw.py --new-since 842ac23 --add-control 2 --add-data 1``, which read its
+lines from commit 43a1a8d, the treatment of a segment that a pointer write
+drops. The generated seed table of the filter is left out of every draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
 line that now holds the old text, and a row whose text is gone would leave the
 table.
 
@@ -281,6 +286,22 @@ killed, three survive and are proved equivalent, and two survive and are
 waived. Every test named in the table passed on the unchanged design when its
 rows were run.
 
+Rows m60 to m65 were run by ``dv/mutants/run.py --only
+m60,m61,m62,m63,m64,m65 --jobs 2`` on the design of commit 1d1a418 merged
+with the trimmed segment tests, before those tests were merged into the main
+line. Every baseline run passed. Rows m62 to m65 are killed by failed checks
+of their tests (position, pointer and counter mismatches, and the
+assertions that the parser and session agree on a trimmed segment and that a
+trimmed segment never ends before its first new byte). Rows m60 and m61
+survive ``test-feed-decoder random``. Each sets a reset value of the trim
+state (``trim_wait_q`` and ``trim_lane_q``), which the first payload beat of
+every segment loads before any read. ``m60`` is proved equivalent by
+``equiv.py --only m60 --jobs 2`` (6 minutes). The proof of ``m61`` failed on
+one partition each time, first on the lane select ``take_lane`` and, with
+that signal left unmatched, on the start lane ``lo``, because the proof does
+not know that the lane is read only after a first payload beat has loaded it.
+``m61`` is therefore an open survivor, and no test can kill it.
+
 .. csv-table:: Results of the mutant run
    :header: Mutant, Unit, Class, Test, Outcome
 
@@ -341,6 +362,12 @@ rows were run.
    ``m57``, kalman, data, ``tb-test kalman_random``, killed
    ``m58``, kalman, control, ``tb-test kalman_random``, survived (proved equivalent)
    ``m59``, kalman, data, ``test-kalman``, killed
+   ``m60``, feed_decoder, control, ``test-feed-decoder random``, survived (proved equivalent)
+   ``m61``, feed_decoder, control, ``test-feed-decoder random``, survived
+   ``m62``, feed_decoder, control, ``tb-test session_trim_lanes``, killed
+   ``m63``, hdr_parser, data, ``tb-test session_trim_one_byte``, killed
+   ``m64``, hdr_parser, data, ``tb-test session_trim_one_byte``, killed
+   ``m65``, session, data, ``tb-test session_random``, killed
 
 Three mutants survive their test and are proved equivalent.
 
