@@ -77,9 +77,21 @@ Verification not complete
        inlines every task into one coroutine, and the whole list makes about
        2.8 million lines of C++ that the compiler does not finish. The
        reduced and corner builds and the memory macro models are not counted.
-       Its largest generated C++ file is 53 MB and takes about 13 minutes to
-       compile on a loaded machine, so more tests in its dispatch risk a
-       build that does not finish.
+       Its largest generated C++ file is 54 MB, and with
+       ``session_trim_random`` and ``session_trim_behind_bad`` in the
+       dispatch the build took 18 minutes with two compile jobs on a loaded
+       machine, so more tests in its dispatch risk a build that does not
+       finish.
+   * - coverage run logs
+     - In the Verilator build most top-level runs print ``model error: input
+       at cycle`` *n* ``after cycle`` *n* + 1,000,000 after their result
+       line, because a model call of the last clock edge follows the final
+       check, which has run the model 1,000,000 cycles ahead. The message is
+       not counted as an error, but it reaches the log unbuffered, and in
+       ``session_trim_lanes`` (seed 1) it split the ``TEST ... PASSED`` line,
+       so the coverage target reported that passing run as failed. That test
+       is left out of the coverage dispatch for this reason. The simulator's
+       logs do not show the message.
    * - frame end cover point
      - ``frame_end_cg.last_bytes`` has no bin for a frame that ends with a
        Terminate in lane 0 (a last beat with no byte kept), although the plan
