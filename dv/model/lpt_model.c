@@ -463,3 +463,16 @@ long long lpt_model_counter(int id)
   model_unlock();
   return result;
 }
+
+long long lpt_model_session_value(long long now, int which)
+{
+  long long value = 0;
+  model_lock();
+  if (M) {
+    if (now > M->input_cycle)
+      lpt_model_advance(now);
+    value = which == 0 ? (long long)session_recv_ptr(now) : (long long)session_halted(now);
+  }
+  model_unlock();
+  return value;
+}

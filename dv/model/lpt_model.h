@@ -68,6 +68,9 @@ int lpt_model_kalman_obs_status(long long now, int contract);
 long long lpt_model_kalman_value(long long now, int contract, int which);
 double lpt_model_kalman_accuracy(int which);
 
+/* the session's committed pointer (0) and halt (1) in cycle now */
+long long lpt_model_session_value(long long now, int which);
+
 #ifdef __cplusplus
 }
 #endif
