@@ -106,7 +106,9 @@ tests in Verilator and writes line coverage data.
        field, cut into segments of 1 to 40 bytes in every lane, with feed
        packets between segments and 11-byte responses at full rate. Bad
        segments with a split message are sent again, a chained bad segment
-       is in flight at the restore, a length below 8 and a length below the
+       is in flight at the restore and stops the stream (its bad verdict is
+       held past the next segment's first payload beat, later than the ports
+       allow) until ``RESP_RESET``, a length below 8 and a length below the
        template's extent stop the stream and raise ``bad_o``, a missing
        verdict stops the stream until ``RESP_RESET``, and ``RESP_RESET`` in
        the middle of a message. ``RESP_STATE`` and ``CNT_RESPONSES`` are read.

@@ -375,6 +375,7 @@ class Model:
         self.held_stream = None
         self.stopped = False
         self.segment = {"fid": 0, "ch": 0, "stamp": 0, "first": -1, "open": False}
+        self.restore_cycle = None
 
     def purge(self, cycle):
         for table in (self.records, self.events, self.fault_events, self.counts,
@@ -683,6 +684,12 @@ class Model:
             self.coverage["response_restore"] += 1
         return restore
 
+    def stop_behind_bad(self, cycle, fid):
+        if not self.stopped:
+            self.lose(cycle + 1, fid, CAUSE_STOPPED)
+        self.stopped = True
+        self.coverage["response_stop_behind_bad"] += 1
+
     def resp_reset(self, cycle):
         self.stream = new_stream()
         self.committed_stream = new_stream()
@@ -946,13 +953,20 @@ class Model:
                 if tcp_first:
                     self.segment = {"fid": beat.fid, "ch": beat.ch, "stamp": beat.stamp, "first": cycle,
                                     "open": False}
+                ends = (beat.tcp() and beat.pl) or beat.eof
+                # a segment open across a restore, or starting in the cycle after it, stops the stream
+                across = restored and (self.segment["open"] or tcp_first) and not ends
+                after = tcp_first and self.restore_cycle == cycle - 1
+                if (across or after) and not resp_reset:
+                    self.stop_behind_bad(cycle, self.segment["fid"])
                 if beat.tcp() and not restored and not resp_reset and not self.stopped \
                         and not self.stream["stop"]:
                     self.tcp_beat(cycle, beat, tcp_first)
-                ends = (beat.tcp() and beat.pl) or beat.eof
                 if (self.segment["open"] or tcp_first) and ends and not resp_reset:
                     self.resp_captures[cycle + 4].append(self.segment["fid"])
                 self.segment["open"] = (self.segment["open"] or tcp_first) and not ends
+            if self.port == 2:
+                self.restore_cycle = cycle if restored else None
             if resp_reset:
                 self.resp_reset(cycle)
 
@@ -1809,14 +1823,18 @@ def test_responses(sc):
     send_segments(sc, feed, data[:cut], verdicts=["bad"], sizes=(cut, cut), verdict_delay=9, gap=1)
     send_segments(sc, feed, data[cut:], verdicts=["bad"] * 8, sizes=(len(data), len(data)),
                   verdict_delay=1, gap=20)
+    sc.read(R_RESP_STATE)
+    sc.write(R_RESP_RESET, 1)
     send_segments(sc, feed, data, sizes=(10, 60))
-    # the restore drops the responses of the chained segment in flight
+    # the restore drops the responses of the chained segment in flight, and the stream stops
     first = response_stream(sc, 3)
     second = response_stream(sc, 20, short=True)
     send_segments(sc, feed, first, verdicts=["bad"], sizes=(len(first), len(first)), verdict_delay=11,
                   gap=0)
     send_segments(sc, feed, second, verdicts=["bad"], sizes=(len(second), len(second)),
                   verdict_delay=1, gap=20)
+    sc.read(R_RESP_STATE)
+    sc.write(R_RESP_RESET, 1)
     send_segments(sc, feed, first + second, sizes=(20, 80))
     # malformed streams: a short length, then a length below the template's extent
     for bad in (message(5, 0x52, None, {}, rng) + bytes(12),
@@ -1928,7 +1946,8 @@ REQUIRED_COVERAGE = {
     "host": ["deferred_waited", "deferred_refused"],
     "responses": ["response_kind_%d" % k for k in RESPONSE_KINDS]
                  + ["response_split", "response_restore", "response_held", "response_commit",
-                    "response_stopped", "response_dropped", "response_cause_5", "response_cause_6"],
+                    "response_stopped", "response_dropped", "response_cause_5", "response_cause_6",
+                    "response_stop_behind_bad"],
 }
 
 
