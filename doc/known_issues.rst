@@ -71,16 +71,14 @@ Verification not complete
        dispatch the build took 18 minutes with two compile jobs on a loaded
        machine, so more tests in its dispatch risk a build that does not
        finish.
-   * - coverage run logs
-     - In the Verilator build most top-level runs print ``model error: input
-       at cycle`` *n* ``after cycle`` *n* + 1,000,000 after their result
-       line, because a model call of the last clock edge follows the final
-       check, which has run the model 1,000,000 cycles ahead. The message is
-       not counted as an error, but it reaches the log unbuffered, and in
-       ``session_trim_lanes`` (seed 1) it split the ``TEST ... PASSED`` line,
-       so the coverage target reported that passing run as failed. That test
-       is left out of the coverage dispatch for this reason. The simulator's
-       logs do not show the message.
+   * - trimmed lane test and coverage
+     - ``session_trim_lanes`` is not in the coverage dispatch. In the
+       Verilator build a model call of a clock edge after the final check
+       printed a model error after the result line and once split its
+       ``TEST ... PASSED`` line, so the test was left out. The testbench now
+       stops calling the model at the final check, but the test was not put
+       back, to keep the coverage build within its time. Its lines are
+       counted through ``session_trim_random`` and ``session_trim_behind_bad``.
    * - frame end cover point
      - ``frame_end_cg.last_bytes`` has no bin for a frame that ends with a
        Terminate in lane 0 (a last beat with no byte kept), although the plan

@@ -722,6 +722,8 @@ module tb;
                                             lpt_model_last_error()));
     end
 `endif
+    // the clock edges up to $finish must not reach the model, which has run ahead to the end
+    model_on = 0;
     for (int p = 0; p < NumPorts; p++)
       note($sformatf("port %0d: %0d blocks sent, %0d slips, %0d tx frames, %0d remote fault blocks", p,
                      blocks_sent[p], slips_seen[p], tx_decoder[p].frames_seen, tx_decoder[p].remote_fault_blocks));
