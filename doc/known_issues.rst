@@ -69,9 +69,19 @@ Verification not complete
        inlines every task into one coroutine, and the whole list makes about
        2.8 million lines of C++ that the compiler does not finish. The
        reduced and corner builds and the memory macro models are not counted.
-       Its largest generated C++ file is 53 MB and takes about 13 minutes to
-       compile on a loaded machine, so more tests in its dispatch risk a
-       build that does not finish.
+       Its largest generated C++ file is 54 MB, and with
+       ``session_trim_random`` and ``session_trim_behind_bad`` in the
+       dispatch the build took 18 minutes with two compile jobs on a loaded
+       machine, so more tests in its dispatch risk a build that does not
+       finish.
+   * - trimmed lane test and coverage
+     - ``session_trim_lanes`` is not in the coverage dispatch. In the
+       Verilator build a model call of a clock edge after the final check
+       printed a model error after the result line and once split its
+       ``TEST ... PASSED`` line, so the test was left out. The testbench now
+       stops calling the model at the final check, but the test was not put
+       back, to keep the coverage build within its time. Its lines are
+       counted through ``session_trim_random`` and ``session_trim_behind_bad``.
    * - frame end cover point
      - ``frame_end_cg.last_bytes`` has no bin for a frame that ends with a
        Terminate in lane 0 (a last beat with no byte kept), although the plan
@@ -159,14 +169,12 @@ Verification not complete
        register write latency could move it out of the sweep, and the test
        would then fail.
    * - session tests and backpressure
-     - The session and filter tests run under random ``m_axis_tready`` at one
-       rate per seed, from 300 to 900 per mille, drawn afresh in each cycle.
-       Long stretches of low ``tready`` are reached only by the stalls of
-       ``review_cr9_stream_backpressure``. ``kalman_all_contracts``,
-       ``kalman_snapshot_order``, ``kalman_dense`` and ``kalman_host_timing``
-       compare every record with the model but not the event log's drop
-       counters, and no filter test dropped a record on seeds 1 to 3 and
-       153.
+     - The session tests run under random ``m_axis_tready`` at one rate per
+       seed, from 300 to 900 per mille, drawn afresh in each cycle. Long
+       stretches of low ``tready`` are reached only by the stalls of
+       ``review_cr9_stream_backpressure`` and by
+       ``kalman_dense_slow_stream``, which holds 40 per mille and drops
+       events only, no response, segment or host frame record.
    * - stream hold after reset
      - The first cycle in which the model lets a record start after reset is
        its reading of the specification (the ready cycle). No test can

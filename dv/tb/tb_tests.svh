@@ -816,6 +816,7 @@ endtask
 `include "tb_session_events.svh"
 `include "tb_session_reach.svh"
 `include "tb_session_trim.svh"
+`include "tb_session_stream.svh"
 `include "tb_host.svh"
 `include "tb_risk.svh"
 `include "tb_kalman.svh"
@@ -879,6 +880,7 @@ task automatic run_test(input string name);
     "session_split_bad": test_session_split_bad();
     "session_reset_mid": test_session_reset_mid();
     "session_random": test_session_random();
+    "session_trim_random": test_session_trim_random();
     "session_release_race": test_session_release_race();
     "review_cr8_stopped_responses": test_review_cr8_stopped_responses();
     "session_halt_request": test_session_halt_request();
@@ -924,6 +926,7 @@ task automatic run_test(input string name);
     "kalman_snapshot_order": test_kalman_snapshot_order();
     "kalman_random": test_kalman_random();
     "kalman_dense": test_kalman_dense();
+    "kalman_dense_slow_stream": test_kalman_dense(KalSlowStreamPermille);
     "kalman_host_timing": test_kalman_host_timing();
     "review_dr7_guard_bits": test_review_dr7_guard_bits();
     "review_fr1_ready_slot": test_review_fr1_ready_slot();
