@@ -329,9 +329,3 @@ Weaknesses
        parser proof takes the session settings free, so its properties hold
        for trimmed segments too, but no proof checks which bytes the decoder
        takes. Both are checked by the top-level tests only.
-   * - trim reset mutant
-     - Mutant ``m61`` sets the reset value of the trim lane of
-       ``lpt_feed_resp``, which the first payload beat of every segment loads
-       before any read, so no test can kill it. Its equivalence proof failed
-       on one partition (the lane select, then the start lane) and the two
-       waivers of the table are taken, so the row stays open.
