@@ -263,6 +263,11 @@ from copies of the unit's files, and the script stops if anything other than
 an assertion follows the first of them. The row is proved only when both the
 equivalence and the lemma hold.
 
+A row of a module alone can also leave further signals unmatched
+(``nomatch=``) when the changed register is read only under a condition held
+in other state of the module. The partitions then hold that state from both
+sides, and no input is restricted.
+
 A proof or lemma that fails, times out or cannot read its sources leaves the
 row open. A time-out stops every solver of the proof. ``make mutants`` accepts
 a survivor as equivalent only when the proof of every listed build is
@@ -298,11 +303,48 @@ survive ``test-feed-decoder random``. Each sets a reset value of the trim
 state (``trim_wait_q`` and ``trim_lane_q``), which the first payload beat of
 every segment loads before any read. ``m60`` is proved equivalent by
 ``equiv.py --only m60 --jobs 2`` (about 6 minutes), last on the sources of
-commit 5f62ed6. The proof of ``m61`` failed on
-one partition each time, first on the lane select ``take_lane`` and, with
-that signal left unmatched, on the start lane ``lo``, because the proof does
-not know that the lane is read only after a first payload beat has loaded it.
-``m61`` is therefore an open survivor, and no test can kill it.
+commit 5f62ed6.
+
+``m61`` is also proved equivalent, at the ports of ``lpt_feed_resp`` and with
+every input free. The lane ``trim_lane_q`` reaches the start lane ``lo`` only
+through ``take_first`` on a beat that is not a first beat, and there only
+while ``trim_wait_q`` is set. The flag resets to zero and is set only by a
+first payload beat, which loads the lane in the same cycle. A later beat
+before any first beat since reset therefore finds the flag clear and starts
+at lane 0 on both sides, so no rule of the driving unit is needed and the
+row has no wrapper or lemma. The first proof left only the lane unmatched
+and failed at ``take_lane``, which does differ after reset, because it
+selects the lane on every beat that is not a first beat and is read only
+through ``lo``. The second also left ``take_lane`` unmatched and failed at
+``lo``, whose partition took ``trim_wait_q``, matched by name, as a free
+input and so could not see that the flag stays clear until a first beat. The
+row now also leaves ``trim_wait_q``, ``trim_left_q``, ``take_first`` and
+``lo`` unmatched, so the partitions of ``take`` and of the
+start lane in ``token_d`` hold the flag, its count and both lanes. SAT-based
+induction left those four partitions undecided and abc pdr proved them.
+``equiv.py --only m61 --jobs 2`` proved all 1,343 partitions in 3 min 56 s on
+the sources of commit d3b1550, and ``run.py --only m61 --jobs 1`` then ran the
+baseline and the mutant (four runs each, all passed) and accepted the row as
+survived and proved equivalent, with exit code 0.
+
+Two checks were run on copies of the sources to show that this proof can
+fail. These are deliberate test bugs. Each changes ``lpt_feed_resp`` on both
+sides of the proof so that the lane can be read while it still holds its
+reset value, and each copy was run with the same row (``equiv.py --only m61 --jobs 1``,
+about 9 minutes each).
+
+.. list-table:: Checks of the m61 proof
+   :header-rows: 1
+
+   * - Copy
+     - Result
+   * - ``trim_wait_q`` resets to one, so a later beat right after reset
+       reads the lane
+     - fails (exit 2), abc pdr finds the three partitions of the start lane in
+       ``token_d`` not equivalent, and the other 1,340 are proved
+   * - a first payload beat keeps ``trim_lane_q`` instead of loading it
+     - fails in the same way (exit 2, the same three partitions not
+       equivalent)
 
 Rows m66 to m68 were run in the same way with ``--only m66,m67,m68`` on the
 design of commit ea24df7 merged with the pointer write test. The baseline
@@ -374,7 +416,7 @@ its row now names.
    ``m58``, kalman, control, ``tb-test kalman_random``, survived (proved equivalent)
    ``m59``, kalman, data, ``test-kalman``, killed
    ``m60``, feed_decoder, control, ``test-feed-decoder random``, survived (proved equivalent)
-   ``m61``, feed_decoder, control, ``test-feed-decoder random``, survived
+   ``m61``, feed_decoder, control, ``test-feed-decoder random``, survived (proved equivalent)
    ``m62``, feed_decoder, control, ``tb-test session_trim_lanes``, killed
    ``m63``, hdr_parser, data, ``tb-test session_trim_one_byte``, killed
    ``m64``, hdr_parser, data, ``tb-test session_trim_one_byte``, killed
