@@ -325,7 +325,10 @@ induction left those four partitions undecided and abc pdr proved them.
 ``equiv.py --only m61 --jobs 2`` proved all 1,343 partitions in 3 min 56 s on
 the sources of commit d3b1550, and ``run.py --only m61 --jobs 1`` then ran the
 baseline and the mutant (four runs each, all passed) and accepted the row as
-survived and proved equivalent, with exit code 0.
+survived and proved equivalent, with exit code 0. ``make mutants
+MUTANTS_ONLY=m61 MUTANTS_JOBS=2`` on commit 3959af3 passed in 7 min 18 s, of
+which the proof took 6 min 57 s on a heavily loaded machine. The full ``make
+mutants`` was not run again after this row was proved.
 
 Two checks were run on copies of the sources to show that this proof can
 fail. These are deliberate test bugs. Each changes ``lpt_feed_resp`` on both
