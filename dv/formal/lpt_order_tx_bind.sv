@@ -8,9 +8,14 @@ bind lpt_order_tx lpt_order_tx_props u_order_tx_props (
     .vsb_i            (vsb_i),
     .release_o        (release_o),
     .report_o         (report_o),
+    .capture_o        (),
     .tracking_o       (),
+    .tracked_id_o     (),
     .tracked_entry_o  (),
     .tracked_report_o (),
+    .verdict_pending_o(),
+    .verdict_bad_o    (),
+    .verdict_frame_o  (),
     .trigger_bad_o    (),
     .trigger_pending_o()
 );

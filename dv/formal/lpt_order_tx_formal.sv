@@ -10,7 +10,29 @@ module lpt_order_tx_formal
     input vbus_t        [NumPorts-1:0] vbus_i,
     input tod_t                        tod_i,
     input logic         [        31:0] rcv_ptr_i,
-    input reg_req_t                    reg_req_i
+    input reg_req_t                    reg_req_i,
+
+    // transmitter state, which the proof script connects after flattening
+    input order_t [3:0]                                 queue_orders,
+    input logic   [1:0]                                 queue_read_q,
+    input logic   [1:0]                                 queue_write_q,
+    input logic   [2:0]                                 queue_count,
+    input logic   [1:0]                                 read_slot_q,
+    input logic   [1:0]                                 write_slot_q,
+    input logic   [3:0][NumPorts-1:0]                   slot_need_q,
+    input logic   [3:0][NumPorts-1:0]                   slot_bad_q,
+    input logic   [3:0][NumPorts-1:0][FrameIdW-1:0]     slot_id_q,
+    input logic                                         go,
+    input logic                                         purge,
+    input logic   [NumPorts-1:0]                        flight_need_q,
+    input logic   [NumPorts-1:0]                        flight_bad_q,
+    input logic   [NumPorts-1:0][FrameIdW-1:0]          flight_id_q,
+    input logic                                         cur_host_q,
+    input logic                                         frame_ready,
+    input logic                                         frame_active_q,
+    input logic                                         frame_last_q,
+    input logic                                         beat_valid,
+    input logic                                         beat_term
 );
 
   vsb_t [NumPorts-1:0] vsb_i;
@@ -43,9 +65,14 @@ module lpt_order_tx_formal
       .reg_rsp_o        (reg_rsp_o)
   );
 
+  logic capture;
   logic tracking;
+  logic [OrderIdW-1:0] tracked_id;
   logic [EntryW-1:0] tracked_entry;
   logic tracked_report;
+  logic [NumPorts-1:0] verdict_pending;
+  logic [NumPorts-1:0] verdict_bad;
+  logic [NumPorts-1:0][FrameIdW-1:0] verdict_frame;
   logic trigger_bad;
   logic trigger_pending;
 
@@ -58,11 +85,71 @@ module lpt_order_tx_formal
       .vsb_i            (vsb_i),
       .release_o        (release_o),
       .report_o         (report_o),
+      .capture_o        (capture),
       .tracking_o       (tracking),
+      .tracked_id_o     (tracked_id),
       .tracked_entry_o  (tracked_entry),
       .tracked_report_o (tracked_report),
+      .verdict_pending_o(verdict_pending),
+      .verdict_bad_o    (verdict_bad),
+      .verdict_frame_o  (verdict_frame),
       .trigger_bad_o    (trigger_bad),
       .trigger_pending_o(trigger_pending)
+  );
+
+  logic [MaxOrderEntries-1:0] busy_entries;
+  logic queue_aligned;
+  logic frame_sequence;
+  logic entries_distinct;
+  logic tracked_placed;
+  logic queued_verdict;
+  logic flight_verdict;
+  logic undecided_quiet;
+  logic decided_poisoned;
+
+  lpt_order_tx_state_props u_state (
+      .clk               (clk),
+      .rst_ni            (rst_ni),
+      .order_i           (order_i),
+      .order_room_o      (order_room_o),
+      .release_o         (release_o),
+      .report_o          (report_o),
+      .capture_i         (capture),
+      .tracking_i        (tracking),
+      .tracked_id_i      (tracked_id),
+      .tracked_entry_i   (tracked_entry),
+      .tracked_pending_i (verdict_pending),
+      .tracked_bad_i     (verdict_bad),
+      .tracked_frame_i   (verdict_frame),
+      .queue_orders      (queue_orders),
+      .queue_read_q      (queue_read_q),
+      .queue_write_q     (queue_write_q),
+      .queue_count       (queue_count),
+      .read_slot_q       (read_slot_q),
+      .write_slot_q      (write_slot_q),
+      .slot_need_q       (slot_need_q),
+      .slot_bad_q        (slot_bad_q),
+      .slot_id_q         (slot_id_q),
+      .go                (go),
+      .purge             (purge),
+      .flight_need_q     (flight_need_q),
+      .flight_bad_q      (flight_bad_q),
+      .flight_id_q       (flight_id_q),
+      .cur_host_q        (cur_host_q),
+      .frame_ready       (frame_ready),
+      .frame_active_q    (frame_active_q),
+      .frame_last_q      (frame_last_q),
+      .beat_valid        (beat_valid),
+      .beat_term         (beat_term),
+      .busy_entries_o    (busy_entries),
+      .queue_aligned_o   (queue_aligned),
+      .frame_sequence_o  (frame_sequence),
+      .entries_distinct_o(entries_distinct),
+      .tracked_placed_o  (tracked_placed),
+      .queued_verdict_o  (queued_verdict),
+      .flight_verdict_o  (flight_verdict),
+      .undecided_quiet_o (undecided_quiet),
+      .decided_poisoned_o(decided_poisoned)
   );
 
   // start in reset
@@ -125,8 +212,8 @@ module lpt_order_tx_formal
       assume (room_q);
       assume (order_i.order_id == {order_count_q, order_i.entry});
     end
-    if (rst_ni && order_i.req.valid && tracking) begin
-      assume (order_i.entry != tracked_entry);
+    if (rst_ni && order_i.req.valid) begin
+      assume (!busy_entries[order_i.entry]);
     end
   end
 
@@ -153,11 +240,51 @@ module lpt_order_tx_formal
     end
   end
 
+  // followed order queued behind a host frame, and the length of that frame
+  logic behind_host_q;
+  logic [8:0] host_length_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      behind_host_q <= 1'b0;
+      host_length_q <= '0;
+    end else begin
+      if (capture) begin
+        behind_host_q <= cur_host_q && (frame_active_q || beat_valid);
+      end
+      if (host_rpt_o.valid) begin
+        host_length_q <= host_rpt_o.length;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      c_late_bad_behind_host :
+      cover (tracked_report && behind_host_q && trigger_bad && (report_o.pad_beats != '0));
+      c_late_good_behind_host :
+      cover (tracked_report && behind_host_q && !trigger_bad && !trigger_pending &&
+             (report_o.pad_beats != '0) && !report_o.fcs_inverted);
+      c_missing_verdict : cover (tracked_report && trigger_pending);
+      c_late_bad_behind_long_host :
+      cover (tracked_report && behind_host_q && (host_length_q == 9'd256) && trigger_bad &&
+             (report_o.pad_beats != '0));
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
       a_bad_trigger_poisons : assert (!(tracked_report && trigger_bad) || report_o.fcs_inverted);
       a_pending_trigger_poisons :
       assert (!(tracked_report && trigger_pending) || report_o.fcs_inverted);
+      a_queue_aligned : assert (queue_aligned);
+      a_frame_sequence : assert (frame_sequence);
+      a_entries_distinct : assert (entries_distinct);
+      a_tracked_placed : assert (tracked_placed);
+      a_queued_verdict : assert (queued_verdict);
+      a_flight_verdict : assert (flight_verdict);
+      a_undecided_quiet : assert (undecided_quiet);
+      a_decided_poisoned : assert (decided_poisoned);
     end
   end
 

@@ -9,9 +9,14 @@ module lpt_order_tx_props
     input  vsb_t         [NumPorts-1:0] vsb_i,
     input  release_t                   release_o,
     input  order_rpt_t                 report_o,
+    output logic                       capture_o,
     output logic                       tracking_o,
+    output logic         [OrderIdW-1:0] tracked_id_o,
     output logic         [  EntryW-1:0] tracked_entry_o,
     output logic                       tracked_report_o,
+    output logic         [NumPorts-1:0] verdict_pending_o,
+    output logic         [NumPorts-1:0] verdict_bad_o,
+    output logic [NumPorts-1:0][FrameIdW-1:0] verdict_frame_o,
     output logic                       trigger_bad_o,
     output logic                       trigger_pending_o
 );
@@ -87,8 +92,13 @@ module lpt_order_tx_props
     end
   end
 
+  assign capture_o = capture;
   assign tracking_o = tracking_q;
+  assign tracked_id_o = id_q;
   assign tracked_entry_o = entry_q;
+  assign verdict_pending_o = pending_q;
+  assign verdict_bad_o = bad_q;
+  assign verdict_frame_o = frame_q;
   assign tracked_report_o = tracked_report;
   assign trigger_bad_o = |bad_q;
   assign trigger_pending_o = |pending_q;
