@@ -7,10 +7,12 @@ dv/tb/lpt_tb_cover.sv
 dv/formal/lpt_inst_lookup_props.sv
 dv/formal/lpt_risk_gate_props.sv
 dv/formal/lpt_order_tx_props.sv
+dv/formal/lpt_order_tx_state_props.sv
 dv/formal/lpt_resp_queue_props.sv
 dv/formal/lpt_risk_resp_props.sv
 dv/formal/lpt_inst_lookup_bind.sv
 dv/formal/lpt_risk_gate_bind.sv
 dv/formal/lpt_order_tx_bind.sv
+dv/formal/lpt_order_tx_state_bind.sv
 dv/formal/lpt_resp_queue_bind.sv
 dv/formal/lpt_risk_resp_bind.sv
