@@ -31,3 +31,10 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 	  fi; \
 	done; \
 	[ $$status -eq 0 ] && [ $$failed -eq 0 ] || { echo "failing: formal $* ($(FORMAL_BUILD)/$*.log)"; exit 1; }
+
+# every deliberate test bug of planted_fcs.py must give a counterexample to the fcs properties
+.PHONY: formal-planted-fcs
+formal-planted-fcs:
+	@mkdir -p $(FORMAL_BUILD)
+	@timeout $(FORMAL_TIMEOUT) python3 $(FORMAL_DIR)/planted_fcs.py . $(FORMAL_BUILD)/planted_fcs \
+	  || { echo "failing: formal-planted-fcs ($(FORMAL_BUILD)/planted_fcs)"; exit 1; }
