@@ -30,7 +30,7 @@ WRAPPER = "lpt_order_tx_formal"
 
 
 def proof_script(sby_text):
-    """Options, script and files of the proof task, as a bounded run of the two properties."""
+    """Script and file list of the proof task."""
     sections = {}
     name = None
     for line in sby_text.splitlines():
@@ -94,7 +94,7 @@ def run(root, build, row):
     if "DONE (FAIL" in result.stdout and failed and failed.group(1) in PROPERTIES:
         return f"KILLED planted {name}: {failed.group(1)} fails at step {step_text} ({seconds:.0f} s)"
     status = re.search(r"DONE \((\w+)", result.stdout)
-    return f"SURVIVED planted {name}: status {status.group(1) if status else 'none'} ({seconds:.0f} s)"
+    return f"NOT KILLED planted {name}: status {status.group(1) if status else 'none'} ({seconds:.0f} s)"
 
 
 def main():
