@@ -69,6 +69,9 @@ one as soon as it is free.
    * - ``lpt_order_tx_props``
      - ``lpt_order_tx``
      - top level, order transmitter
+   * - ``lpt_order_tx_state_props``
+     - ``lpt_order_tx``
+     - top level
 
 The filter has no proved property, and the response stream proof of the
 feed decoder has no checker module, so their testbenches bind no checker. With the checkers bound, every test of
@@ -167,12 +170,26 @@ add about 10 minutes of solver time to ``make formal``.
      - bounded, 14 steps
      - 4.0 min
      - reached at steps 11, 12, 12, 13 and 12
-   * - ``order_tx``
-     - ``a_bad_trigger_poisons``, ``a_pending_trigger_poisons``
-     - abc bmc3
-     - bounded, 26 steps
-     - 7.4 min
-     - no counterexample
+   * - ``order_tx`` ``proof``
+     - ``a_bad_trigger_poisons``, ``a_pending_trigger_poisons`` and the
+       invariants under Order transmitter
+     - smtbmc yices
+     - unbounded, k-induction of 3 steps
+     - 1.9 min
+     - proved
+   * - ``order_tx`` ``reach``
+     - ``c_missing_verdict``, ``c_late_bad_behind_host``,
+       ``c_late_good_behind_host`` (covers)
+     - smtbmc yices
+     - bounded, 30 steps
+     - 2.0 min
+     - reached at steps 14, 25 and 25
+   * - ``order_tx`` ``reach_long``
+     - ``c_late_bad_behind_long_host`` (cover)
+     - smtbmc yices
+     - bounded, 56 steps
+     - 4.1 min
+     - reached at step 53
    * - ``resp_queue`` ``queue``
      - ``a_no_extra``, ``a_in_order``, ``a_resolved``, ``a_same_verdict``,
        ``a_progress`` (two entries)
@@ -500,10 +517,11 @@ was decided.
 The wrapper assumes what the risk gate guarantees:
 
 * an order arrives only after ``order_room_o`` was set in the cycle before,
-* the upper 58 bits of the order ID count the orders since reset, so no order
-  ID repeats,
-* no later order takes the entry of the tracked order while it is in the
-  transmitter,
+* the upper 58 bits of the order ID count the orders since reset, and the
+  lower 6 bits are the entry,
+* no order takes the entry of an order still in the transmitter, that is an
+  order that has arrived on ``order_i`` and whose entry has not yet been
+  named by ``report_o`` or ``release_o``,
 * the register bus follows its protocol.
 
 The host can write every register, so lengths, field offsets and enables,
@@ -517,12 +535,166 @@ proof covers every start value and every write to them. ``kill_i``,
 after the first cycle are free, so the request look-ahead can hold a host
 frame back in any cycle or in none.
 
-With the port idle, the first order can arrive at step 3 and its report
-comes at step 14 at the earliest. An order queued behind a frame of the
-shortest template is reported at step 25 at the earliest, so the bound of 26
-steps covers that case, and a lone order with up to 11 pad beats. With ``a_bad_trigger_poisons`` changed to claim that
-no tracked order with a bad trigger is ever reported, bmc3 finds such a
-report at step 14, so the assertion is not vacuous.
+The unit is proved at its full size. The template length (60 to 128 bytes),
+the host frame length (60 to 256 bytes) and ``MAX_FRAME_LEN`` (any 11-bit
+value, so up to 247 pad beats) are register values and no parameter of the
+RTL reaches them, so none of them was made smaller. Only the contract count
+is the reduced build's.
+
+Induction
+^^^^^^^^^
+
+The task ``proof`` proves both assertions unbounded by k-induction
+(``smtbmc`` with yices, 3 steps). Eight strengthening invariants make the
+property inductive. Each is an assertion of the same task, so the induction
+step assumes none of them without proving it, and no assumption of the
+wrapper names the unit's state. They are computed in
+``lpt_order_tx_state_props`` from the checker's state, the ports and the
+unit's state. The proof script maps the order queue to registers and connects
+the unit's signals to that module after flattening. The module keeps a second
+model of its own, built from the ports: the set of entries in the
+transmitter, from an order's arrival to its report or release, which the
+entry assumption above uses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Holds in every cycle
+   * - ``a_queue_aligned``
+     - the queue's read and write pointers equal the verdict slot pointers,
+       their difference is the count, the count is at most 4, and it is below
+       4 in a cycle after ``order_room_o`` was set
+   * - ``a_frame_sequence``
+     - the last beat flag of the frame sequencer is set only while it is
+       active, and in the cycle of a Terminate beat the sequencer is inactive
+       and not ready for the next frame
+   * - ``a_entries_distinct``
+     - every order in the queue, the order in flight (until its report) and
+       a purged order on ``release_o`` has its entry in the set, no two of
+       them share an entry, and the queued order and the order in flight carry
+       their entries in their low order ID bits
+   * - ``a_tracked_placed``
+     - while an order is followed it is in exactly one place: in a live queue
+       slot with its order ID and entry, in flight with its order ID until
+       its report, or on ``release_o`` after a purge
+   * - ``a_queued_verdict``
+     - the slot's verdict state (pending, bad and the pending frame IDs)
+       equals the checker's while the followed order is queued
+   * - ``a_flight_verdict``
+     - the same for the verdict state of the order in flight
+   * - ``a_undecided_quiet``
+     - before its FCS decision the followed order has no Terminate beat and
+       no report
+   * - ``a_decided_poisoned``
+     - after its FCS decision the followed order has ``fcs_inverted`` set, or
+       no trigger pending or bad in the checker
+   * - ``a_bad_trigger_poisons``, ``a_pending_trigger_poisons``
+     - the property above, at the report
+
+The ``order_tx`` times of the results table come from one run of ``make
+formal-order_tx``, whose three tasks ran side by side in 245 s on the shared
+machine under a load of about 13 on its 8 cores. They are not part of the
+14.6-minute run of ``make -j3 formal`` given there.
+
+abc pdr was also run on the same wrapper, outside ``make formal``. In 15
+minutes it proved six of the invariants (``a_queue_aligned``,
+``a_frame_sequence``, ``a_queued_verdict``, ``a_flight_verdict``,
+``a_undecided_quiet`` and ``a_decided_poisoned``) and left the two FCS
+assertions, ``a_entries_distinct`` and ``a_tracked_placed`` undecided. On
+the earlier wrapper, without the invariants and the entry set, it had not
+converged after 9 minutes.
+
+Reach
+^^^^^
+
+The covers of the tasks ``reach`` and ``reach_long`` show that the
+assumptions leave the cases of interest open. In the three host frame
+covers, the followed order entered while a host frame was on the port, and
+its report carries pad beats, so a trigger verdict came after the template
+had ended.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover
+     - Case
+     - Reached at
+   * - ``c_missing_verdict``
+     - report of the followed order with a trigger still pending
+     - step 14
+   * - ``c_late_bad_behind_host``
+     - behind a host frame, a late bad verdict
+     - step 25
+   * - ``c_late_good_behind_host``
+     - behind a host frame, a late good verdict, FCS good
+     - step 25
+   * - ``c_late_bad_behind_long_host``
+     - behind a 256-byte host frame, a late bad verdict
+     - step 53
+
+Deliberate test bugs
+^^^^^^^^^^^^^^^^^^^^
+
+``make formal-planted-fcs`` (``dv/formal/planted_fcs.py``) applies each bug
+below to a copy of one RTL file in ``$(BUILD)/formal/planted_fcs``, never to
+the product, and runs the proof's script on the copy as a bounded check of 24
+steps (smtbmc, yices) of the two FCS assertions alone, with the invariants
+taken out. The target fails unless every copy gives a counterexample to one
+of them, and a change that builds but leaves both assertions holding for 24
+steps fails it (a changed comment, tried once, was reported as not killed). It is not part of ``make ci``. In one run of the target, on
+the shared machine beside a simulation batch, every copy failed at step 14
+in 40 to 49 s, 217 s in all.
+
+.. list-table:: Deliberate test bugs
+   :header-rows: 1
+
+   * - Name
+     - File
+     - Change
+     - Failed assertion
+   * - ``missing_verdict_good``
+     - ``lpt_tx_frame.sv``
+     - a verdict missing at the maximum frame length no longer inverts the
+       FCS (``bad_i || !resolved_i`` becomes ``bad_i``)
+     - ``a_bad_trigger_poisons``
+   * - ``start_cycle_verdict_lost``
+     - ``lpt_order_tx.sv``
+     - the order in flight takes the slot's bad bits before the broadcast of
+       its start cycle (``slot_bad`` becomes ``slot_bad_q``)
+     - ``a_bad_trigger_poisons``
+   * - ``futures_trigger_ignored``
+     - ``lpt_order_tx.sv``
+     - a bad trigger on port 2 does not poison (``|flight_bad_q`` becomes
+       ``|flight_bad_q[1:0]``)
+     - ``a_bad_trigger_poisons``
+   * - ``scoreboard_bad_ignored``
+     - ``lpt_order_tx.sv``
+     - a trigger already bad in the scoreboard at entry counts as good
+     - ``a_bad_trigger_poisons``
+   * - ``reused_id_good``
+     - ``lpt_order_tx.sv``
+     - a ``start`` of the trigger's frame ID resolves it as good
+     - ``a_bad_trigger_poisons``
+
+Simulation
+^^^^^^^^^^
+
+``lpt_order_tx_state_props`` is bound into ``lpt_order_tx`` of the top-level
+testbench only (``lpt_order_tx_state_bind.sv``), where it also asserts the
+entry rule as ``a_entry_free``. The order transmitter testbench gives its
+orders random entries whatever is in flight, so it binds
+``lpt_order_tx_props`` alone.
+
+With both checkers bound, every run of ``make tb-test`` passed (141 runs,
+the order, host frame, trading, kill and reset rows among them). A copy of
+the state checker with an assertion that fails at the report of a followed
+order failed ``orders_directed``, so the bound checker follows orders to
+their reports in simulation. ``make test-order-tx`` (5 runs of 35 tests)
+passed with the changed ``lpt_order_tx_props``. Verilator read the top-level
+testbench with the new bind without an error (``--lint-only`` with the file
+lists of the coverage build). ``make tb-test-random`` and ``make coverage``
+were not run with the new checker.
 
 Response queue
 --------------
@@ -749,8 +921,8 @@ Verilator. The test plan's cover points are not collected by this target.
 Limitations
 -----------
 
-* The risk gate and order transmitter proofs are bounded, and their depths
-  are those of the results table. On the 64-entry table the risk gate bounds
+* The risk gate proofs are bounded, and their depths are those of the
+  results table. On the 64-entry table the risk gate bounds
   reach only the first three orders. A full table, a closed order and the
   reuse of its entry are reached on the table of two entries only, within
   14 steps, where the open quantities and positions are proved to 13 steps
@@ -761,7 +933,8 @@ Limitations
 * The lookup proof leaves the bank read data free, so it says nothing about
   which slot is returned.
 * The order transmitter property is checked on the report flag, not on the
-  CRC bits of the blocks on ``tx_block_o``.
+  CRC bits of the blocks on ``tx_block_o``. The encoder inverts the FCS from
+  the same register that drives the flag, which was read and not proved.
 * The risk gate proof does not cover the token bucket, and its quantities
   are below 256.
 * The response stream and session proofs hold for the units as connected in
