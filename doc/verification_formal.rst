@@ -642,7 +642,10 @@ the product, and runs the proof's script on the copy as a bounded check of 24
 steps (smtbmc, yices) of the two FCS assertions alone, with the invariants
 taken out. The target fails unless every copy gives a counterexample to one
 of them, and a change that builds but leaves both assertions holding for 24
-steps fails it (a changed comment, tried once, was reported as not killed). It is not part of ``make ci``. In one run of the target, on
+steps fails it (a changed comment, tried once, was reported as not killed).
+The task ``proof`` itself, run once by hand on the copy
+``missing_verdict_good``, ended undecided with an induction counterexample
+to ``a_decided_poisoned``, so its induction step is not vacuous. It is not part of ``make ci``. In one run of the target, on
 the shared machine beside a simulation batch, every copy failed at step 14
 in 40 to 49 s, 217 s in all.
 
@@ -693,8 +696,8 @@ order failed ``orders_directed``, so the bound checker follows orders to
 their reports in simulation. ``make test-order-tx`` (5 runs of 35 tests)
 passed with the changed ``lpt_order_tx_props``. Verilator read the top-level
 testbench with the new bind without an error (``--lint-only`` with the file
-lists of the coverage build). ``make tb-test-random`` and ``make coverage``
-were not run with the new checker.
+lists of the coverage build). ``make tb-test-random`` also passed (141
+runs). ``make coverage`` was not run with the new checker.
 
 Response queue
 --------------
