@@ -8,6 +8,7 @@ bind lpt_order_tx lpt_order_tx_props u_order_tx_props (
     .vsb_i            (vsb_i),
     .release_o        (release_o),
     .report_o         (report_o),
+    .tx_block_o       (tx_block_o),
     .capture_o        (),
     .tracking_o       (),
     .tracked_id_o     (),
@@ -17,5 +18,10 @@ bind lpt_order_tx lpt_order_tx_props u_order_tx_props (
     .verdict_bad_o    (),
     .verdict_frame_o  (),
     .trigger_bad_o    (),
-    .trigger_pending_o()
+    .trigger_pending_o(),
+    .line_fresh_o     (),
+    .line_open_next_o (),
+    .line_crc_o       (),
+    .line_crc_next_o  (),
+    .line_fcs_ok_o    ()
 );

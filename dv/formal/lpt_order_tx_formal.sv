@@ -32,7 +32,10 @@ module lpt_order_tx_formal
     input logic                                         frame_active_q,
     input logic                                         frame_last_q,
     input logic                                         beat_valid,
-    input logic                                         beat_term
+    input logic                                         beat_term,
+    input logic                                         beat_fcs,
+    input logic   [57:0]                                pcs_state_q,
+    input logic   [31:0]                                pcs_crc_q
 );
 
   vsb_t [NumPorts-1:0] vsb_i;
@@ -75,6 +78,11 @@ module lpt_order_tx_formal
   logic [NumPorts-1:0][FrameIdW-1:0] verdict_frame;
   logic trigger_bad;
   logic trigger_pending;
+  logic line_fresh;
+  logic line_open_next;
+  logic [31:0] line_crc;
+  logic [31:0] line_crc_next;
+  logic line_fcs_ok;
 
   lpt_order_tx_props u_props (
       .clk              (clk),
@@ -85,6 +93,7 @@ module lpt_order_tx_formal
       .vsb_i            (vsb_i),
       .release_o        (release_o),
       .report_o         (report_o),
+      .tx_block_o       (tx_block_o),
       .capture_o        (capture),
       .tracking_o       (tracking),
       .tracked_id_o     (tracked_id),
@@ -94,7 +103,12 @@ module lpt_order_tx_formal
       .verdict_bad_o    (verdict_bad),
       .verdict_frame_o  (verdict_frame),
       .trigger_bad_o    (trigger_bad),
-      .trigger_pending_o(trigger_pending)
+      .trigger_pending_o(trigger_pending),
+      .line_fresh_o     (line_fresh),
+      .line_open_next_o (line_open_next),
+      .line_crc_o       (line_crc),
+      .line_crc_next_o  (line_crc_next),
+      .line_fcs_ok_o    (line_fcs_ok)
   );
 
   logic [MaxOrderEntries-1:0] busy_entries;
@@ -106,6 +120,7 @@ module lpt_order_tx_formal
   logic flight_verdict;
   logic undecided_quiet;
   logic decided_poisoned;
+  logic line_aligned;
 
   lpt_order_tx_state_props u_state (
       .clk               (clk),
@@ -141,6 +156,14 @@ module lpt_order_tx_formal
       .frame_last_q      (frame_last_q),
       .beat_valid        (beat_valid),
       .beat_term         (beat_term),
+      .beat_fcs          (beat_fcs),
+      .pcs_state_q       (pcs_state_q),
+      .pcs_crc_q         (pcs_crc_q),
+      .tx_block_o        (tx_block_o),
+      .line_fresh_i      (line_fresh),
+      .line_open_next_i  (line_open_next),
+      .line_crc_i        (line_crc),
+      .line_crc_next_i   (line_crc_next),
       .busy_entries_o    (busy_entries),
       .queue_aligned_o   (queue_aligned),
       .frame_sequence_o  (frame_sequence),
@@ -149,7 +172,8 @@ module lpt_order_tx_formal
       .queued_verdict_o  (queued_verdict),
       .flight_verdict_o  (flight_verdict),
       .undecided_quiet_o (undecided_quiet),
-      .decided_poisoned_o(decided_poisoned)
+      .decided_poisoned_o(decided_poisoned),
+      .line_aligned_o    (line_aligned)
   );
 
   // start in reset
@@ -285,6 +309,8 @@ module lpt_order_tx_formal
       a_flight_verdict : assert (flight_verdict);
       a_undecided_quiet : assert (undecided_quiet);
       a_decided_poisoned : assert (decided_poisoned);
+      a_line_aligned : assert (line_aligned);
+      a_line_fcs : assert (line_fcs_ok);
     end
   end
 

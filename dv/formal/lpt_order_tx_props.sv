@@ -9,6 +9,7 @@ module lpt_order_tx_props
     input  vsb_t         [NumPorts-1:0] vsb_i,
     input  release_t                   release_o,
     input  order_rpt_t                 report_o,
+    input  logic         [        65:0] tx_block_o,
     output logic                       capture_o,
     output logic                       tracking_o,
     output logic         [OrderIdW-1:0] tracked_id_o,
@@ -18,7 +19,12 @@ module lpt_order_tx_props
     output logic         [NumPorts-1:0] verdict_bad_o,
     output logic [NumPorts-1:0][FrameIdW-1:0] verdict_frame_o,
     output logic                       trigger_bad_o,
-    output logic                       trigger_pending_o
+    output logic                       trigger_pending_o,
+    output logic                       line_fresh_o,
+    output logic                       line_open_next_o,
+    output logic         [        31:0] line_crc_o,
+    output logic         [        31:0] line_crc_next_o,
+    output logic                       line_fcs_ok_o
 );
 
   // one order at a time is followed, picked by track_i when it enters
@@ -103,6 +109,124 @@ module lpt_order_tx_props
   assign trigger_bad_o = |bad_q;
   assign trigger_pending_o = |pending_q;
 
+  // line side: every frame on tx_block_o is descrambled and its fcs checked
+  localparam logic [31:0] CrcPoly = 32'hedb8_8320;
+  localparam logic [31:0] CrcStart = 32'hffff_ffff;
+
+  function automatic logic [31:0] crc_bytes(logic [31:0] crc, logic [63:0] data, int count);
+    logic [31:0] value;
+    value = crc;
+    for (int index = 0; index < 8; index++) begin
+      if (index < count) begin
+        for (int bit_index = 0; bit_index < 8; bit_index++) begin
+          value = (value >> 1) ^ ((value[0] ^ data[8*index+bit_index]) ? CrcPoly : 32'd0);
+        end
+      end
+    end
+    return value;
+  endfunction
+
+  logic line_fresh_q;
+  logic [57:0] line_state_q;
+  logic line_open_q;
+  logic [31:0] line_crc_q;
+  logic [121:0] line_stream;
+  logic [63:0] line_data;
+  logic line_start;
+  logic line_block;
+  logic line_term;
+  int line_count;
+  logic line_open_next;
+  logic [31:0] line_crc_next;
+  logic line_fcs_good;
+  logic [31:0] line_crc_prev_q;
+  logic [63:0] line_data_prev_q;
+  logic [31:0] line_fcs_sent;
+  logic [31:0] line_fcs_expected;
+
+  always_comb begin
+    line_stream = {tx_block_o[65:2], line_state_q};
+    for (int bit_index = 0; bit_index < 64; bit_index++) begin
+      line_data[bit_index] = line_stream[58+bit_index] ^ line_stream[19+bit_index] ^
+          line_stream[bit_index];
+    end
+  end
+
+  // the block after reset is sent unscrambled
+  always_comb begin
+    line_start = 1'b0;
+    line_block = 1'b0;
+    line_term = 1'b0;
+    line_count = 0;
+    if (!line_fresh_q && (tx_block_o[1:0] == 2'b10)) begin
+      line_block = 1'b1;
+    end else if (!line_fresh_q && (tx_block_o[1:0] == 2'b01)) begin
+      unique case (line_data[7:0])
+        8'h78: line_start = 1'b1;
+        8'h87: {line_term, line_count} = {1'b1, 32'd0};
+        8'h99: {line_term, line_count} = {1'b1, 32'd1};
+        8'haa: {line_term, line_count} = {1'b1, 32'd2};
+        8'hb4: {line_term, line_count} = {1'b1, 32'd3};
+        8'hcc: {line_term, line_count} = {1'b1, 32'd4};
+        8'hd2: {line_term, line_count} = {1'b1, 32'd5};
+        8'he1: {line_term, line_count} = {1'b1, 32'd6};
+        8'hff: {line_term, line_count} = {1'b1, 32'd7};
+        default: ;
+      endcase
+    end
+  end
+
+  always_comb begin
+    line_open_next = line_start || (line_open_q && line_block);
+    line_crc_next = line_crc_q;
+    if (line_start) begin
+      line_crc_next = CrcStart;
+    end else if (line_open_q && line_block) begin
+      line_crc_next = crc_bytes(line_crc_q, line_data, 8);
+    end else if (line_open_q && line_term) begin
+      line_crc_next = crc_bytes(line_crc_q, {8'd0, line_data[63:8]}, line_count);
+    end
+  end
+
+  // the fcs is the last four bytes, partly in the block before when the terminate holds fewer
+  always_comb begin
+    if (line_count >= 4) begin
+      line_fcs_sent = 32'({8'd0, line_data[63:8]} >> (8 * (line_count - 4)));
+      line_fcs_expected = ~crc_bytes(line_crc_q, {8'd0, line_data[63:8]}, line_count - 4);
+    end else begin
+      line_fcs_sent = 32'({{8'd0, line_data[63:8]}, line_data_prev_q} >> (8 * (line_count + 4)));
+      line_fcs_expected = ~crc_bytes(line_crc_prev_q, line_data_prev_q, line_count + 4);
+    end
+    line_fcs_good = line_open_q && line_term && (line_fcs_sent == line_fcs_expected);
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_fresh_q <= 1'b1;
+      line_state_q <= '1;
+      line_open_q <= 1'b0;
+      line_crc_q <= CrcStart;
+      line_crc_prev_q <= CrcStart;
+      line_data_prev_q <= '0;
+    end else begin
+      line_fresh_q <= 1'b0;
+      if (!line_fresh_q) begin
+        line_state_q <= tx_block_o[65:8];
+      end
+      line_open_q <= line_open_next;
+      line_crc_q <= line_crc_next;
+      line_crc_prev_q <= line_crc_q;
+      line_data_prev_q <= line_data;
+    end
+  end
+
+  assign line_fresh_o = line_fresh_q;
+  assign line_open_next_o = line_open_next;
+  assign line_crc_o = line_crc_q;
+  assign line_crc_next_o = line_crc_next;
+  assign line_fcs_ok_o = !tracked_report || (line_open_q && line_term &&
+      (line_fcs_good == !report_o.fcs_inverted));
+
   p_bad_trigger_poisons :
   assert property (@(posedge clk) disable iff (!rst_ni)
     tracked_report && trigger_bad_o |-> report_o.fcs_inverted)
@@ -112,5 +236,9 @@ module lpt_order_tx_props
   assert property (@(posedge clk) disable iff (!rst_ni)
     tracked_report && trigger_pending_o |-> report_o.fcs_inverted)
   else $error("order with an unresolved trigger frame left with a good fcs");
+
+  p_line_fcs :
+  assert property (@(posedge clk) disable iff (!rst_ni) line_fcs_ok_o)
+  else $error("fcs on the line differs from the report of the order");
 
 endmodule

@@ -37,6 +37,14 @@ bind lpt_order_tx lpt_order_tx_state_props #(
     .frame_last_q(u_frame.last_q),
     .beat_valid(beat_valid),
     .beat_term(beat_term),
+    .beat_fcs(beat_fcs),
+    .pcs_state_q(u_pcs.state_q),
+    .pcs_crc_q(u_pcs.crc_q),
+    .tx_block_o(tx_block_o),
+    .line_fresh_i(u_order_tx_props.line_fresh_o),
+    .line_open_next_i(u_order_tx_props.line_open_next_o),
+    .line_crc_i(u_order_tx_props.line_crc_o),
+    .line_crc_next_i(u_order_tx_props.line_crc_next_o),
     .busy_entries_o(),
     .queue_aligned_o(),
     .frame_sequence_o(),
@@ -45,5 +53,6 @@ bind lpt_order_tx lpt_order_tx_state_props #(
     .queued_verdict_o(),
     .flight_verdict_o(),
     .undecided_quiet_o(),
-    .decided_poisoned_o()
+    .decided_poisoned_o(),
+    .line_aligned_o()
 );

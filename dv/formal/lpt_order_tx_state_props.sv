@@ -44,6 +44,16 @@ module lpt_order_tx_state_props
     input logic                                                frame_last_q,
     input logic                                                beat_valid,
     input logic                                                beat_term,
+    input logic                                                beat_fcs,
+    input logic   [          57:0]                             pcs_state_q,
+    input logic   [          31:0]                             pcs_crc_q,
+
+    // line side of lpt_order_tx_props
+    input logic   [          65:0]                             tx_block_o,
+    input logic                                                line_fresh_i,
+    input logic                                                line_open_next_i,
+    input logic   [          31:0]                             line_crc_i,
+    input logic   [          31:0]                             line_crc_next_i,
 
     output logic [MaxOrderEntries-1:0] busy_entries_o,
     output logic                       queue_aligned_o,
@@ -53,7 +63,8 @@ module lpt_order_tx_state_props
     output logic                       queued_verdict_o,
     output logic                       flight_verdict_o,
     output logic                       undecided_quiet_o,
-    output logic                       decided_poisoned_o
+    output logic                       decided_poisoned_o,
+    output logic                       line_aligned_o
 );
 
   localparam int unsigned Holders = QueueDepth + 2;
@@ -235,6 +246,22 @@ module lpt_order_tx_state_props
   assign decided_poisoned_o = !(in_flight_q && !undecided) || report_o.fcs_inverted ||
       (!(|tracked_pending_i) && !(|tracked_bad_i));
 
+  // the line checker descrambles with the encoder's state and keeps its crc
+  logic fcs_block_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fcs_block_q <= 1'b0;
+    end else begin
+      fcs_block_q <= beat_valid && beat_fcs;
+    end
+  end
+
+  assign line_aligned_o = (line_fresh_i || (tx_block_o[65:8] == pcs_state_q)) &&
+      (line_open_next_i == beat_valid) &&
+      (!fcs_block_q || (line_crc_i == pcs_crc_q)) &&
+      (!line_open_next_i || fcs_block_q || (line_crc_next_i == pcs_crc_q));
+
   a_entry_free :
   assert property (@(posedge clk) disable iff (!rst_ni)
     order_i.req.valid |-> !busy_q[order_i.entry])
@@ -267,6 +294,10 @@ module lpt_order_tx_state_props
   a_undecided_quiet :
   assert property (@(posedge clk) disable iff (!rst_ni) undecided_quiet_o)
   else $error("frame ended before its fcs decision");
+
+  a_line_aligned :
+  assert property (@(posedge clk) disable iff (!rst_ni) line_aligned_o)
+  else $error("line checker out of step with the encoder");
 
   a_decided_poisoned :
   assert property (@(posedge clk) disable iff (!rst_ni) decided_poisoned_o)

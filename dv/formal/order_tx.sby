@@ -12,7 +12,9 @@ reach_long: mode cover
 reach_long: depth 56
 
 [engines]
-smtbmc yices
+proof: smtbmc bitwuzla
+reach: smtbmc yices
+reach_long: smtbmc yices
 
 [script]
 read_slang --ignore-assertions -G Cfg=lpt_pkg::ReducedCfg lpt_pkg.sv lpt_crc_pkg.sv lpt_fifo.sv lpt_tx_regs.sv lpt_tx_csum.sv lpt_tx_frame.sv lpt_tx_pcs.sv lpt_order_tx.sv lpt_order_tx_props.sv lpt_order_tx_state_props.sv --top lpt_order_tx --top lpt_order_tx_props --top lpt_order_tx_state_props
@@ -28,7 +30,7 @@ memory_map
 # covers every start value and every write. Their reset values are not used.
 cutpoint lpt_order_tx_formal/w:u_dut.u_regs.template_q lpt_order_tx_formal/w:u_dut.u_regs.host_buf_q
 # transmitter state into the checker
-delete -port lpt_order_tx_formal/w:beat_term lpt_order_tx_formal/w:beat_valid lpt_order_tx_formal/w:cur_host_q lpt_order_tx_formal/w:flight_bad_q lpt_order_tx_formal/w:flight_id_q lpt_order_tx_formal/w:flight_need_q lpt_order_tx_formal/w:frame_active_q lpt_order_tx_formal/w:frame_last_q lpt_order_tx_formal/w:frame_ready lpt_order_tx_formal/w:go lpt_order_tx_formal/w:purge lpt_order_tx_formal/w:queue_count lpt_order_tx_formal/w:queue_orders lpt_order_tx_formal/w:queue_read_q lpt_order_tx_formal/w:queue_write_q lpt_order_tx_formal/w:read_slot_q lpt_order_tx_formal/w:slot_bad_q lpt_order_tx_formal/w:slot_id_q lpt_order_tx_formal/w:slot_need_q lpt_order_tx_formal/w:write_slot_q
+delete -port lpt_order_tx_formal/w:beat_fcs lpt_order_tx_formal/w:beat_term lpt_order_tx_formal/w:beat_valid lpt_order_tx_formal/w:cur_host_q lpt_order_tx_formal/w:flight_bad_q lpt_order_tx_formal/w:flight_id_q lpt_order_tx_formal/w:flight_need_q lpt_order_tx_formal/w:frame_active_q lpt_order_tx_formal/w:frame_last_q lpt_order_tx_formal/w:frame_ready lpt_order_tx_formal/w:go lpt_order_tx_formal/w:purge lpt_order_tx_formal/w:pcs_crc_q lpt_order_tx_formal/w:pcs_state_q lpt_order_tx_formal/w:queue_count lpt_order_tx_formal/w:queue_orders lpt_order_tx_formal/w:queue_read_q lpt_order_tx_formal/w:queue_write_q lpt_order_tx_formal/w:read_slot_q lpt_order_tx_formal/w:slot_bad_q lpt_order_tx_formal/w:slot_id_q lpt_order_tx_formal/w:slot_need_q lpt_order_tx_formal/w:write_slot_q
 cd lpt_order_tx_formal
 connect -set queue_orders[702:0] u_dut.u_queue.storage_q[0]
 connect -set queue_orders[1405:703] u_dut.u_queue.storage_q[1]
@@ -53,6 +55,9 @@ connect -set frame_active_q u_dut.u_frame.active_q
 connect -set frame_last_q u_dut.u_frame.last_q
 connect -set beat_valid u_dut.beat_valid
 connect -set beat_term u_dut.beat_term
+connect -set beat_fcs u_dut.beat_fcs
+connect -set pcs_state_q u_dut.u_pcs.state_q
+connect -set pcs_crc_q u_dut.u_pcs.crc_q
 cd ..
 proof: chformal -cover -remove
 reach: chformal -assert -remove
