@@ -23,9 +23,12 @@ PLANTED = [
     ("reused_id_good", "rtl/lpt_order_tx.sv",
      "return 2'b01;",
      "return 2'b00;", 24),
+    ("encoder_inversion_dropped", "rtl/lpt_tx_pcs.sv",
+     "assign fcs = invert_i ? crc_part : ~crc_part;",
+     "assign fcs = ~crc_part;", 24),
 ]
 
-PROPERTIES = ("a_bad_trigger_poisons", "a_pending_trigger_poisons")
+PROPERTIES = ("a_bad_trigger_poisons", "a_pending_trigger_poisons", "a_line_fcs")
 WRAPPER = "lpt_order_tx_formal"
 
 
