@@ -6,29 +6,31 @@ import subprocess
 import sys
 import time
 
-# deliberate test bugs: name, file, text in the product, text in the copy, bounded depth
+# deliberate test bugs: name, file, text in the product, text in the copy, bounded depth,
+# engine, assertions checked
+REPORT = ("a_bad_trigger_poisons", "a_pending_trigger_poisons")
+
 PLANTED = [
     ("missing_verdict_good", "rtl/lpt_tx_frame.sv",
      "inverted_o  <= bad_i || !resolved_i;",
-     "inverted_o  <= bad_i;", 24),
+     "inverted_o  <= bad_i;", 24, "yices", REPORT),
     ("start_cycle_verdict_lost", "rtl/lpt_order_tx.sv",
      "flight_bad_q  <= slot_bad[read_slot_q];",
-     "flight_bad_q  <= slot_bad_q[read_slot_q];", 24),
+     "flight_bad_q  <= slot_bad_q[read_slot_q];", 24, "yices", REPORT),
     ("futures_trigger_ignored", "rtl/lpt_order_tx.sv",
      "cur_host_q ? cur_invert_q : |flight_bad_q;",
-     "cur_host_q ? cur_invert_q : |flight_bad_q[1:0];", 24),
+     "cur_host_q ? cur_invert_q : |flight_bad_q[1:0];", 24, "yices", REPORT),
     ("scoreboard_bad_ignored", "rtl/lpt_order_tx.sv",
      "!vsb_i[port].pending[frame_id] && vsb_i[port].bad[frame_id],",
-     "!vsb_i[port].pending[frame_id] && 1'b0,", 24),
+     "!vsb_i[port].pending[frame_id] && 1'b0,", 24, "yices", REPORT),
     ("reused_id_good", "rtl/lpt_order_tx.sv",
      "return 2'b01;",
-     "return 2'b00;", 24),
+     "return 2'b00;", 24, "yices", REPORT),
     ("encoder_inversion_dropped", "rtl/lpt_tx_pcs.sv",
      "assign fcs = invert_i ? crc_part : ~crc_part;",
-     "assign fcs = ~crc_part;", 24),
+     "assign fcs = ~crc_part;", 24, "bitwuzla", ("a_line_fcs",)),
 ]
 
-PROPERTIES = ("a_bad_trigger_poisons", "a_pending_trigger_poisons", "a_line_fcs")
 WRAPPER = "lpt_order_tx_formal"
 
 
@@ -54,7 +56,7 @@ def proof_script(sby_text):
 
 
 def run(root, build, row):
-    name, path, old, new, depth = row
+    name, path, old, new, depth, engine, properties = row
     folder = os.path.join(build, name)
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(os.path.join(folder, "copy"))
@@ -69,7 +71,7 @@ def run(root, build, row):
 
     with open(os.path.join(root, "dv/formal/order_tx.sby")) as sby:
         script, files = proof_script(sby.read())
-    keep = f"{WRAPPER}/c:a_* " + " ".join(f"{WRAPPER}/c:{prop} %d" for prop in PROPERTIES)
+    keep = f"{WRAPPER}/c:a_* " + " ".join(f"{WRAPPER}/c:{prop} %d" for prop in properties)
     prep = [index for index, line in enumerate(script) if line.startswith("prep ")]
     if len(prep) != 1:
         return f"ERROR planted {name}: proof script has no single prep line"
@@ -80,7 +82,7 @@ def run(root, build, row):
 
     config = os.path.join(folder, "planted.sby")
     with open(config, "w") as sby:
-        sby.write(f"[options]\nmode bmc\ndepth {depth}\n\n[engines]\nsmtbmc yices\n\n")
+        sby.write(f"[options]\nmode bmc\ndepth {depth}\n\n[engines]\nsmtbmc {engine}\n\n")
         sby.write("[script]\n" + "\n".join(script) + "\n\n[files]\n" + "\n".join(listed) + "\n")
 
     start = time.time()
@@ -94,7 +96,7 @@ def run(root, build, row):
     failed = re.search(r"Assert failed in \S+: (\w+)", result.stdout)
     step = re.search(r"failed assertion \S+ at \S+ step (\d+)", result.stdout)
     step_text = step.group(1) if step else "?"
-    if "DONE (FAIL" in result.stdout and failed and failed.group(1) in PROPERTIES:
+    if "DONE (FAIL" in result.stdout and failed and failed.group(1) in properties:
         return f"KILLED planted {name}: {failed.group(1)} fails at step {step_text} ({seconds:.0f} s)"
     status = re.search(r"DONE \((\w+)", result.stdout)
     return f"NOT KILLED planted {name}: status {status.group(1) if status else 'none'} ({seconds:.0f} s)"
