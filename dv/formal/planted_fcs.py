@@ -82,7 +82,7 @@ def run(root, build, row):
 
     config = os.path.join(folder, "planted.sby")
     with open(config, "w") as sby:
-        sby.write(f"[options]\nmode bmc\ndepth {depth}\n\n[engines]\nsmtbmc {engine}\n\n")
+        sby.write(f"[options]\nmode bmc\ndepth {depth}\nvcd off\n\n[engines]\nsmtbmc {engine}\n\n")
         sby.write("[script]\n" + "\n".join(script) + "\n\n[files]\n" + "\n".join(listed) + "\n")
 
     start = time.time()
