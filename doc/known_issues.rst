@@ -93,10 +93,6 @@ Verification not complete
      - The response queue is proved unbounded only with 2 entries, 2 frame
        groups and one bit per stored field. With 4 entries and every bit
        free it is checked to 10 steps.
-   * - FCS poisoning on the wire
-     - The FCS poisoning proof (``make formal``) ends at the report flag
-       ``fcs_inverted``. That the encoder inverts the CRC of the same frame
-       on ``tx_block_o`` was read in the RTL and not proved.
    * - entry rule of the FCS proof
      - The FCS poisoning induction assumes that no order takes the entry of
        an order still in the transmitter. The top-level tests assert this

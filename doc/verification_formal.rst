@@ -171,24 +171,24 @@ add about 10 minutes of solver time to ``make formal``.
      - 4.0 min
      - reached at steps 11, 12, 12, 13 and 12
    * - ``order_tx`` ``proof``
-     - ``a_bad_trigger_poisons``, ``a_pending_trigger_poisons`` and the
-       invariants under Order transmitter
-     - smtbmc yices
+     - ``a_bad_trigger_poisons``, ``a_pending_trigger_poisons``,
+       ``a_line_fcs`` and the invariants under Order transmitter
+     - smtbmc bitwuzla
      - unbounded, k-induction of 3 steps
-     - 1.9 min
+     - 2.8 min
      - proved
    * - ``order_tx`` ``reach``
      - ``c_missing_verdict``, ``c_late_bad_behind_host``,
        ``c_late_good_behind_host`` (covers)
      - smtbmc yices
      - bounded, 30 steps
-     - 2.0 min
+     - 1.9 min
      - reached at steps 14, 25 and 25
    * - ``order_tx`` ``reach_long``
      - ``c_late_bad_behind_long_host`` (cover)
      - smtbmc yices
      - bounded, 56 steps
-     - 4.1 min
+     - 4.3 min
      - reached at step 53
    * - ``resp_queue`` ``queue``
      - ``a_no_extra``, ``a_in_order``, ``a_resolved``, ``a_same_verdict``,
@@ -497,7 +497,11 @@ reported with ``fcs_inverted`` set, and so is an order whose trigger was still
 pending. The decision is observed at the unit's boundary as
 ``report_o.fcs_inverted`` in the cycle of ``report_o.order.req.valid``, which
 the order transmitter section defines as the outcome of the frame on
-``tx_block_o``.
+``tx_block_o``. A third assertion, ``a_line_fcs``, checks that definition on
+the line: the frame whose Terminate block is on ``tx_block_o`` in the cycle
+of the report carries a correct FCS exactly when ``fcs_inverted`` is clear.
+The checker descrambles ``tx_block_o``, decodes its blocks and computes the
+FCS of every frame from its bytes with a CRC-32 of its own.
 
 The wrapper models the verdict side of the three receive ports. The broadcast
 ``vbus_i`` is free, with the ID fields and ``good`` zero while their flag is
@@ -544,9 +548,9 @@ is the reduced build's.
 Induction
 ^^^^^^^^^
 
-The task ``proof`` proves both assertions unbounded by k-induction
-(``smtbmc`` with yices, 3 steps). Eight strengthening invariants make the
-property inductive. Each is an assertion of the same task, so the induction
+The task ``proof`` proves the three assertions unbounded by k-induction
+(``smtbmc`` with bitwuzla, 3 steps). Nine strengthening invariants make the
+properties inductive. Each is an assertion of the same task, so the induction
 step assumes none of them without proving it, and no assumption of the
 wrapper names the unit's state. They are computed in
 ``lpt_order_tx_state_props`` from the checker's state, the ports and the
@@ -589,15 +593,26 @@ entry assumption above uses.
    * - ``a_decided_poisoned``
      - after its FCS decision the followed order has ``fcs_inverted`` set, or
        no trigger pending or bad in the checker
-   * - ``a_bad_trigger_poisons``, ``a_pending_trigger_poisons``
-     - the property above, at the report
+   * - ``a_line_aligned``
+     - the line checker's descrambler state is the encoder's scrambler state
+       (but in the first cycle after reset), it sees a frame open exactly
+       while the encoder has a beat, and its CRC equals the encoder's before
+       every data block and before the FCS block
+   * - ``a_bad_trigger_poisons``, ``a_pending_trigger_poisons``,
+       ``a_line_fcs``
+     - the properties above, at the report
+
+With yices, the induction step of an earlier form of the line check, which
+compared the CRC residue of the whole frame, had not finished after 10
+minutes, so the task uses bitwuzla.
 
 The ``order_tx`` times of the results table come from one run of ``make
-formal-order_tx``, whose three tasks ran side by side in 245 s on the shared
+formal-order_tx``, whose three tasks ran side by side in 260 s on the shared
 machine under a load of about 13 on its 8 cores. They are not part of the
 14.6-minute run of ``make -j3 formal`` given there.
 
-abc pdr was also run on the same wrapper, outside ``make formal``. In 15
+abc pdr was also run on the wrapper before the line check was added,
+outside ``make formal``. In 15
 minutes it proved six of the invariants (``a_queue_aligned``,
 ``a_frame_sequence``, ``a_queued_verdict``, ``a_flight_verdict``,
 ``a_undecided_quiet`` and ``a_decided_poisoned``) and left the two FCS
@@ -639,15 +654,22 @@ Deliberate test bugs
 ``make formal-planted-fcs`` (``dv/formal/planted_fcs.py``) applies each bug
 below to a copy of one RTL file in ``$(BUILD)/formal/planted_fcs``, never to
 the product, and runs the proof's script on the copy as a bounded check of 24
-steps (smtbmc, yices) of the two FCS assertions alone, with the invariants
-taken out. The target fails unless every copy gives a counterexample to one
-of them, and a change that builds but leaves both assertions holding for 24
-steps fails it (a changed comment, tried once, was reported as not killed).
-The task ``proof`` itself, run once by hand on the copy
-``missing_verdict_good``, ended undecided with an induction counterexample
-to ``a_decided_poisoned``, so its induction step is not vacuous. It is not part of ``make ci``. In one run of the target, on
-the shared machine beside a simulation batch, every copy failed at step 14
-in 40 to 49 s, 217 s in all.
+steps of the assertions in the last column alone, with the other assertions
+taken out (smtbmc with yices, and with bitwuzla for the encoder, because
+yices is slow on the line check). The runs write no trace. The target fails
+unless every copy gives a counterexample to one of its assertions, and a
+change that builds but leaves its assertions holding for 24 steps fails it
+(a changed comment, tried once, was reported as not killed). It is not part
+of ``make ci``.
+
+In a run of the target on the shared machine, made while it still wrote
+traces, the five copies of the report
+flag logic failed at step 14 in 31 to 37 s each. The encoder copy was run on
+its own and failed ``a_line_fcs`` at step 14 in 334 s. The whole target has
+not been run since the encoder row was added. The task ``proof`` itself, run
+once by hand on the copy ``missing_verdict_good`` before the line check was
+added (with yices), ended undecided with an induction counterexample to
+``a_decided_poisoned``, so its induction step was not vacuous.
 
 .. list-table:: Deliberate test bugs
    :header-rows: 1
@@ -655,30 +677,39 @@ in 40 to 49 s, 217 s in all.
    * - Name
      - File
      - Change
-     - Failed assertion
+     - Assertions checked, failed one
    * - ``missing_verdict_good``
      - ``lpt_tx_frame.sv``
      - a verdict missing at the maximum frame length no longer inverts the
        FCS (``bad_i || !resolved_i`` becomes ``bad_i``)
-     - ``a_bad_trigger_poisons``
+     - ``a_bad_trigger_poisons`` and ``a_pending_trigger_poisons``, failed
+       ``a_bad_trigger_poisons``
    * - ``start_cycle_verdict_lost``
      - ``lpt_order_tx.sv``
      - the order in flight takes the slot's bad bits before the broadcast of
        its start cycle (``slot_bad`` becomes ``slot_bad_q``)
-     - ``a_bad_trigger_poisons``
+     - ``a_bad_trigger_poisons`` and ``a_pending_trigger_poisons``, failed
+       ``a_bad_trigger_poisons``
    * - ``futures_trigger_ignored``
      - ``lpt_order_tx.sv``
      - a bad trigger on port 2 does not poison (``|flight_bad_q`` becomes
        ``|flight_bad_q[1:0]``)
-     - ``a_bad_trigger_poisons``
+     - ``a_bad_trigger_poisons`` and ``a_pending_trigger_poisons``, failed
+       ``a_bad_trigger_poisons``
    * - ``scoreboard_bad_ignored``
      - ``lpt_order_tx.sv``
      - a trigger already bad in the scoreboard at entry counts as good
-     - ``a_bad_trigger_poisons``
+     - ``a_bad_trigger_poisons`` and ``a_pending_trigger_poisons``, failed
+       ``a_bad_trigger_poisons``
    * - ``reused_id_good``
      - ``lpt_order_tx.sv``
      - a ``start`` of the trigger's frame ID resolves it as good
-     - ``a_bad_trigger_poisons``
+     - ``a_bad_trigger_poisons`` and ``a_pending_trigger_poisons``, failed
+       ``a_bad_trigger_poisons``
+   * - ``encoder_inversion_dropped``
+     - ``lpt_tx_pcs.sv``
+     - the encoder sends a good FCS whatever the inversion input
+     - ``a_line_fcs``, failed ``a_line_fcs``
 
 Simulation
 ^^^^^^^^^^
@@ -689,15 +720,20 @@ entry rule as ``a_entry_free``. The order transmitter testbench gives its
 orders random entries whatever is in flight, so it binds
 ``lpt_order_tx_props`` alone.
 
-With both checkers bound, every run of ``make tb-test`` passed (141 runs,
-the order, host frame, trading, kill and reset rows among them). A copy of
-the state checker with an assertion that fails at the report of a followed
-order failed ``orders_directed``, so the bound checker follows orders to
-their reports in simulation. ``make test-order-tx`` (5 runs of 35 tests)
-passed with the changed ``lpt_order_tx_props``. Verilator read the top-level
+Before the line check was added, every run of ``make tb-test`` (141 runs)
+and of ``make tb-test-random`` (141 runs) passed with both checkers bound,
+and a copy of the state checker with an assertion that fails at the report
+of a followed order failed ``orders_directed``, so the bound checker follows
+orders to their reports in simulation. Verilator read the top-level
 testbench with the new bind without an error (``--lint-only`` with the file
-lists of the coverage build). ``make tb-test-random`` also passed (141
-runs). ``make coverage`` was not run with the new checker.
+lists of the coverage build). With the line check, 34 runs of ``make
+tb-test`` with the rows ``orders_*`` (17 runs, host frame rows included),
+``trading_*`` (7), ``session_release_race``, ``session_kill_judgment`` and
+``reset_mid_traffic`` (two runs each), ``review_cr2_kill_bound``,
+``review_cr5_release_reused_entry``, ``review_rr2_id_reuse`` and
+``review_rr4_host_start`` passed, and then every run of ``make tb-test``
+(141 runs) and of ``make test-order-tx`` (5 runs of 35 tests) passed. ``make coverage`` was not run with the new
+checkers.
 
 Response queue
 --------------
@@ -935,9 +971,9 @@ Limitations
   for 10 steps only.
 * The lookup proof leaves the bank read data free, so it says nothing about
   which slot is returned.
-* The order transmitter property is checked on the report flag, not on the
-  CRC bits of the blocks on ``tx_block_o``. The encoder inverts the FCS from
-  the same register that drives the flag, which was read and not proved.
+* The order transmitter's line check compares the FCS of each frame with
+  the CRC-32 of the bytes on ``tx_block_o``, so it says nothing of whether
+  those bytes are the patched template.
 * The risk gate proof does not cover the token bucket, and its quantities
   are below 256.
 * The response stream and session proofs hold for the units as connected in
