@@ -71,6 +71,9 @@ one as soon as it is free.
    * - ``lpt_order_tx_props``
      - ``lpt_order_tx``
      - top level, order transmitter
+   * - ``lpt_order_tx_state_props``
+     - ``lpt_order_tx``
+     - top level
 
 The filter has no proved property, and the response stream proof of the
 feed decoder has no checker module, so their testbenches bind no checker. With the checkers bound, every test of
@@ -166,12 +169,26 @@ times are given as a range.
      - bounded, 14 steps
      - 2.7 min
      - reached at steps 11, 12, 12, 13 and 12
-   * - ``order_tx``
-     - ``a_bad_trigger_poisons``, ``a_pending_trigger_poisons``
-     - abc bmc3
-     - bounded, 26 steps
-     - 7.4 min
-     - no counterexample
+   * - ``order_tx`` ``proof``
+     - ``a_bad_trigger_poisons``, ``a_pending_trigger_poisons``,
+       ``a_line_fcs`` and the invariants under Order transmitter
+     - smtbmc bitwuzla
+     - unbounded, k-induction of 3 steps
+     - 2.8 min
+     - proved
+   * - ``order_tx`` ``reach``
+     - ``c_missing_verdict``, ``c_late_bad_behind_host``,
+       ``c_late_good_behind_host`` (covers)
+     - smtbmc yices
+     - bounded, 30 steps
+     - 1.9 min
+     - reached at steps 14, 25 and 25
+   * - ``order_tx`` ``reach_long``
+     - ``c_late_bad_behind_long_host`` (cover)
+     - smtbmc yices
+     - bounded, 56 steps
+     - 4.3 min
+     - reached at step 53
    * - ``resp_queue`` ``queue``
      - ``a_no_extra``, ``a_in_order``, ``a_resolved``, ``a_same_verdict``,
        ``a_progress`` (two entries)
@@ -555,7 +572,11 @@ reported with ``fcs_inverted`` set, and so is an order whose trigger was still
 pending. The decision is observed at the unit's boundary as
 ``report_o.fcs_inverted`` in the cycle of ``report_o.order.req.valid``, which
 the order transmitter section defines as the outcome of the frame on
-``tx_block_o``.
+``tx_block_o``. A third assertion, ``a_line_fcs``, checks that definition on
+the line: the frame whose Terminate block is on ``tx_block_o`` in the cycle
+of the report carries a correct FCS exactly when ``fcs_inverted`` is clear.
+The checker descrambles ``tx_block_o``, decodes its blocks and computes the
+FCS of every frame from its bytes with a CRC-32 of its own.
 
 The wrapper models the verdict side of the three receive ports. The broadcast
 ``vbus_i`` is free, with the ID fields and ``good`` zero while their flag is
@@ -575,10 +596,11 @@ was decided.
 The wrapper assumes what the risk gate guarantees:
 
 * an order arrives only after ``order_room_o`` was set in the cycle before,
-* the upper 58 bits of the order ID count the orders since reset, so no order
-  ID repeats,
-* no later order takes the entry of the tracked order while it is in the
-  transmitter,
+* the upper 58 bits of the order ID count the orders since reset, and the
+  lower 6 bits are the entry,
+* no order takes the entry of an order still in the transmitter, that is an
+  order that has arrived on ``order_i`` and whose entry has not yet been
+  named by ``report_o`` or ``release_o``,
 * the register bus follows its protocol.
 
 The host can write every register, so lengths, field offsets and enables,
@@ -592,12 +614,201 @@ proof covers every start value and every write to them. ``kill_i``,
 after the first cycle are free, so the request look-ahead can hold a host
 frame back in any cycle or in none.
 
-With the port idle, the first order can arrive at step 3 and its report
-comes at step 14 at the earliest. An order queued behind a frame of the
-shortest template is reported at step 25 at the earliest, so the bound of 26
-steps covers that case, and a lone order with up to 11 pad beats. With ``a_bad_trigger_poisons`` changed to claim that
-no tracked order with a bad trigger is ever reported, bmc3 finds such a
-report at step 14, so the assertion is not vacuous.
+The unit is proved at its full size. The template length (60 to 128 bytes),
+the host frame length (60 to 256 bytes) and ``MAX_FRAME_LEN`` (any 11-bit
+value, so up to 247 pad beats) are register values and no parameter of the
+RTL reaches them, so none of them was made smaller. Only the contract count
+is the reduced build's.
+
+Induction
+^^^^^^^^^
+
+The task ``proof`` proves the three assertions unbounded by k-induction
+(``smtbmc`` with bitwuzla, 3 steps). Nine strengthening invariants make the
+properties inductive. Each is an assertion of the same task, so the induction
+step assumes none of them without proving it, and no assumption of the
+wrapper names the unit's state. They are computed in
+``lpt_order_tx_state_props`` from the checker's state, the ports and the
+unit's state. The proof script maps the order queue to registers and connects
+the unit's signals to that module after flattening. The module keeps a second
+model of its own, built from the ports: the set of entries in the
+transmitter, from an order's arrival to its report or release, which the
+entry assumption above uses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Holds in every cycle
+   * - ``a_queue_aligned``
+     - the queue's read and write pointers equal the verdict slot pointers,
+       their difference is the count, the count is at most 4, and it is below
+       4 in a cycle after ``order_room_o`` was set
+   * - ``a_frame_sequence``
+     - the last beat flag of the frame sequencer is set only while it is
+       active, and in the cycle of a Terminate beat the sequencer is inactive
+       and not ready for the next frame
+   * - ``a_entries_distinct``
+     - every order in the queue, the order in flight (until its report) and
+       a purged order on ``release_o`` has its entry in the set, no two of
+       them share an entry, and the queued order and the order in flight carry
+       their entries in their low order ID bits
+   * - ``a_tracked_placed``
+     - while an order is followed it is in exactly one place: in a live queue
+       slot with its order ID and entry, in flight with its order ID until
+       its report, or on ``release_o`` after a purge
+   * - ``a_queued_verdict``
+     - the slot's verdict state (pending, bad and the pending frame IDs)
+       equals the checker's while the followed order is queued
+   * - ``a_flight_verdict``
+     - the same for the verdict state of the order in flight
+   * - ``a_undecided_quiet``
+     - before its FCS decision the followed order has no Terminate beat and
+       no report
+   * - ``a_decided_poisoned``
+     - after its FCS decision the followed order has ``fcs_inverted`` set, or
+       no trigger pending or bad in the checker
+   * - ``a_line_aligned``
+     - the line checker's descrambler state is the encoder's scrambler state
+       (but in the first cycle after reset), it sees a frame open exactly
+       while the encoder has a beat, and its CRC equals the encoder's before
+       every data block and before the FCS block
+   * - ``a_bad_trigger_poisons``, ``a_pending_trigger_poisons``,
+       ``a_line_fcs``
+     - the properties above, at the report
+
+With yices, the induction step of an earlier form of the line check, which
+compared the CRC residue of the whole frame, had not finished after 10
+minutes, so the task uses bitwuzla.
+
+The ``order_tx`` times of the results table come from one run of ``make
+formal-order_tx``, whose three tasks ran side by side in 260 s on the shared
+machine under a load of about 13 on its 8 cores. They are not part of the
+14.6-minute run of ``make -j3 formal`` given there.
+
+abc pdr was also run on the wrapper before the line check was added,
+outside ``make formal``. In 15
+minutes it proved six of the invariants (``a_queue_aligned``,
+``a_frame_sequence``, ``a_queued_verdict``, ``a_flight_verdict``,
+``a_undecided_quiet`` and ``a_decided_poisoned``) and left the two FCS
+assertions, ``a_entries_distinct`` and ``a_tracked_placed`` undecided. On
+the earlier wrapper, without the invariants and the entry set, it had not
+converged after 9 minutes.
+
+Reach
+^^^^^
+
+The covers of the tasks ``reach`` and ``reach_long`` show that the
+assumptions leave the cases of interest open. In the three host frame
+covers, the followed order entered while a host frame was on the port, and
+its report carries pad beats, so a trigger verdict came after the template
+had ended.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover
+     - Case
+     - Reached at
+   * - ``c_missing_verdict``
+     - report of the followed order with a trigger still pending
+     - step 14
+   * - ``c_late_bad_behind_host``
+     - behind a host frame, a late bad verdict
+     - step 25
+   * - ``c_late_good_behind_host``
+     - behind a host frame, a late good verdict, FCS good
+     - step 25
+   * - ``c_late_bad_behind_long_host``
+     - behind a 256-byte host frame, a late bad verdict
+     - step 53
+
+Deliberate test bugs
+^^^^^^^^^^^^^^^^^^^^
+
+``make formal-planted-fcs`` (``dv/formal/planted_fcs.py``) applies each bug
+below to a copy of one RTL file in ``$(BUILD)/formal/planted_fcs``, never to
+the product, and runs the proof's script on the copy as a bounded check of 24
+steps of the assertions in the last column alone, with the other assertions
+taken out (smtbmc with yices, and with bitwuzla for the encoder, because
+yices is slow on the line check). The runs write no trace. The target fails
+unless every copy gives a counterexample to one of its assertions, and a
+change that builds but leaves its assertions holding for 24 steps fails it
+(a changed comment, tried once, was reported as not killed). It is not part
+of ``make ci``.
+
+In a run of the target on the shared machine, made while it still wrote
+traces, the five copies of the report
+flag logic failed at step 14 in 31 to 37 s each. The encoder copy was run on
+its own and failed ``a_line_fcs`` at step 14 in 334 s. The whole target has
+not been run since the encoder row was added. The task ``proof`` itself, run
+once by hand on the copy ``missing_verdict_good`` before the line check was
+added (with yices), ended undecided with an induction counterexample to
+``a_decided_poisoned``, so its induction step was not vacuous.
+
+.. list-table:: Deliberate test bugs
+   :header-rows: 1
+
+   * - Name
+     - File
+     - Change
+     - Assertions checked, failed one
+   * - ``missing_verdict_good``
+     - ``lpt_tx_frame.sv``
+     - a verdict missing at the maximum frame length no longer inverts the
+       FCS (``bad_i || !resolved_i`` becomes ``bad_i``)
+     - ``a_bad_trigger_poisons`` and ``a_pending_trigger_poisons``, failed
+       ``a_bad_trigger_poisons``
+   * - ``start_cycle_verdict_lost``
+     - ``lpt_order_tx.sv``
+     - the order in flight takes the slot's bad bits before the broadcast of
+       its start cycle (``slot_bad`` becomes ``slot_bad_q``)
+     - ``a_bad_trigger_poisons`` and ``a_pending_trigger_poisons``, failed
+       ``a_bad_trigger_poisons``
+   * - ``futures_trigger_ignored``
+     - ``lpt_order_tx.sv``
+     - a bad trigger on port 2 does not poison (``|flight_bad_q`` becomes
+       ``|flight_bad_q[1:0]``)
+     - ``a_bad_trigger_poisons`` and ``a_pending_trigger_poisons``, failed
+       ``a_bad_trigger_poisons``
+   * - ``scoreboard_bad_ignored``
+     - ``lpt_order_tx.sv``
+     - a trigger already bad in the scoreboard at entry counts as good
+     - ``a_bad_trigger_poisons`` and ``a_pending_trigger_poisons``, failed
+       ``a_bad_trigger_poisons``
+   * - ``reused_id_good``
+     - ``lpt_order_tx.sv``
+     - a ``start`` of the trigger's frame ID resolves it as good
+     - ``a_bad_trigger_poisons`` and ``a_pending_trigger_poisons``, failed
+       ``a_bad_trigger_poisons``
+   * - ``encoder_inversion_dropped``
+     - ``lpt_tx_pcs.sv``
+     - the encoder sends a good FCS whatever the inversion input
+     - ``a_line_fcs``, failed ``a_line_fcs``
+
+Simulation
+^^^^^^^^^^
+
+``lpt_order_tx_state_props`` is bound into ``lpt_order_tx`` of the top-level
+testbench only (``lpt_order_tx_state_bind.sv``), where it also asserts the
+entry rule as ``a_entry_free``. The order transmitter testbench gives its
+orders random entries whatever is in flight, so it binds
+``lpt_order_tx_props`` alone.
+
+Before the line check was added, every run of ``make tb-test`` (141 runs)
+and of ``make tb-test-random`` (141 runs) passed with both checkers bound,
+and a copy of the state checker with an assertion that fails at the report
+of a followed order failed ``orders_directed``, so the bound checker follows
+orders to their reports in simulation. Verilator read the top-level
+testbench with the new bind without an error (``--lint-only`` with the file
+lists of the coverage build). With the line check, 34 runs of ``make
+tb-test`` with the rows ``orders_*`` (17 runs, host frame rows included),
+``trading_*`` (7), ``session_release_race``, ``session_kill_judgment`` and
+``reset_mid_traffic`` (two runs each), ``review_cr2_kill_bound``,
+``review_cr5_release_reused_entry``, ``review_rr2_id_reuse`` and
+``review_rr4_host_start`` passed, and then every run of ``make tb-test``
+(141 runs) and of ``make test-order-tx`` (5 runs of 35 tests) passed. ``make coverage`` was not run with the new
+checkers.
 
 Response queue
 --------------
@@ -824,9 +1035,9 @@ Verilator. The test plan's cover points are not collected by this target.
 Limitations
 -----------
 
-* The risk gate and order transmitter proofs are bounded, apart from the
-  risk gate induction, and their depths are those of the results table. On
-  the 64-entry table the risk gate bounds reach only the first three orders.
+* The risk gate proofs on the 64-entry table are bounded, and their depths
+  are those of the results table. There they reach only the first three
+  orders.
 * The risk gate induction holds for two contracts, an order table of two
   entries and a response queue of two entries and two frame groups. A full
   table, a closed order and the reuse of its entry are reached on that build
@@ -836,8 +1047,9 @@ Limitations
   for 10 steps only.
 * The lookup proof leaves the bank read data free, so it says nothing about
   which slot is returned.
-* The order transmitter property is checked on the report flag, not on the
-  CRC bits of the blocks on ``tx_block_o``.
+* The order transmitter's line check compares the FCS of each frame with
+  the CRC-32 of the bytes on ``tx_block_o``, so it says nothing of whether
+  those bytes are the patched template.
 * The risk gate proof does not cover the token bucket, and its quantities
   are below 256.
 * The response stream and session proofs hold for the units as connected in

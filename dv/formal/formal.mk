@@ -42,3 +42,10 @@ PLANTED_TIMEOUT ?= 900
 formal-planted:
 	python3 $(FORMAL_DIR)/planted/run_planted.py --table $(PLANTED_TABLE) --build $(FORMAL_BUILD)/planted \
 	  --jobs $(PLANTED_JOBS) --timeout $(PLANTED_TIMEOUT)
+
+# every deliberate test bug of planted_fcs.py must give a counterexample to the fcs properties
+.PHONY: formal-planted-fcs
+formal-planted-fcs:
+	@mkdir -p $(FORMAL_BUILD)
+	@timeout $(FORMAL_TIMEOUT) python3 $(FORMAL_DIR)/planted_fcs.py . $(FORMAL_BUILD)/planted_fcs \
+	  || { echo "failing: formal-planted-fcs ($(FORMAL_BUILD)/planted_fcs)"; exit 1; }
