@@ -7,8 +7,9 @@ worked through the plan, and each was fixed in the plan before the RTL was
 written. A second review of the plan added SR-1 to SR-5, and a review of the
 design added CR-1 to CR-4, each fixed in the specification and the RTL. A
 later review of the design added the RR findings, a further review of the
-design added CR-5 to CR-10, and the review of the change to the
-filter engine added the FR findings. The last column names
+design added CR-5 to CR-10, the review of the change to the
+filter engine added the FR findings, and the review of trimmed session
+segments added the TR findings. The last column names
 the test or run that would fail on the old behaviour. A bare name is a test of
 ``make tb-test``, and the others name their make target.
 
@@ -346,3 +347,119 @@ the test or run that would fail on the old behaviour. A bare name is a test of
      - An observation waits for the verdicts of every frame pending at its
        decision, and none is taken while a fault blocks the contract.
      - ``review_fr4_bad_cash``
+
+Trimmed session segments
+------------------------
+
+The order session admits a segment that starts below the receive pointer and
+ends above it. The feed decoder drops the segment's bytes below the pointer
+and takes the rest into the response stream with the cycles of an in-order
+segment. The same change made the stream stop when a segment is open across
+the bad verdict of the segment before it, and placed the stream's
+``EvMalformed`` among the decoder's other events. The change was reviewed
+against the requirements and the plan, from the specification text alone: the
+order session, header parser, feed decoder and event log sections, the
+session register table and the interface section. No RTL, testbench or model
+was read, and nothing was run. The last column names a test that checks the
+case, where one exists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TR-1
+     - A segment 100 bytes ahead of the pointer is not admitted. The
+       parser's admission text no longer said that such a segment has no
+       payload, and payload marking covers every accepted frame. A parser
+       built to the text would have passed the segment's bytes to the
+       response stream as the bytes after the pointer.
+     - low, text
+     - Admission and payload marking state that only an admitted segment
+       with bytes at or above the pointer has payload beats.
+     - ``session_trim_random`` (segments wholly below the pointer, not a
+       segment ahead of it)
+   * - TR-2
+     - With the pointer at 1,000, a segment from 900 to 1,199 has a bad FCS.
+       The decoder text returned the pointer and the stream to the
+       segment's first byte (900), while the session returns them to 1,000.
+     - low, text
+     - The decoder text names the first byte that the segment added.
+     - ``session_trim_bad_fcs``, ``session_trim_behind_bad``
+   * - TR-3
+     - The decoder dropped the rest of a segment whose first payload beat
+       came no later than one cycle after a bad verdict applied in *v*, and
+       then applied that segment's verdict as usual. A good verdict moved
+       the pointer past bytes that the stream never took, with no lost
+       response and no halt. The text relied on a session rule that the
+       session section does not have. From the ports the next first payload
+       beat is at *v* + 3 or later, so only a ``done`` moved by the
+       testbench reaches the case.
+     - low, guard
+     - Such a segment stops the stream as a missing verdict does, with lost
+       cause 7, so the session halts. The decoder section gives the *v* + 3
+       bound.
+     - ``session_held_verdict``, whose expected result still follows the
+       earlier drop and must change to the stop
+   * - TR-4
+     - The known issues still said that overlapping segments are not
+       trimmed. The capture check advanced its pointer only for a segment
+       at the pointer, so with a capture, a good segment from 900 to 1,199
+       against a pointer of 1,000 fails the acknowledgment check of every
+       later order.
+     - low, text
+     - The known issue is removed and the segment test reworded. The
+       capture check is to advance to *seq* + *L* + *F* for every good
+       segment that covers the pointer, and is not changed yet.
+     - no test covers it yet
+   * - TR-5
+     - While a 1,200-byte segment arrives, the host disables the session
+       and writes ``RCV_PTR``. The session drops the segment, but the parser
+       keeps passing its payload and ``STATUS.pending`` falls. A
+       ``RESP_RESET`` written next lands inside the segment, so the rest is
+       decoded from a false message boundary and committed at the segment's
+       good verdict, and the venue's next segment is decoded from that
+       state. An in-order segment behaves the same, also before the change.
+     - medium
+     - None in this change. It is listed as a known issue. A fix would end
+       the payload of a segment that a pointer write drops, or keep
+       ``pending`` until its verdict and make ``RESP_RESET`` wait for it.
+     - no test covers it yet
+   * - TR-6
+     - A segment can complete a response begun in the segment before it, so
+       a 1,460-byte payload holds up to 133 responses of 11 bytes (183 of
+       8 bytes). The risk gate's queue sizing states 132 (182). This figure
+       predates the change.
+     - low, figure
+     - The figures are to become 133 and 183, with margins of 123 and 73.
+     - no test covers it yet
+
+These cases were worked through the text and showed no fault. A sequence
+number wrap (a segment from 0xFFFF_FFF0 against a pointer of 0x10) gives the
+same kind in the parser and the session, because *L* + *F* never reaches
+2^31, and a segment exactly 2^31 below is a duplicate in both. A trim of
+several beats, one that ends on a beat boundary, and one at any lane are
+defined by payload byte number. A segment whose only new number is its FIN
+passes no payload, moves the pointer by one and halts at a good verdict, and
+a trim beyond the FIN is a duplicate. RST or SYN over a trimmed range is a
+reset and is not admitted. A trimmed segment after a bad one is classified
+against the restored pointer, because the verdict comes at least three cycles
+before the next decision. This also holds for two trimmed segments in a row
+whose frames carry bytes after the IPv4 datagram. A message that straddles
+the trim point continues from the stream state and takes the frame ID of the
+segment that holds its last byte. A ``RESP_RESET`` in the first payload
+cycle of a trimmed segment, and a halt set at the edge that ends its decision
+cycle, have defined outcomes. A malformed response in a trimmed segment marks
+it, and its bad verdict returns the pointer to its first new byte and halts.
+Trimming adds no response to a segment, so the response queue sizing is
+unchanged. A 33rd frame group cannot occur with 1,522-byte frames. The
+queue drains one response a cycle while two groups wait, and the frames that
+open groups are at least 8 cycles apart, so 33 groups need a backlog of
+about 250 responses. Behind one frame the backlog exceeds that frame's own
+responses, at most 134 at that length, by only a few. This was argued, not
+proved. The stream's ``EvMalformed`` can never share a cycle with another
+decoder event from port traffic.
