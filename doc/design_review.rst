@@ -425,9 +425,10 @@ case, where one exists.
        good verdict, and the venue's next segment is decoded from that
        state. An in-order segment behaves the same, also before the change.
      - medium
-     - None in this change. It is listed as a known issue. A fix would end
-       the payload of a segment that a pointer write drops, or keep
-       ``pending`` until its verdict and make ``RESP_RESET`` wait for it.
+     - None in this change. It is to be listed as a known issue. A fix
+       would end the payload of a segment that a pointer write drops, or
+       keep ``pending`` until its verdict and make ``RESP_RESET`` wait for
+       it.
      - no test covers it yet
    * - TR-6
      - A segment can complete a response begun in the segment before it, so
