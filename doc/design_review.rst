@@ -400,11 +400,11 @@ case, where one exists.
        beat is at *v* + 3 or later, so only a ``done`` moved by the
        testbench reaches the case.
      - low, guard
-     - Such a segment stops the stream as a missing verdict does, with lost
-       cause 7, so the session halts. The decoder section gives the *v* + 3
-       bound.
-     - ``session_held_verdict``, whose expected result still follows the
-       earlier drop and must change to the stop
+     - A segment open across the restore (first payload beat at *v* or
+       earlier, ending beat after *v*) stops the stream as a missing verdict
+       does, with lost cause 7, so the session halts. The decoder section
+       gives the *v* + 3 bound.
+     - ``session_held_verdict``
    * - TR-4
      - The known issues still said that overlapping segments are not
        trimmed. The capture check advanced its pointer only for a segment
@@ -413,8 +413,8 @@ case, where one exists.
        later order.
      - low, text
      - The known issue is removed and the segment test reworded. The
-       capture check is to advance to *seq* + *L* + *F* for every good
-       segment that covers the pointer, and is not changed yet.
+       capture check advances to *seq* + *L* + *F* for every good segment
+       that covers the pointer.
      - no test covers it yet
    * - TR-5
      - While a 1,200-byte segment arrives, the host disables the session
@@ -437,6 +437,18 @@ case, where one exists.
        predates the change.
      - low, figure
      - The figures are to become 133 and 183, with margins of 123 and 73.
+     - no test covers it yet
+   * - TR-7
+     - A segment B whose first payload beat comes one cycle after the bad
+       verdict of A, applied in *v*, was classified against A's end. The
+       decoder decodes B from the committed state of before A, and B's good
+       verdict commits the pointer past A's bytes, which nothing applied.
+       There is no lost response and no halt. The stop for this cycle was
+       taken out because a proof environment allows it, although the ports
+       never give it.
+     - low, guard
+     - Open. The stop is to cover a first payload beat at *v* + 1 as well,
+       and the proof environment is to assume the stated *v* + 3 bound.
      - no test covers it yet
 
 These cases were worked through the text and showed no fault. A sequence
