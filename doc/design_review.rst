@@ -400,10 +400,10 @@ case, where one exists.
        beat is at *v* + 3 or later, so only a ``done`` moved by the
        testbench reaches the case.
      - low, guard
-     - A segment open across the restore (first payload beat at *v* or
-       earlier, ending beat after *v*) stops the stream as a missing verdict
-       does, with lost cause 7, so the session halts. The decoder section
-       gives the *v* + 3 bound.
+     - A segment whose first payload beat is at *v* + 1 or earlier and whose
+       ending beat is after *v* stops the stream as a missing verdict does,
+       with lost cause 7, so the session halts. The decoder section gives
+       the *v* + 3 bound.
      - ``session_held_verdict``
    * - TR-4
      - The known issues still said that overlapping segments are not
@@ -436,7 +436,7 @@ case, where one exists.
        8 bytes). The risk gate's queue sizing states 132 (182). This figure
        predates the change.
      - low, figure
-     - The figures are to become 133 and 183, with margins of 123 and 73.
+     - The figures are 133 and 183, with margins of 123 and 73.
      - no test covers it yet
    * - TR-7
      - A segment B whose first payload beat comes one cycle after the bad
@@ -447,9 +447,11 @@ case, where one exists.
        taken out because a proof environment allows it, although the ports
        never give it.
      - low, guard
-     - Open. The stop is to cover a first payload beat at *v* + 1 as well,
-       and the proof environment is to assume the stated *v* + 3 bound.
-     - no test covers it yet
+     - The stop covers a first payload beat at *v* + 1 again. The proof of
+       the response stream assumes no payload start in the cycle after a
+       verdict, which the *v* + 3 bound argues and no proof shows.
+     - ``session_held_verdict_edge`` (the verdict one cycle before the
+       first payload beat), ``make formal`` (``resp_reach``)
 
 These cases were worked through the text and showed no fault. A sequence
 number wrap (a segment from 0xFFFF_FFF0 against a pointer of 0x10) gives the
