@@ -451,7 +451,7 @@ case, where one exists.
        the response stream assumes no payload start in the cycle after a
        verdict, which the *v* + 3 bound argues and no proof shows.
      - ``session_held_verdict_edge`` (the verdict one cycle before the
-       first payload beat), ``make formal`` (``resp_reach``)
+       first payload beat)
 
 These cases were worked through the text and showed no fault. A sequence
 number wrap (a segment from 0xFFFF_FFF0 against a pointer of 0x10) gives the
