@@ -427,11 +427,11 @@ case, where one exists.
        good verdict, and the venue's next segment is decoded from that
        state. An in-order segment behaves the same, also before the change.
      - medium
-     - None in this change. It is to be listed as a known issue. A fix
-       would end the payload of a segment that a pointer write drops, or
-       keep ``pending`` until its verdict and make ``RESP_RESET`` wait for
-       it.
-     - no test covers it yet
+     - A taken ``RCV_PTR`` write that drops an admitted segment names it on
+       the session's ``drop_o``. The decoder takes no later beat of that
+       segment and applies its capture, or its held capture, as bad, so
+       nothing of it is committed.
+     - ``session_pointer_write``
    * - TR-6
      - A segment can complete a response begun in the segment before it, so
        a 1,460-byte payload holds up to 133 responses of 11 bytes (183 of
