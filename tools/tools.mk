@@ -4,6 +4,7 @@ SIMULATOR := poppy
 SYNTHESIS := gatesyn
 ROUTER := laypnr
 EQUIVALENCE := eqcheck
+SYNTH_THREADS ?= 4
 
 # $(call sim_run,file list,c sources,top,seed,extra arguments)
 sim_run = $(SIMULATOR) sim -f $(1) $(2) --top $(3) --seed $(4) $(5)
@@ -17,10 +18,10 @@ elab_run = $(SYNTHESIS) lint --top $(2) --rules chip --no-latches $(foreach mode
 tool_versions = $(SIMULATOR) --version; $(SYNTHESIS) --version; $(ROUTER) -version; $(EQUIVALENCE) --version
 
 # $(call synth_run,file list,top,libraries,dont-use patterns,sdc,netlist,cell report)
-synth_run = $(SYNTHESIS) --top $(2) $(foreach lib,$(3),--lib $(lib)) $(foreach cell,$(4),--dont-use '$(cell)') --sdc $(5) --same-polarity --threads 4 --stat $(7) -o $(6) -f $(1)
+synth_run = $(SYNTHESIS) --top $(2) $(foreach lib,$(3),--lib $(lib)) $(foreach cell,$(4),--dont-use '$(cell)') --sdc $(5) --same-polarity --threads $(SYNTH_THREADS) --stat $(7) -o $(6) -f $(1)
 
 # as synth_run, with every module kept whole so that the cell report gives each unit's own cells
-synth_units_run = $(SYNTHESIS) --top $(2) $(foreach lib,$(3),--lib $(lib)) $(foreach cell,$(4),--dont-use '$(cell)') --sdc $(5) --same-polarity --threads 4 --hierarchical --stat $(7) -o $(6) -f $(1)
+synth_units_run = $(SYNTHESIS) --top $(2) $(foreach lib,$(3),--lib $(lib)) $(foreach cell,$(4),--dont-use '$(cell)') --sdc $(5) --same-polarity --threads $(SYNTH_THREADS) --hierarchical --stat $(7) -o $(6) -f $(1)
 
 # top-level testbench: the command, its top-module flag, and the random-start form of a seed
 TB_SIM = $(SIMULATOR) sim
@@ -38,7 +39,7 @@ ROUTER_EXE = $(shell command -v $(ROUTER))
 
 # $(call synth_stages_run,file list,top,libraries,dont-use patterns,sdc,netlist,cell report,stages folder)
 # as synth_run, keeping the inner stages that guide the equivalence check
-synth_stages_run = $(SYNTHESIS) --top $(2) $(foreach lib,$(3),--lib $(lib)) $(foreach cell,$(4),--dont-use '$(cell)') --sdc $(5) --same-polarity --threads 4 --stat $(7) --stages $(8) -o $(6) -f $(1)
+synth_stages_run = $(SYNTHESIS) --top $(2) $(foreach lib,$(3),--lib $(lib)) $(foreach cell,$(4),--dont-use '$(cell)') --sdc $(5) --same-polarity --threads $(SYNTH_THREADS) --stat $(7) --stages $(8) -o $(6) -f $(1)
 
 # cells, registers, estimated slack and latest path of a synthesis log
 synth_summary = grep -E 'FLOW-04[06]' $(1)
