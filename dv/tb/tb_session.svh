@@ -997,6 +997,10 @@ endtask
 int drop_done_id = -1;
 longint drop_done_cycle = -1;
 
+`ifdef TB_NETLIST
+// the verdict broadcast is not a net of a flat netlist
+always @(posedge clk) if (drop_done_id >= 0) fail("dropping a verdict needs the RTL");
+`else
 always @(posedge clk) begin : drop_done
   vbus_t [NumPorts-1:0] value;
   if (drop_done_id >= 0) begin
@@ -1015,6 +1019,7 @@ always @(posedge clk) begin : drop_done
     end
   end
 end
+`endif
 
 // CR-8: a segment whose verdict never comes holds its response capture, and the next segment stops the stream
 task automatic test_review_cr8_stopped_responses();

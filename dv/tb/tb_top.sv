@@ -114,8 +114,10 @@ module tb;
     .irq_o           (irq)
   );
 
-  // cover points of the test plan
+`ifndef TB_NETLIST
+  // cover points of the test plan, which read nets that a flat netlist does not keep
   lpt_tb_cover u_cover ();
+`endif
 
   // host side
   lpt_tb_axil_master u_axil (
