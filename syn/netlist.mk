@@ -1,30 +1,62 @@
 # checks of the reduced build's netlists, outside CI
 
 GLS_BUILD = $(BUILD)/gls
-GLS_SYNTH = $(GLS_BUILD)/synth
-GLS_NETLIST ?= $(GLS_SYNTH)/lpt_top.v
+GLS_NETLIST ?= $(PNR_NETLIST)
 GLS_TEST ?= orders_directed
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELL_MODELS = $(sort $(wildcard $(GLS_CELL_DIR)/*_RVT_*.v)) $(GLS_CELL_DIR)/empty.v
 
-.PHONY: pnr-eq gls gls-xstart gls-files gls-synth
+.PHONY: pnr-eq gls gls-xstart gls-files
 
-# routed netlist against the RTL of the reduced build
+# Each block's netlist against its wrapper and the RTL of the reduced build,
+# PNR_EQ_JOBS blocks side by side. PNR_EQ_NETLIST=synth takes the synthesized
+# netlists in place of the routed ones, and PNR_EQ_FROM names the build folder
+# that holds the layouts.
+PNR_EQ_NETLIST ?= routed
+PNR_EQ_FROM ?= $(BUILD)
+PNR_EQ_JOBS ?= 2
+PNR_EQ_THREADS ?= 1
+PNR_EQ_MEM_GB ?= 4
+PNR_EQ_BUDGET ?= 1200
+PNR_EQ_BUILD = $(BUILD)/pnr-eq/$(PNR_EQ_NETLIST)
+
+pnr_eq_netlist = $(patsubst $(PNR_BUILD)/%,$(PNR_EQ_FROM)/pnr/%,$(if $(filter synth,$(PNR_EQ_NETLIST)),$(call pnr_netlist,$(1)),$(call pnr_routed,$(1))))
+pnr_eq_stages = $(patsubst $(PNR_BUILD)/%,$(PNR_EQ_FROM)/pnr/%,$(call pnr_stages,$(1)))
+
 pnr-eq:
-	test -s $(PNR_ROUTED)
-	$(call eq_run,$(PNR_BUILD)/eq,rtl/lpt_reduced.f,lpt_top,$(PNR_ROUTED),$(PNR_STAGES),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS))
+	@mkdir -p $(PNR_EQ_BUILD)
+	start=$$(date +%s)
+	$(MAKE) --no-print-directory -k -j$(PNR_EQ_JOBS) $(addprefix pnr-eq-block-,$(PNR_BLOCKS)) || true
+	seconds=$$(( $$(date +%s) - start ))
+	failed=0
+	printf '%-16s %-8s %-6s %s\n' block netlist wall result
+	for block in $(PNR_BLOCKS); do
+	  if [ -s $(PNR_EQ_BUILD)/$$block.status ]; then
+	    IFS='|' read -r name status result wall < $(PNR_EQ_BUILD)/$$block.status
+	  else
+	    status=-; result="failed, no result"; wall=-
+	  fi
+	  case "$$status $$result" in "0 passed"*) ;; *) failed=$$((failed + 1)) ;; esac
+	  printf '%-16s %-8s %-6s %s\n' $$block $(PNR_EQ_NETLIST) "$$wall" "$$result"
+	done
+	echo "pnr-eq: $$(( $(words $(PNR_BLOCKS)) - failed )) of $(words $(PNR_BLOCKS)) blocks proved equal on the $(PNR_EQ_NETLIST) netlists, $$failed failed, in $$seconds s"
+	[ $$failed -eq 0 ]
 
-# whole reduced build at the slow corner, with the top-level constraints
-gls-synth:
-	rm -rf $(GLS_SYNTH)
-	mkdir -p $(GLS_SYNTH)
-	$(call synth_run,rtl/lpt_reduced.f,lpt_top,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(ASAP7_DONT_USE),syn/lpt.sdc,$(GLS_SYNTH)/lpt_top.v,$(GLS_SYNTH)/cells.txt) \
-	  > $(GLS_SYNTH)/synth.log 2>&1 || { tail -n 20 $(GLS_SYNTH)/synth.log; exit 1; }
-	$(call synth_summary,$(GLS_SYNTH)/synth.log)
+pnr-eq-block-%:
+	@start=$$(date +%s)
+	rm -f $(PNR_EQ_BUILD)/$*.status
+	{ echo "-f rtl/lpt_reduced.f"; echo $(PNR_SOURCES_$*); } > $(PNR_EQ_BUILD)/$*.f
+	EQ_BUDGET_S=$(or $(PNR_EQ_BUDGET_$*),$(PNR_EQ_BUDGET)) EQ_THREADS=$(PNR_EQ_THREADS) EQ_MEM_GB=$(PNR_EQ_MEM_GB) \
+	  $(call eq_run,$(PNR_EQ_BUILD)/$*,$(PNR_EQ_BUILD)/$*.f,$(PNR_TOP_$*),$(call pnr_eq_netlist,$*),$(call pnr_eq_stages,$*),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
+	  > $(PNR_EQ_BUILD)/$*.log 2>&1 && status=0 || status=$$?
+	result=$$(sed -n 's/^equivalence: //p' $(PNR_EQ_BUILD)/$*.log | tail -n 1)
+	echo "$*|$$status|$${result:-failed, no result line}|$$(( $$(date +%s) - start ))" > $(PNR_EQ_BUILD)/$*.status
+	echo "pnr-eq: $* $${result:-failed, no result line}"
+	[ $$status -eq 0 ]
 
 # netlist, cell models and macro models in place of the RTL
 gls-files:
-	test -s $(GLS_NETLIST) || { echo "gls: $(GLS_NETLIST) missing, run make gls-synth"; exit 1; }
+	test -s $(GLS_NETLIST) || { echo "gls: $(GLS_NETLIST) missing, run make pnr-synth-top"; exit 1; }
 	mkdir -p $(GLS_BUILD)
 	{
 	  grep '^+define+' rtl/lpt_reduced.f
