@@ -50,15 +50,6 @@ if grep -qE '^(x|z|undriven|full_case|parallel_case) ' "$work/in/findings.txt"; 
   golden_x=dont_care
 fi
 
-# cells without a function in the libraries: the layout's taps, fillers and decaps are dropped
-cell_types=$(grep -oE '^\s*[A-Za-z_][A-Za-z0-9_]*\s+\\?[^ (]+\s*\(' "$work/in/net.v" \
-  | awk '{print $1}' | sort -u)
-known_cells=$(for library in "$@"; do zcat -f "$library"; done \
-  | sed -nE 's/^\s*cell\s*\(\s*"?([A-Za-z0-9_]+)"?\s*\).*/\1/p' | sort -u)
-unknown=$(comm -23 <(echo "$cell_types") <(echo "$known_cells") | grep -vxE 'module|assign|wire|input|output|inout' || true)
-physical=$(echo "$unknown" | grep -E '^(TAPCELL|FILLER|DECAP)' || true)
-others=$(echo "$unknown" | grep -vE '^(TAPCELL|FILLER|DECAP)' | grep -v '^$' || true)
-
 {
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
@@ -77,9 +68,6 @@ others=$(echo "$unknown" | grep -vE '^(TAPCELL|FILLER|DECAP)' | grep -v '^$' || 
   echo "coarse_cells: true"
   echo "clock: ['clk']"
   echo "hints: ['in/stages']"
-  if [ -n "$physical" ]; then
-    echo "ignored_cells: [$(echo $physical | sed 's/ /, /g')]"
-  fi
   echo "report_json: 'report.json'"
   echo "log_file: 'eqcheck.log'"
   echo "budget_wall_s: $budget"
@@ -87,8 +75,6 @@ others=$(echo "$unknown" | grep -vE '^(TAPCELL|FILLER|DECAP)' | grep -v '^$' || 
   echo "threads: $threads"
 } > "$work/job.yaml"
 echo "golden_x: $golden_x"
-[ -z "$physical" ] || echo "cells without function, dropped: $(echo $physical)"
-[ -z "$others" ] || echo "cells in no library, left to eqcheck: $(echo $others)"
 
 # eqcheck keeps to its own budget, and the kill after a further 10 minutes is a safety net only
 cd "$work"
