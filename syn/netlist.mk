@@ -50,6 +50,7 @@ pnr-eq-block-%:
 	  $(call eq_run,$(PNR_EQ_BUILD)/$*,$(PNR_EQ_BUILD)/$*.f,$(PNR_TOP_$*),$(call pnr_eq_netlist,$*),$(call pnr_eq_stages,$*),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
 	  > $(PNR_EQ_BUILD)/$*.log 2>&1 && status=0 || status=$$?
 	result=$$(sed -n 's/^equivalence: //p' $(PNR_EQ_BUILD)/$*.log | tail -n 1)
+	case "$$result" in passed*) ;; *) [ $$status -ne 0 ] || status=1 ;; esac
 	echo "$*|$$status|$${result:-failed, no result line}|$$(( $$(date +%s) - start ))" > $(PNR_EQ_BUILD)/$*.status
 	echo "pnr-eq: $* $${result:-failed, no result line}"
 	[ $$status -eq 0 ]
