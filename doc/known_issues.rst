@@ -14,53 +14,45 @@ Targets not met
 
    * - Item
      - State
-   * - layout
-     - ``make pnr`` fails after two layouts of the reduced build. Detailed
-       routing leaves 592 DRC violations (717 in the first layout) within
-       about 60 um of the ``fakeregfile_128x64`` macros at the top edge of the
-       die, mostly on M4, where each macro has 212 pins along one 33.6 um
-       side. The final report stops at parasitic extraction on the shorts, so
-       no GDS is written and the check fails on the missing figures. Timing
-       closes at both corners with parasitics estimated from placement (slow
-       corner setup 207.4 ps and hold 47.6 ps, fast corner setup 1,281.6 ps
-       and hold 20.1 ps).
-   * - layout of the current design
-     - The layouts were run on the design before the filter engine was
-       rebuilt, before the CR-5 to CR-10 fixes and before the header parser
-       and the risk gate were split into more files. The current RTL has not
-       been laid out.
+   * - layout of the top level
+     - ``make pnr`` lays out the reduced build unit by unit, 19 blocks. The
+       top level's wiring between the blocks and its own gates (reset
+       synchronizer, ready AND, link state, inhibit OR) are not laid out. A
+       path between blocks is timed only through the port budgets of
+       ``syn/pnr/lpt_block.sdc``, which assume that the chip's clock tree
+       gives every register the latency of the block's reference register.
+       Skew against that register and the wire between two blocks are not
+       counted.
+   * - layout block sizes
+     - Four blocks are laid out whole past the 40,000-cell size of a
+       layout, each of them one unit: the index estimator (107,057 cells
+       after synthesis), the port 2 feed decoder (46,957), the basis filter
+       (43,426) and the risk gate (41,483).
+   * - register-file abstracts
+     - The layout reads copies of the platform's ``fakeregfile`` abstracts
+       whose M4 obstruction covers the whole macro, as in the fakeram
+       abstracts (``syn/pnr/regfile_lef.py``). With the platform's own
+       abstracts, whose obstruction leaves a 0.1 um slot behind the pins, the
+       risk gate kept about 700 router violations after ten iterations, with
+       the macros placed off the die edge and their pins facing a clear
+       channel. A real register file's abstract must be checked for the
+       same slot.
    * - routed netlist equivalence
      - ``make pnr-eq`` gives no answer within its 50-minute budget on the
        flat netlist of 512,175 cells (no difference found, nothing proved).
        A check unit by unit was not tried.
-   * - reduced build size
-     - The reduced build is 512,175 cells, about 12% below the default
-       build, because the receive lanes, parsers, feed decoders, decision
-       unit and risk gate do not shrink with the index and contract counts.
-       The layout is therefore far past the 40,000-cell size.
-   * - risk limit induction
-     - There is no induction proof of the risk limit. On the 64-entry table
-       (k = 3) the first attempt gave an induction counterexample on the
-       staged release ID, and the second, with invariants for the staged ID,
-       entry counters, host release match and the early write decode, passed
-       its base case and had not finished the induction step after 40
-       minutes. A further attempt on the two-entry table (k = 3) gave a
-       counterexample on ``a_same_pending``, because the checker reads past
-       its two-entry table for a host release that names entry 63. The limit
-       is proved by bounded runs only (``make formal``): 13 steps with the
-       64-entry table, and 14 steps with a two-entry table.
-   * - bounded proof of the small order table
-     - The two-entry table proof reaches a full table, a fill, the close of
-       the filled order and the reuse of its entry within 14 steps, and the
-       limit and state comparison are asserted to 14 steps (steps 0 to 13).
-       The open quantity and position totals (``a_same_totals``) are proved
-       for steps 0 to 12 only, and the limit task assumes them without a
-       proof at step 13, the step of the entry's reuse. A run of every state
-       assertion to 14 steps had not finished step 13 after 37 minutes. A four-entry table needs 16
-       steps, and its limit task had not finished step 13 after 31 minutes.
-       The risk gate proofs keep the response queue at its build size (256
-       entries, 32 frame groups), because no parameter of the risk gate
-       reaches it.
+   * - risk limit at the shipped table size
+     - The risk limit, the maximum order size and the price collar are proved
+       by induction only on a build of two contracts, a two-entry order table
+       and a response queue of two entries and two frame groups
+       (``risk_limit.sby``). On the 64-entry table of the shipped builds they
+       are proved by bounded runs only, to 13 steps for the limit and the
+       state comparison and to 20 steps for the request checks, within which
+       the table never fills and no entry is reused. Two induction attempts
+       on the 64-entry table did not close: the first gave a counterexample
+       on the staged release ID, and the second had not finished its first
+       induction step after 40 minutes. Every risk gate proof holds order
+       quantities below 256, and none covers the token bucket.
 
 Verification not complete
 -------------------------
@@ -99,8 +91,13 @@ Verification not complete
        simulated.
    * - floorplan repair
      - The layout flow skips timing repair at floorplan
-       (``REMOVE_ABC_BUFFERS``), because the synchronized reset drives about
-       116,000 clears unbuffered until placement builds its tree.
+       (``REMOVE_ABC_BUFFERS``), because a block's reset drives every clear
+       of the block (up to about 23,600 in the index estimator) unbuffered
+       until placement builds its tree.
+   * - layout wall time
+     - A complete ``make pnr`` has not been timed in one run. The figures
+       come from one synthesis of every block and one layout of each, run
+       two at a time, whose layouts took 107 minutes added up.
    * - stopped response stream
      - ``review_cr8_stopped_responses`` and ``session_lost_unfollowed`` reach
        a stream stopped by a missing verdict only by forcing the port 2
@@ -131,16 +128,30 @@ Verification not complete
      - The loss of an unmarked lost-response halt event to another session
        event in its cycle is argued out of reach of the ports in the test
        plan, not shown.
-   * - malformed response event in a busy cycle
-     - The model does not follow an ``EvMalformed`` event of the response
-       stream that falls in the cycle of another port 2 decoder event. It
-       logs it beside the other event and does not count it in
-       ``CNT_EVENT_DROPS``. No test reaches this.
-   * - held verdict inside the next segment
-     - When a bad verdict of a held response capture arrives inside the next
-       segment, the model restores the committed stream state over that
-       whole segment, while the design restores it in the verdict's cycle and
-       decodes the later beats from it. No test reaches this.
+   * - forced verdicts of the stream tests
+     - ``session_held_verdict``, ``session_held_verdict_edge`` and
+       ``session_malformed_event`` reach a held capture's bad verdict in the
+       next segment's decision cycle and a bad verdict event in the cycle of
+       a response ``EvMalformed`` only by taking a ``done`` off the verdict
+       broadcast and putting it back later. Both cases are out of reach of
+       the ports. A held capture's bad verdict after the next segment's first
+       payload beat, and the stop of the stream at a capture while another is
+       held, are not reached even so, because a pointer write that lets the
+       session go of the held segment gives its capture a bad verdict at
+       once. The malformed event is checked against a bad verdict event only,
+       not against a gap event, which cannot share its cycle.
+   * - findings beside a held bad verdict
+     - The model reports the findings of the beats at *v* - 2 and *v* - 1 of a
+       segment dropped by a held capture's bad verdict in cycle *v*, and none
+       of the beat at *v*. No test places a malformed response in those
+       beats.
+   * - held verdict before a capture
+     - The model takes a held capture's verdict that reaches the broadcast
+       in the four cycles from the next segment's ending beat to its capture
+       as missing and stops the stream, because it decides the stop at the
+       ending beat. Only the start of a frame that reuses the ID of a frame
+       whose ``done`` was taken off gives such a verdict, and no test does
+       this.
    * - alert order sweep
      - ``session_full_mismatch`` puts a release mismatch in the cycle of the
        queue-full alert in one round of 40 on seeds 1 to 3. A change in the
@@ -309,17 +320,26 @@ Weaknesses
      - The report queue keeps 8 entries for orders already past the risk gate,
        which holds for the transmitter queue of 4, one frame in flight and the
        2 risk stages. A deeper queue needs a larger margin.
-   * - overlapping session segments
-     - The session does not trim a segment that starts below the receive
-       pointer and ends above it. Its new bytes are dropped, so a venue that
-       sends a retransmission in larger segments causes a gap, and the next
-       segment halts trading.
    * - session reset at any sequence number
      - A RST or SYN halts the session whatever its sequence number, because
        the session keeps no receive window. A good verdict is still needed.
-   * - proof checker of the order table
-     - The checker ``lpt_risk_gate_props`` indexes past its order table for
-       host releases and for ``release_i`` and ``sent_i`` entries outside a
-       table of fewer than 64 entries. The bounded proofs keep those entries
-       inside the table by assumption, and the induction attempt on the
-       two-entry table failed on it.
+   * - stop behind a bad verdict
+     - The stop of the response stream for a segment open across a bad
+       verdict, or admitted in its cycle, cannot arise from the engine's
+       ports, which put the next payload start at least three cycles after
+       the verdict. That bound is argued in the feed decoder section, not
+       proved, and the ``resp_reach`` decoder proof assumes it. The stop is
+       reached only by tests that move a ``done`` on the broadcast.
+   * - trimmed and dropped segments in the proofs
+     - The ``resp_reach`` wrapper of ``lpt_feed_resp`` ties the segment header
+       and the session's drop input to zero, so the decoder proofs cover no
+       trimmed segment and no segment dropped by a pointer write. The
+       parser proof takes the session settings free, so its properties hold
+       for trimmed segments too, but no proof checks which bytes the decoder
+       takes. Both are checked by the top-level tests only.
+   * - trim reset mutant
+     - Mutant ``m61`` sets the reset value of the trim lane of
+       ``lpt_feed_resp``, which the first payload beat of every segment loads
+       before any read, so no test can kill it. Its equivalence proof failed
+       on one partition (the lane select, then the start lane) and the two
+       waivers of the table are taken, so the row stays open.

@@ -30,6 +30,15 @@ Ports
      - in
      - ``pbeat_t``
      - parser beat with payload bounds, channel, frame ID and time stamp
+   * - ``segment_i``
+     - in
+     - ``seg_hdr_t``
+     - session segment header from the parser of the decoder's own port,
+       used on port 2 only (``trimmed`` and ``skip``)
+   * - ``drop_i``
+     - in
+     - ``vflag_t``
+     - segment dropped by the order session, used on port 2 only
    * - ``vbus_i``
      - in
      - ``vbus_t``
@@ -336,15 +345,28 @@ Order responses
 ^^^^^^^^^^^^^^^
 
 On port 2 the decoder reads the order session's TCP payload beats (``kind``
-equal to ``PayTcp``), which the parser passes only for segments in order
-against its speculative receive pointer. Their payload forms one byte stream of
-response messages in the message format above, back to back and without a
-packet header. A segment's payload bounds are given as for a packet, and its
-``frame_id``, ``channel`` and ``stamp`` are taken from its ``pay_first`` beat.
-The segment's ending beat is its ``pay_last`` beat, or its ``eof`` beat if the
-frame ends first. After reset or a ``RESP_RESET`` write, the next TCP payload
-byte is byte 0 of a message. On ports 0 and 1 TCP payload beats are ignored
-and ``resp_o`` stays zero.
+equal to ``PayTcp``), which the parser passes only for segments that it
+admits against its speculative receive pointer. Their payload forms one byte
+stream of response messages in the message format above, back to back and
+without a packet header. A segment's payload bounds are given as for a
+packet, and its ``frame_id``, ``channel`` and ``stamp`` are taken from its
+``pay_first`` beat. The segment's ending beat is its ``pay_last`` beat, or its
+``eof`` beat if the frame ends first. After reset or a ``RESP_RESET`` write,
+the next TCP payload byte taken by the stream is byte 0 of a message. On
+ports 0 and 1 TCP payload beats and ``segment_i`` are ignored and ``resp_o``
+stays zero.
+
+A segment is trimmed when ``segment_i.valid`` and ``segment_i.trimmed`` are
+set in the cycle of its ``pay_first`` beat, which is always the cycle of the
+segment's header. The stream then drops payload bytes 0 to *K* - 1, with *K*
+equal to ``segment_i.skip``, and takes payload byte *K* as the next byte after
+the last byte of the segment before. A dropped byte is neither decoded nor
+checked. Every other rule of this section holds for a trimmed segment as it
+stands, with its bytes in the beats and lanes in which they arrive: response
+and finding cycles follow from the beats holding bytes *K* onward, and the
+ending beat, capture and verdict are those of the whole segment, also when
+the frame ends before byte *K*. A segment that is not trimmed is taken from
+payload byte 0.
 
 A message can be split across any number of segments, and the longest
 response is the longest message, 65,535 bytes. The decoder keeps the position
@@ -397,14 +419,41 @@ separately from the packet capture.
        the cycle in which the verdict is applied
 
 A bad verdict applied in cycle *v* drops the TCP beats at the input in cycles
-*v* - 2 to *v*, so none of their responses leaves, and the later beats of
-their segment are decoded from the committed state. A finding already made
-for a dropped beat is still reported. The decoder relies on the session's chain rule
-for this: a segment accepted while the verdict of an earlier segment is
-pending is made bad when that verdict is bad, so every response decoded
-before the restore is in a bad segment and is discarded by its consumer. After
-a bad segment the session's receive pointer returns to that segment's first
-byte, and the decoder's stream returns to the same point.
+*v* - 2 to *v*, so none of their responses leaves, and a finding already made
+for a dropped beat is still reported. After a bad segment the session's
+receive pointer returns to the first byte that the segment added (its first
+byte, or *S* for a trimmed segment), and the decoder's stream returns to the
+same point. From the ports of the engine, the next segment's ``pay_first``
+beat is at the input in cycle *v* + 3 or later, because a verdict is applied
+at most six cycles after the word that closes the frame (a Terminate, or the
+next frame's Start), and the next frame's first payload beat reaches the
+decoder at least nine cycles after that word.
+
+A segment that is open across the restore, or that the parser admitted in
+cycle *v* against the pointer of before the restore, does not follow the
+committed state, and the decoder stops the stream rather than decode the rest
+of it from there. The case is a segment whose ``pay_first`` beat is at the
+input in cycle *v* + 1 or earlier and whose ending beat is at the input after
+cycle *v*. The stream is then stopped in cycle *s*, which is *v*, or *v* + 1
+when the ``pay_first`` beat is in *v* + 1, as for a capture with a held
+verdict (below): no beat after *v* is decoded, ``RESP_STATE.STOPPED`` is set
+at the edge that ends cycle *s* and ``lost_o`` reports the stop in cycle
+*s* + 1 with that segment's frame ID. A ``RESP_RESET`` acknowledged in cycle
+*s* wins, and the stream is not stopped. The segment's capture and verdict
+are applied as for any other segment, so the stream keeps the committed
+state. A segment whose ``pay_first`` beat is at the input in cycle *v* + 2 or
+later was admitted against the restored pointer and is decoded from the
+committed state. The stop does not arise from the engine's ports.
+
+A segment dropped by the session is treated as bad. Let ``drop_i.valid`` be
+set in cycle *x* with the frame ID of a segment whose ``pay_first`` beat is
+at the input in cycle *x* or earlier and whose ending beat is in cycle
+*x* - 4 or later. Its TCP beats at the input in cycle *x* or later are then
+not decoded, and its capture, in cycle *x* or later, applies a bad verdict
+whatever the scoreboard and broadcast show and is never held. If instead the
+frame ID is that of the held capture in cycle *x*, a bad verdict is applied
+in cycle *x* and the capture is no longer held. Any other ``drop_i`` changes
+nothing. The rules above for a bad verdict hold for each of these restores.
 
 A partial message at the end of a good segment waits for the next segment
 that reaches the decoder, however late. A segment that is lost or out of order
@@ -480,9 +529,15 @@ session halts trading on them.
      - *c* + 1
      - the frame ID of the segment captured in cycle *c*
      - 7
+   * - stream stopped behind a bad verdict
+     - *s* + 1
+     - the frame ID of the segment open across the verdict
+     - 7
 
-The two never fall in one cycle, because the first payload beat of a segment
-is at the input after the capture of the segment before it. Only the first
+A finding and a stop never fall in one cycle, because a finding is reported
+no later than the cycle after its beat and a stop comes after the last beat
+that the stream decoded. When both kinds of stop fall in one cycle, one pulse
+is sent, with the frame ID of the captured segment. Only the first
 stop is reported, so a stream that is already stopped gives no pulse until
 ``RESP_RESET``. ``lost_o`` is low in every other cycle.
 
@@ -655,8 +710,13 @@ packet.
      - 0
 
 When events coincide, the one highest in this list is sent and the others are
-dropped and counted in ``CNT_EVENT_DROPS``: gap, malformed, bad verdict of a
-held capture, bad verdict applied at *e* + 4.
+dropped and counted in ``CNT_EVENT_DROPS``: gap, malformed (of a packet or of
+the response stream), bad verdict of a held capture, bad verdict applied at
+*e* + 4. An ``EvMalformed`` of the response stream is thus sent in place of a
+bad verdict event of its cycle, and is dropped and counted when a gap event
+falls in its cycle. A packet and the response stream are never found
+malformed in the same cycle, because their payload beats never share a cycle
+and each finding is made at most one cycle after its beat.
 
 Counters
 ^^^^^^^^

@@ -36,6 +36,8 @@ module lpt_feed_resp_reach_formal
       .clk                (clk),
       .rst_ni             (rst_ni),
       .pbeat_i            (pbeat_i),
+      .segment_i          ('0),
+      .drop_i             ('0),
       .lane_hit_i         (lane_hit_i),
       .lane_tmpl_i        (lane_tmpl_i),
       .lane_extent_i      (lane_extent_i),
@@ -144,6 +146,22 @@ module lpt_feed_resp_reach_formal
     if (rst_ni) begin
       assume (!tcp || (!pbeat_i.sof && (beat_index >= PayloadBeat)));
       assume (!(pbeat_i.valid && pbeat_i.pay && pbeat_i.pay_first) || !pay_seen_q);
+    end
+  end
+
+  // The engine puts a payload start at least three cycles after any verdict or start on the
+  // broadcast (the frame's closing word, then the next frame's headers), which this environment
+  // would not give by itself. Without it the stop behind a bad verdict is reached one cycle after
+  // the verdict.
+  logic broadcast_q;
+
+  always_ff @(posedge clk) begin
+    broadcast_q <= vbus_i.done || vbus_i.start;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (!(tcp && pbeat_i.pay_first) || !broadcast_q);
     end
   end
 

@@ -1867,7 +1867,8 @@ static void test_session(void)
   EXPECT(session_step(20, 0x18, 8, 0, kinds, &at) == 1 && kinds[0] == 1, "out of order");
   EXPECT(session_halted(now) && session_recv_ptr(now) == 9, "gap halts with the pointer kept");
 
-  /* a segment whose done is taken off the broadcast holds its capture, and the next segment stops the stream */
+  /* a segment whose done is taken off the broadcast holds its capture, and the pointer write that drops the
+     segment gives that capture a bad verdict, so the next segment is decoded and committed without a stop */
   host(A(SESSION, 0, CONTROL), 3u);
   run(10);
   lpt_model_drop_done(2, M->port[2].next_id);
@@ -1877,27 +1878,14 @@ static void test_session(void)
   host(A(SESSION, 0, RCV_PTR), 17u);
   host(A(SESSION, 0, CONTROL), 1u);
   run(10);
+  EXPECT(lpt_model_resp_state(now) == 0, "capture released by the pointer write (state %d)", lpt_model_resp_state(now));
   EXPECT(session_step(17, 0x18, 8, 0, kinds, &at) == 2 && kinds[0] == 0 && kinds[1] == 7,
-         "segment after the held one committed");
-  EXPECT(session_halted(now) && session_recv_ptr(now) == 25, "stopped stream halts at the segment's verdict");
-  {
-    int found = 0;
-    while (find_event(EV_SESSION_HALT, beats, &cyc))
-      if (((beats[2] >> 36) & 0xF) == 7)
-        found = ((beats[2] >> 40) & 7) == 0 && (uint32_t)beats[2] == 17;
-    EXPECT(found, "halt event of cause 7 with the segment's kind and sequence");
-  }
-  /* the stopping segment's verdict comes after its capture, so that capture takes the place of the first and
-     is held until its verdict */
-  {
-    int64_t stop = state_reaches(10, now - 80);
-    EXPECT(stop > 0 && lpt_model_resp_state(stop - 1) == 2 && lpt_model_resp_state(now) == 8,
-           "stopped from cycle %lld with the stopping capture held, then only stopped (state %d)", (long long)stop,
-           lpt_model_resp_state(now));
-  }
+         "segment after the dropped one committed");
+  EXPECT(!session_halted(now) && session_recv_ptr(now) == 25 && lpt_model_resp_state(now) == 0,
+         "no stop and no halt (state %d)", lpt_model_resp_state(now));
   host(A(DECODER, 2, RESP_RESET), 1u);
   run(10);
-  EXPECT(lpt_model_resp_state(now) == 0, "RESP_RESET clears the stop");
+  EXPECT(lpt_model_resp_state(now) == 0, "RESP_RESET leaves the stream empty");
   EXPECT(lpt_model_session_counter(now, 0) == 5 && lpt_model_session_counter(now, 7) == 4,
          "in-order and committed records counted (%lld, %lld)", lpt_model_session_counter(now, 0),
          lpt_model_session_counter(now, 7));
@@ -2150,6 +2138,220 @@ static void test_port_counters(void)
   }
 }
 
+/* the session and a fill template of extent 12 for type 0x30 (order ID at byte 4), pointer at `pointer` */
+static void session_setup(uint32_t pointer)
+{
+  setup_engine();
+  host(A(SESSION, 0, LOCAL_IP), 0x0A010002u);
+  host(A(SESSION, 0, REMOTE_IP), 0x0A010003u);
+  host(A(SESSION, 0, PORTS), 50000u | 8080u << 16);
+  host(A(SESSION, 0, RCV_PTR), pointer);
+  host(A(SESSION, 0, CONTROL), 1u);
+  host(A(DECODER, 2, TMPL_KIND), KIND_FILL);
+  host(A(DECODER, 2, TMPL_ID), 0u);
+  host(A(DECODER, 2, TMPL_PRICE), 0u);
+  host(A(DECODER, 2, TMPL_SIZE), 0u);
+  host(A(DECODER, 2, TMPL_SIDE), 0u);
+  host(A(DECODER, 2, TMPL_ORDER_ID), 4u | 1u << 31);
+  host(A(DECODER, 2, TMPL_CMD), 1u);
+  run(10);
+  host(A(DECODER, 2, TYPE_1), 0x30u | 1u << 8);
+  run(20);
+}
+
+/* order IDs of the response records placed so far */
+static int take_responses(uint64_t *ids, int max)
+{
+  long long beats[16], cyc;
+  int count, n = 0;
+  while (lpt_model_next_record(now, 0x03, beats, &count, &cyc))
+    if (n < max)
+      ids[n++] = (uint64_t)beats[1];
+  return n;
+}
+
+/* trimmed segments: classification, the bytes passed, the pointer and the halt of a FIN */
+static void test_session_trim(void)
+{
+  enum { RESPONSES = 12, TRIMMED = 3 };
+  uint8_t stream[256], pay[64];
+  uint64_t ids[16];
+  int kinds[2];
+  int64_t at;
+  long long before;
+  for (int k = 0; k < 8; k++)
+    put_message(stream + 12 * k, 12, 0x30, 0x100 + (uint64_t)k);
+
+  session_setup(1000);
+  take_responses(ids, 16);
+  EXPECT(session_payload(1000, 0x18, stream, 12, 0, kinds, &at) == 2 && kinds[1] == 7, "first message in order");
+  EXPECT(take_responses(ids, 16) == 1 && ids[0] == 0x100, "first response");
+
+  /* one byte below the pointer: the rest of the segment is decoded from the pointer */
+  EXPECT(session_payload(1011, 0x18, stream + 11, 13, 0, kinds, &at) == 2 && kinds[0] == TRIMMED && kinds[1] == 7,
+         "overlap of one byte trimmed and committed (%d, %d)", kinds[0], kinds[1]);
+  EXPECT(at > 0, "trimmed classification record at d + 2");
+  EXPECT(session_recv_ptr(now) == 1024, "pointer past the trimmed segment (%u)", session_recv_ptr(now));
+  EXPECT(take_responses(ids, 16) == 1 && ids[0] == 0x101, "response of the bytes above the pointer");
+
+  /* a whole message below the pointer, and a segment that ends inside a message */
+  EXPECT(session_payload(1012, 0x18, stream + 12, 30, 0, kinds, &at) == 2 && kinds[0] == TRIMMED && kinds[1] == 7,
+         "overlap of a whole message");
+  EXPECT(session_recv_ptr(now) == 1042 && lpt_model_resp_state(now) == 1, "pointer and partial message");
+  EXPECT(take_responses(ids, 16) == 1 && ids[0] == 0x102, "one response from the trimmed segment");
+  EXPECT(session_payload(1030, 0x18, stream + 30, 30, 0, kinds, &at) == 2 && kinds[0] == TRIMMED,
+         "trim inside a message");
+  EXPECT(take_responses(ids, 16) == 2 && ids[0] == 0x103 && ids[1] == 0x104, "the cut message completed");
+
+  /* a segment that ends at the pointer is a duplicate */
+  EXPECT(session_payload(1048, 0x18, stream + 48, 12, 0, kinds, &at) == 1 && kinds[0] == 2,
+         "segment ending at the pointer is a duplicate");
+
+  /* a bad checksum drops the trimmed segment and keeps both pointers */
+  before = lpt_model_session_counter(now, RESPONSES);
+  EXPECT(session_payload(1050, 0x18, stream + 50, 22, 1, kinds, &at) == 2 && kinds[0] == TRIMMED && kinds[1] == 6,
+         "trimmed segment with a bad checksum dropped");
+  EXPECT(session_recv_ptr(now) == 1060 && !session_halted(now), "pointer kept after a bad trimmed segment");
+  EXPECT(lpt_model_session_counter(now, RESPONSES) == before + 1, "its response still leaves the decoder");
+  take_responses(ids, 16);
+  EXPECT(session_payload(1059, 0x18, stream + 59, 13, 0, kinds, &at) == 2 && kinds[0] == TRIMMED && kinds[1] == 7,
+         "the same bytes again");
+  EXPECT(take_responses(ids, 16) == 1 && ids[0] == 0x105, "response decoded again from the committed stream");
+
+  /* a FIN at the end of a trimmed segment takes one number and halts */
+  memcpy(pay, stream + 70, 14);
+  EXPECT(session_payload(1070, 0x19, pay, 14, 0, kinds, &at) == 2 && kinds[0] == TRIMMED && kinds[1] == 7,
+         "trimmed segment with a fin");
+  EXPECT(session_recv_ptr(now) == 1085 && session_halted(now), "fin counted and the session halted (%u)",
+         session_recv_ptr(now));
+  EXPECT(session_payload(1080, 0x18, stream + 80, 12, 0, kinds, &at) == 1 && kinds[0] == 6, "dropped while halted");
+  EXPECT(lpt_model_session_counter(now, TRIMMED) == 6, "trimmed records counted (%lld)",
+         lpt_model_session_counter(now, TRIMMED));
+}
+
+/* Segment A fails its tcp checksum and its done is taken off the broadcast, so its capture is held, and B, A's copy
+   followed by six more fills, comes right behind it. A's done comes back in B's decision cycle, so B is classified
+   against the pointer of before the restore and trimmed, its payload beats start in the cycle after the verdict, and
+   B stops the stream and halts the session at its good verdict with nothing of it decoded. */
+static void test_held_verdict(void)
+{
+  enum { RESPONSES = 12 };
+  uint8_t pay[120];
+  uint64_t ids[16];
+  long long beats[16], cyc;
+  frame_t f;
+  int kinds[2], id, count, n = 0;
+  int64_t at, pay_block;
+  long long before;
+  for (int k = 0; k < 10; k++)
+    put_message(pay + 12 * k, 12, 0x30, 0x200 + (uint64_t)k);
+
+  session_setup(0);
+  take_responses(ids, 16);
+  before = lpt_model_session_counter(now, RESPONSES);
+  id = M->port[2].next_id;
+  lpt_model_drop_done(2, id);
+  tcp_frame(&f, 0, 0x18, pay, 24, 1);
+  queue_frame(2, &f);
+
+  /* B's decision beat 6 and its first payload byte share a block, at the parser three cycles later */
+  tcp_frame(&f, 0, 0x18, pay, 96, 0);
+  pay_block = byte_block_cycle(2, 54);
+  queue_frame(2, &f);
+  run((int)(pay_block - 1 - now));
+  lpt_model_late_done(2, id, pay_block + 3);
+  run(200);
+  while (n < 4 && lpt_model_next_record(now, 0x04, beats, &count, &cyc))
+    kinds[n++ < 2 ? 0 : 1] = (int)(beats[0] >> 8 & 7);
+  EXPECT(n == 4 && kinds[0] == 6 && kinds[1] == 7, "A dropped, B classified and committed (%d records)", n);
+  EXPECT(take_responses(ids, 16) == 2 && ids[0] == 0x200 && ids[1] == 0x201, "A's two responses only");
+  EXPECT(lpt_model_session_counter(now, RESPONSES) == before + 2, "nothing of B counted");
+  EXPECT(lpt_model_session_counter(now, 3) == 1, "B trimmed against the pointer of before the restore");
+  EXPECT(lpt_model_resp_state(now) == 8 && session_recv_ptr(now) == 96 && session_halted(now),
+         "B stops the stream, is committed and halts (state %d)", lpt_model_resp_state(now));
+  {
+    int found = 0;
+    while (find_event(EV_SESSION_HALT, beats, &cyc))
+      found += ((beats[2] >> 36) & 0xF) == 7 && ((beats[2] >> 40) & 7) == 3 && (uint32_t)beats[2] == 0;
+    EXPECT(found == 1, "one halt event of cause 7 with B's kind and sequence (%d)", found);
+  }
+
+  /* RESP_RESET and a clear, and the next segment starts a message */
+  host(A(DECODER, 2, RESP_RESET), 1u);
+  host(A(SESSION, 0, CONTROL), 3u);
+  run(10);
+  EXPECT(session_payload(96, 0x18, pay + 96, 12, 0, kinds, &at) == 2 && kinds[1] == 7, "segment after B");
+  EXPECT(take_responses(ids, 16) == 1 && ids[0] == 0x208, "its response");
+}
+
+/* the case above with A's done back from four cycles to one cycle before B's first payload beat: B, A's copy and
+   one more fill, stops the stream exactly when the done is in B's decision cycle, and is otherwise in order and
+   decoded */
+static void test_held_verdict_edge(void)
+{
+  enum { RESPONSES = 12 };
+  uint8_t pay[24];
+  frame_t f;
+  int id;
+  put_message(pay, 12, 0x30, 0x300);
+  put_message(pay + 12, 12, 0x30, 0x301);
+  for (int offset = -4; offset <= -1; offset++) {
+    int64_t first_beat;
+    long long before;
+    session_setup(0);
+    before = lpt_model_session_counter(now, RESPONSES);
+    id = M->port[2].next_id;
+    lpt_model_drop_done(2, id);
+    tcp_frame(&f, 0, 0x18, pay, 12, 1);
+    queue_frame(2, &f);
+    tcp_frame(&f, 0, 0x18, pay, 24, 0);
+    first_beat = byte_block_cycle(2, 54) + 4;
+    queue_frame(2, &f);
+    run((int)(first_beat - 6 - now));
+    lpt_model_late_done(2, id, first_beat + offset);
+    run(200);
+    if (offset == -1)
+      EXPECT(lpt_model_resp_state(now) == 8 && session_halted(now) &&
+                 lpt_model_session_counter(now, RESPONSES) == before + 1,
+             "done in B's decision cycle: B stops the stream (state %d, halted %d)", lpt_model_resp_state(now),
+             session_halted(now));
+    else
+      EXPECT(lpt_model_resp_state(now) == 0 && !session_halted(now) &&
+                 lpt_model_session_counter(now, RESPONSES) == before + 3,
+             "done %d cycles before B's first payload beat: B decoded (state %d, halted %d)", -offset,
+             lpt_model_resp_state(now), session_halted(now));
+  }
+}
+
+/* an EvMalformed of the response stream and a bad verdict event in one cycle: the first is sent and the other
+   counted in CNT_EVENT_DROPS, and a gap event wins over the first */
+static void test_event_order(void)
+{
+  long long beats[16], cyc;
+  long long drops;
+  int count, malformed = 0, gaps = 0, others = 0;
+  setup_engine();
+  run(50);
+  drops = lpt_model_session_counter(now, PORT_EVENT_DROPS);
+  front_decoder_event(2, now + 20, EV_BAD_VERDICT, 0x1);
+  front_decoder_event(2, now + 20, EV_MALFORMED, 0x30 | 5ull << 24);
+  front_decoder_event(2, now + 30, EV_MALFORMED, 0x40 | 6ull << 24);
+  front_decoder_event(2, now + 30, EV_SEQ_GAP, 0x2);
+  run(60);
+  while (lpt_model_next_event(now, beats, &count, &cyc)) {
+    int code = (int)(beats[0] >> 16 & 0xFF);
+    if (code == EV_MALFORMED && (beats[2] & 0xFF) == 0x30)
+      malformed++;
+    else if (code == EV_SEQ_GAP && (beats[2] & 0xFF) == 0x2)
+      gaps++;
+    else if (code == EV_MALFORMED || code == EV_BAD_VERDICT)
+      others++;
+  }
+  EXPECT(malformed == 1 && gaps == 1 && others == 0, "malformed sent over a bad verdict, gap over malformed (%d, %d, %d)",
+         malformed, gaps, others);
+  EXPECT(lpt_model_session_counter(now, PORT_EVENT_DROPS) == drops + 2, "two events dropped");
+}
+
 int main(int argc, char **argv)
 {
   if (argc == 3 && !strcmp(argv[1], "replay"))
@@ -2174,6 +2376,10 @@ int main(int argc, char **argv)
   test_random_decode();
   test_session();
   test_resp_state();
+  test_session_trim();
+  test_held_verdict();
+  test_held_verdict_edge();
+  test_event_order();
   test_port_counters();
   failures += kal_selftest();
   if (failures) {

@@ -7,14 +7,15 @@ export DESIGN_NICKNAME = $(PNR_BLOCK)
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(dir $(DESIGN_CONFIG))lpt_block.sdc
 
-# macros behind the memory wrappers
+# macros behind the memory wrappers, the register files from the copies of
+# syn/pnr/regfile_lef.py in PNR_LEF_DIR
 export ADDITIONAL_LEFS = \
   $(PLATFORM_DIR)/lef/fakeram7_128x64.lef \
   $(PLATFORM_DIR)/lef/fakeram_256x64.lef \
   $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
-  $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
-  $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
-  $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+  $(PNR_LEF_DIR)/fakeregfile_32x46.lef \
+  $(PNR_LEF_DIR)/fakeregfile_64x64.lef \
+  $(PNR_LEF_DIR)/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = \
   $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib \
   $(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib \
@@ -25,6 +26,9 @@ export ADDITIONAL_LIBS = \
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 10 10
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))place_regfiles.tcl
+# rows end 10 um left and right of each macro, which keeps a channel free of
+# cells in front of the register files' pins
+export MACRO_ROWS_HALO_X = 10
 
 # slow and fast corners, standard cells ahead of the macros
 export CORNER = WC
@@ -33,7 +37,16 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan and placement
+# The event log's 22 register files stand in two bands with their channels,
+# where no rows remain, and the control block's 2,336 ports do not fit round
+# the core of 40%, so both get larger cores.
+ifeq ($(PNR_BLOCK),event_log)
+export CORE_UTILIZATION = 25
+else ifeq ($(PNR_BLOCK),control)
+export CORE_UTILIZATION = 30
+else
 export CORE_UTILIZATION = 40
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
