@@ -37,6 +37,10 @@ longint late_done_at = -1;
 longint late_done_seen = -1;
 longint late_done_own = -1;
 
+`ifdef TB_NETLIST
+// the verdict broadcast is not a net of a flat netlist
+always @(posedge clk) if (late_done_id >= 0) fail("a late verdict needs the RTL");
+`else
 always @(posedge clk) begin : late_done
   vbus_t [NumPorts-1:0] value;
   if (late_done_id >= 0) begin
@@ -56,6 +60,7 @@ always @(posedge clk) begin : late_done
     end
   end
 end
+`endif
 
 // the done of the next frame of port 2 is taken off the broadcast; returns its frame ID
 task automatic trim_drop_next_done(output int id);
