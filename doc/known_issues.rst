@@ -38,9 +38,18 @@ Targets not met
        channel. A real register file's abstract must be checked for the
        same slot.
    * - routed netlist equivalence
-     - ``make pnr-eq`` gives no answer within its 50-minute budget on the
-       flat netlist of 512,175 cells (no difference found, nothing proved).
-       A check unit by unit was not tried.
+     - ``make pnr-eq`` fails on the risk gate block (``risk_gate``), whose
+       routed netlist gives no answer within its 1,200 s budget. About
+       16,000 compare points stay open, among them the pins of the response
+       queue's register files and the next state of the order table. Its
+       synthesized netlist gave no answer either, after 1,200 s and 2,400 s
+       on one thread, after a synthesis that leaves out the rewrites hardest
+       to prove (1,500 s) and in a proof from reset (900 s). A run on two
+       threads was stopped after 1,800 s without an answer. Every other
+       block is proved, see the layout document.
+   * - logic outside the blocks
+     - The reset synchronizer and the few gates of ``lpt_top`` lie in no
+       layout block, so no equivalence proof covers them.
    * - risk limit at the shipped table size
      - The risk limit, the maximum order size and the price collar are proved
        by induction only on a build of two contracts, a two-entry order table
@@ -86,9 +95,12 @@ Verification not complete
        groups and one bit per stored field. With 4 entries and every bit
        free it is checked to 10 steps.
    * - gate-level runs
-     - ``make gls`` and ``make gls-xstart`` run the synthesized netlist of
-       the reduced build without timing. The routed netlist has not been
-       simulated.
+     - ``make gls`` and ``make gls-xstart`` run the netlist of the whole
+       reduced build from ``make pnr-synth-top``, which is not laid out, and
+       run it without timing. The routed block netlists have not been
+       simulated. ``make gls`` runs one test, ``orders_directed``. The
+       session tests that force a verdict on the broadcast cannot run on a
+       netlist and fail there.
    * - floorplan repair
      - The layout flow skips timing repair at floorplan
        (``REMOVE_ABC_BUFFERS``), because a block's reset drives every clear

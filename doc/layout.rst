@@ -253,7 +253,7 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 16.3
      - 0
      - 0 of 127,363
-     - not run
+     - proved
    * - ``feed_decoder_2``
      - 19,932
      - 43.5%
@@ -265,7 +265,7 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 22.4
      - 0
      - 0 of 55,140
-     - not run
+     - proved
    * - ``kalman``
      - 18,658
      - 43.0%
@@ -277,7 +277,7 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 20.7
      - 0
      - 0 of 53,028
-     - not run
+     - proved
    * - ``risk_gate``
      - 22,618
      - 44.6%
@@ -289,7 +289,7 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 22.5
      - 0
      - 0 of 53,916
-     - not run
+     - no answer
    * - ``feed_decoder_0``
      - 15,796
      - 43.3%
@@ -301,7 +301,7 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 25.7
      - 0
      - 0 of 41,487
-     - not run
+     - proved
    * - ``feed_decoder_1``
      - 15,808
      - 43.3%
@@ -313,7 +313,7 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 27.4
      - 0
      - 0 of 41,133
-     - not run
+     - proved
    * - ``order_tx``
      - 14,600
      - 44.4%
@@ -325,7 +325,7 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 18.0
      - 0
      - 0 of 43,572
-     - not run
+     - proved
    * - ``event_log``
      - 30,762
      - 27.3%
@@ -337,7 +337,7 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 10.6
      - 0
      - 0 of 44,063
-     - not run
+     - proved
    * - ``decision``
      - 14,068
      - 44.0%
@@ -349,7 +349,7 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 17.2
      - 0
      - 0 of 41,478
-     - not run
+     - proved
    * - ``hdr_parser_2``
      - 11,539
      - 43.8%
@@ -361,7 +361,7 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 22.9
      - 0
      - 0 of 31,917
-     - not run
+     - proved
    * - ``hdr_parser_0``
      - 10,482
      - 43.4%
@@ -373,7 +373,7 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 28.8
      - 0
      - 0 of 27,955
-     - not run
+     - proved
    * - ``hdr_parser_1``
      - 10,482
      - 43.4%
@@ -385,7 +385,7 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 28.8
      - 0
      - 0 of 27,955
-     - not run
+     - proved
    * - ``inst_lookup``
      - 90,036
      - 40.9%
@@ -397,7 +397,7 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 10.3
      - 0
      - 0 of 18,742
-     - not run
+     - proved
    * - ``rx_0``
      - 3,162
      - 45.0%
@@ -409,7 +409,7 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 20.9
      - 0
      - 0 of 9,079
-     - not run
+     - proved
    * - ``rx_1``
      - 3,162
      - 45.0%
@@ -421,7 +421,7 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 21.3
      - 0
      - 0 of 9,052
-     - not run
+     - proved
    * - ``rx_2``
      - 3,162
      - 45.0%
@@ -433,7 +433,7 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 21.5
      - 0
      - 0 of 9,036
-     - not run
+     - proved
    * - ``control``
      - 3,689
      - 35.6%
@@ -445,7 +445,7 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 21.0
      - 0
      - 0 of 9,454
-     - not run
+     - proved
    * - ``fut_book``
      - 2,943
      - 44.8%
@@ -457,7 +457,7 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 19.8
      - 0
      - 0 of 7,972
-     - not run
+     - proved
    * - ``tcp_session``
      - 1,714
      - 48.8%
@@ -469,7 +469,7 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 19.7
      - 0
      - 0 of 5,290
-     - not run
+     - proved
 
 Cells are the standard cells of the routed block with taps, ties and repair buffers, without fillers, and the area is that of the die. Slacks are in picoseconds, from the final report timed with extracted parasitics. A complete ``make pnr`` was not timed in one run. In the run that gave these figures, synthesis of the 19 blocks took about 6 minutes, and the layouts took from 2 to 18 minutes each on two cores (107 minutes added up), two at a time.
 
@@ -488,30 +488,245 @@ report of the flow.
 Netlist checks
 --------------
 
+Equivalence
+~~~~~~~~~~~
+
+``make pnr-eq`` proves the routed netlist of each block (``6_final.v`` of its
+layout) equal to the block's RTL. The reference is the block's wrapper in
+``syn/pnr/blocks`` over ``rtl/lpt_reduced.f``, read as written and not
+optimized, so that its parameters are those of the unit in ``lpt_top``. The
+macros are compared at their pins. The stages that synthesis kept for the
+block guide the search, and nothing in them is taken as proved.
+
+The proof is one way. Every power-up state of the netlist must act as some
+state of the RTL, in every cycle and on every output and macro pin, and
+registers are matched freely, because synthesis merges, drops and duplicates
+them. The memory wrappers give an unknown value where a macro leaves its read
+data undefined. In the blocks whose reference holds such a value (RTL
+unknowns allowed, below) the netlist may give any value in its place, and
+every other block is proved without this allowance.
+
+A block passes only when the checker ends with a proof. A difference, no
+answer within the budget, a refused input, a crash, a kill or a missing
+netlist fails the block, and the target fails if any block fails or has no
+result. It prints one line per block as each ends and a table of all blocks
+at the end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Use
+   * - ``PNR_EQ_JOBS``
+     - 2
+     - blocks run side by side
+   * - ``PNR_EQ_THREADS``
+     - 1
+     - threads of each block's run
+   * - ``PNR_EQ_BUDGET``
+     - 1200
+     - wall budget of each block in seconds (``PNR_EQ_BUDGET_<block>`` sets
+       one block's own)
+   * - ``PNR_EQ_MEM_GB``
+     - 4
+     - memory budget of each block's run
+   * - ``PNR_EQ_NETLIST``
+     - ``routed``
+     - ``synth`` proves the synthesized netlists instead
+   * - ``PNR_EQ_FROM``
+     - ``$(BUILD)``
+     - build folder that holds the layouts
+
+Results
+^^^^^^^
+
+The routed netlists of 18 blocks are proved equal to their RTL, and the risk
+gate gives no answer within its budget, so ``make pnr-eq`` fails. The routed
+column comes from ``make pnr-eq`` runs on the layouts of the table above,
+read from another build folder (``PNR_EQ_FROM``) in several groups of blocks
+as the layouts finished, with one or two blocks side by side on a shared
+machine. The 12 blocks whose RTL the session change that widened the segment
+header did not touch were laid out before it, and the other 7 after it. A
+single call over all 19 blocks was not run on these layouts. The blocks took 2,677 s of wall time added up, with the reading of
+each reference, and 1,191 s of that was the risk gate running out its
+budget.
+
+The synthesized column comes from one ``make pnr-eq PNR_EQ_NETLIST=synth``
+over all 19 blocks, two at a time, which took 1,333 s of wall time. It read
+an earlier synthesis of the blocks, before the port budgets of the block SDC
+and before the session change, so for ``feed_decoder_0`` to
+``feed_decoder_2``, ``hdr_parser_0`` to ``hdr_parser_2`` and
+``tcp_session`` it proves the earlier RTL.
+Outputs and macro pins are the compare points of the routed run, and times
+are the checker's own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Outputs
+     - Macro pins
+     - RTL unknowns
+     - Synthesized netlist
+     - Routed netlist
+   * - ``index_est``
+     - 1,493
+     - 424
+     - allowed
+     - proved, 220 s
+     - proved, 241 s
+   * - ``feed_decoder_2``
+     - 575
+     - 0
+     - none
+     - proved, 125 s
+     - proved, 315 s
+   * - ``kalman``
+     - 546
+     - 0
+     - none
+     - proved, 135 s
+     - proved, 104 s
+   * - ``risk_gate``
+     - 1,041
+     - 876
+     - none
+     - no answer, 1,189 s
+     - no answer, 1,190 s
+   * - ``feed_decoder_0``
+     - 310
+     - 0
+     - none
+     - proved, 87 s
+     - proved, 169 s
+   * - ``feed_decoder_1``
+     - 310
+     - 0
+     - none
+     - proved, 80 s
+     - proved, 109 s
+   * - ``order_tx``
+     - 1,189
+     - 0
+     - none
+     - proved, 103 s
+     - proved, 120 s
+   * - ``event_log``
+     - 110
+     - 2,332
+     - allowed
+     - proved, 63 s
+     - proved, 53 s
+   * - ``decision``
+     - 867
+     - 0
+     - none
+     - proved, 74 s
+     - proved, 60 s
+   * - ``hdr_parser_2``
+     - 397
+     - 0
+     - none
+     - proved, 57 s
+     - proved, 58 s
+   * - ``hdr_parser_0``
+     - 397
+     - 0
+     - none
+     - proved, 44 s
+     - proved, 74 s
+   * - ``hdr_parser_1``
+     - 397
+     - 0
+     - none
+     - proved, 44 s
+     - proved, 70 s
+   * - ``inst_lookup``
+     - 468
+     - 3,600
+     - none
+     - proved, 21 s
+     - proved, 17 s
+   * - ``rx_0``
+     - 338
+     - 0
+     - allowed
+     - proved, 17 s
+     - proved, 12 s
+   * - ``rx_1``
+     - 338
+     - 0
+     - allowed
+     - proved, 21 s
+     - proved, 14 s
+   * - ``rx_2``
+     - 338
+     - 0
+     - allowed
+     - proved, 23 s
+     - proved, 14 s
+   * - ``control``
+     - 1,463
+     - 0
+     - allowed
+     - proved, 23 s
+     - proved, 15 s
+   * - ``fut_book``
+     - 1,151
+     - 0
+     - none
+     - proved, 13 s
+     - proved, 7 s
+   * - ``tcp_session``
+     - 443
+     - 0
+     - none
+     - proved, 10 s
+     - proved, 6 s
+
+The risk gate's check leaves about 16,000 compare points open, among them
+the pins of the response queue's register files and the next state of the
+order table. Runs of its synthesized netlist with more time, with two
+threads, from a synthesis that leaves out the rewrites hardest to prove and
+as a proof from reset gave no answer either. The known issues list them.
+
+A copy of the synthesized ``tcp_session`` netlist with one AND2 changed to an
+OR2 was reported as not equivalent in 30 s, which shows that the check can
+fail. It was run by hand and is not part of a target.
+
+The reset synchronizer and the few gates of ``lpt_top`` lie in no block, so
+no equivalence proof covers them.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+The gate-level runs use the netlist of the whole reduced build, which ``make
+pnr-synth-top`` synthesizes at the slow corner (527,467 cells, 118,555 of them
+registers, in the run below). It is not laid out.
+
 .. list-table::
    :header-rows: 1
 
    * - Check
      - Make target
      - Result
-   * - routed netlist of each block equal to its RTL
-     - ``make pnr-eq``
-     - see the results table above
    * - ``orders_directed`` on the synthesized netlist against the C model
      - ``make gls``
      - passed: 8 orders at a latency of 29 cycles and 11 report records
        compared
    * - every output known after reset, from unknown values
      - ``make gls-xstart``
-     - passed: 15 output ports known in each of 256 cycles after the reset
-
-``make gls`` and ``make gls-xstart`` take the netlist of the whole reduced
-build that ``make pnr-synth-top`` writes, which the block layouts do not
-use.
+     - passed: 15 output ports, every control output known in each of 256
+       cycles after the reset
 
 ``make gls`` runs the top-level testbench with ``TB_REDUCED`` and
 ``TB_NETLIST`` defined, the netlist, the cell models of the platform and the
 macro models of ``rtl/macros`` in place of the RTL, without timing checks.
+Under ``TB_NETLIST`` the testbench leaves out its cover points and the forced
+verdict of the session tests, because both reach nets inside the engine that a
+flat netlist does not keep. A session test that asks for the forced verdict
+fails on a netlist.
 
 ``make gls-xstart`` starts the netlist from unknown values with every input
 idle, holds the reset for 16 cycles and samples each output port in the 256
