@@ -548,9 +548,11 @@ read from another build folder (``PNR_EQ_FROM``) in several groups of blocks
 as the layouts finished, with one or two blocks side by side on a shared
 machine. The 12 blocks whose RTL the session change that widened the segment
 header did not touch were laid out before it, and the other 7 after it. A
-single call over all 19 blocks was not run on these layouts. The blocks took 2,677 s of wall time added up, with the reading of
-each reference, and 1,191 s of that was the risk gate running out its
-budget.
+single call over all 19 blocks was not run on these layouts. The blocks took
+2,677 s of wall time added up, with the reading of each reference, and
+1,191 s of that was the risk gate running out its budget. A later single
+call over the 18 other blocks, three side by side (``PNR_EQ_JOBS=3``),
+proved all 18 in 549 s of wall time.
 
 The synthesized column comes from one ``make pnr-eq PNR_EQ_NETLIST=synth``
 over all 19 blocks, two at a time, which took 1,333 s of wall time. It read
