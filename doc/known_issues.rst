@@ -38,9 +38,18 @@ Targets not met
        channel. A real register file's abstract must be checked for the
        same slot.
    * - routed netlist equivalence
-     - ``make pnr-eq`` gives no answer within its 50-minute budget on the
-       flat netlist of 512,175 cells (no difference found, nothing proved).
-       A check unit by unit was not tried.
+     - ``make pnr-eq`` fails on the risk gate block (``risk_gate``), whose
+       routed netlist gives no answer within its 1,200 s budget. About
+       16,000 compare points stay open, among them the pins of the response
+       queue's register files and the next state of the order table. Its
+       synthesized netlist gave no answer either, after 1,200 s and 2,400 s
+       on one thread, after a synthesis that leaves out the rewrites hardest
+       to prove (1,500 s) and in a proof from reset (900 s). A run on two
+       threads was stopped after 1,800 s without an answer. Every other
+       block is proved, see the layout document.
+   * - logic outside the blocks
+     - The reset synchronizer and the few gates of ``lpt_top`` lie in no
+       layout block, so no equivalence proof covers them.
    * - risk limit at the shipped table size
      - The risk limit, the maximum order size and the price collar are proved
        by induction only on a build of two contracts, a two-entry order table
@@ -102,9 +111,12 @@ Verification not complete
        ``lpt_order_tx_state_props``), but the risk gate's proof of its entry
        rule is bounded.
    * - gate-level runs
-     - ``make gls`` and ``make gls-xstart`` run the synthesized netlist of
-       the reduced build without timing. The routed netlist has not been
-       simulated.
+     - ``make gls`` and ``make gls-xstart`` run the netlist of the whole
+       reduced build from ``make pnr-synth-top``, which is not laid out, and
+       run it without timing. The routed block netlists have not been
+       simulated. ``make gls`` runs one test, ``orders_directed``. The
+       session tests that force a verdict on the broadcast cannot run on a
+       netlist and fail there.
    * - floorplan repair
      - The layout flow skips timing repair at floorplan
        (``REMOVE_ABC_BUFFERS``), because a block's reset drives every clear
@@ -280,11 +292,11 @@ Weaknesses
        ``RESP_RESET``. The proofs of ``resp_reach`` show that port traffic
        and host writes cannot cause this.
    * - timing margin
-     - ``make synth`` meets 2.560 ns by 96 ps, by the synthesis estimate of
+     - ``make synth`` meets 2.560 ns by 71 ps, by the synthesis estimate of
        the layout. The latest path runs inside a multiplier of the index
        estimator. A layout can part from the estimate by a few percent.
    * - filter size
-     - The rebuilt filter is 63,698 cells and 13,097 registers (``make
+     - The rebuilt filter is 63,674 cells and 13,097 registers (``make
        synth``), against 55,072 and 11,587 before, mostly the five-stage
        64x64 multiplier and the eleven-stage reciprocal.
    * - lookup seed change
