@@ -135,7 +135,9 @@ Mutant ``m39`` (``rtl/lpt_kalman_engine.sv``, the mantissa operand of the old
 shared multiplier) left the table when the filter engine was rebuilt, because
 its line is gone. Rows ``m18`` to ``m20`` moved with the risk gate's release
 and position write changes, and ``draw.py --follow`` updated their line
-numbers. Their old and new text did not change.
+numbers. Their old and new text did not change. Row ``m51`` moved down by six
+lines when the response queue's depth and frame groups became fields of the
+configuration struct, and ``draw.py --follow`` updated it in the same way.
 
 The first run used the tests named at the draw. Eight rows survived their
 named test and were then run against every test of the top-level testbench or
