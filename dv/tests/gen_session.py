@@ -823,6 +823,95 @@ def malformed_event(path):
     w.write()
 
 
+# TR-1: segments that start 1 byte, 100 bytes and one whole fill ahead of the pointer, each followed by its
+# in-order segment; the 100-byte case comes while the stream is inside a message, and the whole-message case is
+# sent once more with a bad fcs
+def tr1_ahead(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    o0 = order_id(0, 0)
+    a = st.add(fill(o0, 1, 4))
+    st.send("first", 0, a)
+
+    b = st.add(fill(o0, 1, 3))
+    st.send("ahead1", a + 1, b, advance=False)
+    st.send("in1", a, b)
+
+    c = st.add(fill(o0, 1, 2) + b"".join(accepted(o0) for _ in range(4)) + fill(o0, 1, 1))
+    st.send("part", b, b + 10)
+    st.send("ahead100", b + 110, c, advance=False)
+    st.send("in100", b + 10, c)
+
+    d = st.add(fill(o0, 1, 0))
+    e = st.add(accepted(o0) + done(o0))
+    st.send("ahead_bad", d, e, bad_fcs=True, advance=False)
+    st.send("ahead_msg", d, e, advance=False)
+    st.send("in_msg", c, e)
+    w.write()
+
+
+# an 8-byte message that produces no response, a type miss or one of the futures port's filler type
+def no_response(k):
+    return struct.pack("<HB", 8, 0x7F if k % 2 else 0x58) + bytes(5)
+
+
+# TR-6: a full segment that completes a response begun in the segment before and carries as many shortest
+# responses as its payload holds, at 1,460 bytes and at the 1,464 bytes that a 1,522-byte frame holds; then a
+# full segment of 8-byte messages that produce no response
+TR6_PAYLOAD = 1460
+TR6_FRAME_LIMIT = 1522
+
+
+def tr6_full_segment(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    o0, o1 = order_id(0, 0), order_id(1, 0)
+    short = response("accepted_short", o0)
+    start = st.add(response("fill_short", o0, size=2) + short[:10])
+    st.send("head", 0, start)
+    body = short[10:] + b"".join(short for _ in range((TR6_PAYLOAD - 1) // len(short)))
+    closing = response("done_short", o0)
+    cut = st.add(body + closing[:TR6_PAYLOAD - len(body)])
+    if cut - start != TR6_PAYLOAD:
+        raise ValueError("full segment of %d bytes" % (cut - start))
+    st.send("full", start, cut)
+    end = st.add(closing[TR6_PAYLOAD - len(body):])
+    st.send("tail", cut, end)
+
+    # the largest payload of a frame at the reset frame limit, with no vlan tag and no options
+    largest = TR6_FRAME_LIMIT - 14 - 20 - 20 - 4
+    short = response("accepted_short", o1)
+    start = st.add(short[:10])
+    st.send("head2", end, start)
+    cut = st.add(short[10:] + b"".join(short for _ in range((largest - 1) // len(short))))
+    if cut - start != largest:
+        raise ValueError("largest segment of %d bytes" % (cut - start))
+    st.send("full2", start, cut)
+    frame_line = [line for line in w.lines if line.endswith(" full2")][0]
+    if int(frame_line.split()[2]) != TR6_FRAME_LIMIT:
+        raise ValueError("largest segment in a frame of %s bytes" % frame_line.split()[2])
+    end = st.add(response("fill_short", o1, size=CLIP) + response("done_short", o1))
+    st.send("tail2", cut, end)
+
+    # 183 messages of 8 bytes complete in one full payload, the first begun in the segment before
+    first = no_response(0)
+    start = st.add(first[:7])
+    st.send("head3", end, start)
+    count = 1 + (TR6_PAYLOAD - 1) // 8
+    runs = first[7:] + b"".join(no_response(k) for k in range(1, count))
+    o2 = order_id(2, 0)
+    after = response("fill_short", o2, size=CLIP) + response("done_short", o2)
+    cut = st.add(runs + after[:TR6_PAYLOAD - len(runs)])
+    if cut - start != TR6_PAYLOAD:
+        raise ValueError("full segment of %d bytes" % (cut - start))
+    st.send("full3", start, cut)
+    end = st.add(after[TR6_PAYLOAD - len(runs):])
+    st.send("tail3", cut, end)
+    w.write()
+
+
 def main():
     out = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(__file__).parent / "cases"
     out.mkdir(parents=True, exist_ok=True)
@@ -834,6 +923,8 @@ def main():
     rst_fin(out / "session_rst_fin.txt")
     bad_frames(out / "session_bad_frames.txt")
     dr6_queue(out / "session_dr6.txt")
+    tr1_ahead(out / "session_tr1.txt")
+    tr6_full_segment(out / "session_tr6.txt")
     full_queue(out / "session_full_queue.txt")
     split(out / "session_split.txt")
     same_cycle(out / "session_same_cycle.txt")
