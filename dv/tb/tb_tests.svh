@@ -819,6 +819,7 @@ endtask
 `include "tb_session_stream.svh"
 `include "tb_host.svh"
 `include "tb_risk.svh"
+`include "tb_review_tr.svh"
 `include "tb_kalman.svh"
 `include "tb_decision.svh"
 `include "tb_cut_through.svh"
@@ -874,6 +875,8 @@ task automatic run_test(input string name);
     "session_same_cycle": test_session_same_cycle();
     "orders_session_ack": test_orders_session_ack();
     "review_dr6_response_queue": test_review_dr6_response_queue();
+    "review_tr1_segment_ahead": test_review_tr1_segment_ahead();
+    "review_tr6_segment_responses": test_review_tr6_segment_responses();
     "session_open": test_session_open();
     "session_malformed": test_session_malformed();
     "review_rr5_malformed_loop": test_review_rr5_malformed_loop();
