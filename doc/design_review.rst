@@ -383,8 +383,7 @@ case, where one exists.
      - low, text
      - Admission and payload marking state that only an admitted segment
        with bytes at or above the pointer has payload beats.
-     - ``session_trim_random`` (segments wholly below the pointer, not a
-       segment ahead of it)
+     - ``review_tr1_segment_ahead``
    * - TR-2
      - With the pointer at 1,000, a segment from 900 to 1,199 has a bad FCS.
        The decoder text returned the pointer and the stream to the
@@ -439,7 +438,8 @@ case, where one exists.
        predates the change.
      - low, figure
      - The figures are 133 and 183, with margins of 123 and 73.
-     - no test covers it yet
+     - ``review_tr6_segment_responses`` (133 in a 1,460-byte payload, and
+       134 in the 1,464 payload bytes of a 1,522-byte frame)
    * - TR-7
      - A segment B whose first payload beat comes one cycle after the bad
        verdict of A, applied in *v*, was classified against A's end. The
