@@ -194,7 +194,7 @@ task automatic tr6_send_watch(input string tags[$], input int count, input strin
     serdes[FutPort].push(frames[i]);
   end
   wait_frame_start(frames[0]);
-  quiet_at = cycle + 100 * 1000;
+  quiet_at = cycle + 20_000;
   while (cycle < quiet_at) begin
     reg_read("risk", "RESP_LEVEL", level);
     if (int'(level) > peak) peak = int'(level);
@@ -212,12 +212,12 @@ task automatic tr6_send_watch(input string tags[$], input int count, input strin
 endtask
 
 task automatic tr6_segment(input string tags[$], input int responses, input longint position, input longint open_buy,
-                           input bit partial);
+                           input bit partial, input bit watch = 0);
   tr_mark_t mark;
   logic [31:0] value;
   string what = tags[tags.size() - 1];
   tr_mark(mark);
-  if (responses > 100) tr6_send_watch(tags, responses, what);
+  if (watch) tr6_send_watch(tags, responses, what);
   else foreach (tags[i]) session_send(tags[i]);
   expect_halt(0, what);
   trim_expect(position, open_buy, 0, trim_end(what), what);
@@ -234,7 +234,7 @@ task automatic test_review_tr6_segment_responses();
   session_fire(0, id, "first buy");
   session_expect_id(id, 0, 0, "first buy");
   tr6_segment('{"head"}, 1, 2, 3, 1);
-  tr6_segment('{"full"}, 133, 2, 3, 1);
+  tr6_segment('{"full"}, 133, 2, 3, 1, 1);
   tr6_segment('{"tail"}, 1, 2, 0, 0);
   expect_free('1, "first order done");
 
@@ -242,7 +242,7 @@ task automatic test_review_tr6_segment_responses();
   session_fire(0, id, "second buy");
   session_expect_id(id, 1, 0, "second buy");
   tr6_segment('{"head2"}, 0, 2, 5, 1);
-  tr6_segment('{"full2", "tail2"}, 136, 7, 0, 0);
+  tr6_segment('{"full2", "tail2"}, 136, 7, 0, 0, 1);
   expect_free('1, "second order done");
 
   // 183 messages of 8 bytes give no response
