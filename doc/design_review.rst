@@ -1,8 +1,8 @@
 Design review
 =============
 
-The plan was reviewed against the requirements before design work, by
-reviewers who had no part in it. Each finding below came with a failing case
+The plan was reviewed against the requirements before design work,
+independently of its writing. Each finding below came with a failing case
 worked through the plan, and each was fixed in the plan before the RTL was
 written. A second review of the plan added SR-1 to SR-5, and a review of the
 design added CR-1 to CR-4, each fixed in the specification and the RTL. A

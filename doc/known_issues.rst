@@ -228,9 +228,9 @@ Verification not complete
    * - mutant draw
      - Some RTL files were not yet committed when the first table was drawn,
        so that draw can be repeated only from the sources of that time. The
-       control and data split of the draw is by pattern, not by a parser. No
-       session, response or host frame line had changed since the previous
-       draw, so the last draw holds filter and estimator lines only.
+       control and data split of the draw is by pattern, not by a parser.
+       Rows m60 and m62 were pointed back at the lines they were drawn on
+       after ``--follow`` took a nearer line of the same text.
    * - further transmitter draw
      - The seven survivors of an earlier blind draw were not recorded. Of the
        new draw of 60 transmitter faults, ``x19`` did not build and left the
@@ -240,7 +240,7 @@ Verification not complete
        and the rule is a lemma proved on that unit. These proofs cover the
        default build only (``make mutants-tx-extra``). The checks that the
        wrapper proofs and lemmas can fail (rule removed, assertion inverted)
-       were run by hand on copies and are not part of any target.
+       were run once on copies outside any target.
    * - parser split equivalence
      - The split of the header parser was proved equal to the earlier RTL
        (``make eq-rtl``) for ports 0 and 2 with registers matched freely,

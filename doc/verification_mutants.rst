@@ -50,9 +50,9 @@ line, because none of those had changed since 112e994. Rows m60 to m65 were appe
 trimming of overlapping session segments and the drop of a response segment
 admitted behind a bad verdict. When the drop became a stop of the stream, the
 text of row m60 (``trim_wait_q <= 1'b0;``) stood on two lines of its file, and
-``--follow`` took the nearer one, so the row was pointed back at the reset
-branch, where it was drawn, by hand. Row m62 (``if (first) begin``) was
-pointed by hand at the trim state's update in the same way, after a line of
+``--follow`` took the nearer one, so the row was edited to point back at the
+reset branch, where it was drawn. Row m62 (``if (first) begin``) was edited
+to point at the trim state's update in the same way, after a line of
 the same text above it became the nearer one. Rows m66 to m68 were appended by
 ``draw.py --new-since 842ac23 --add-control 2 --add-data 1``, which read its
 lines from commit 43a1a8d, the treatment of a segment that a pointer write
@@ -646,7 +646,7 @@ was not timed at four jobs. With the 70 s that the runs of the rows took at
 two jobs, it should take about 7 to 8 minutes. It runs in ``make ci`` as a
 step of its own (``mutants-tx``), side by side with ``make mutants``.
 
-Three checks were run by hand on copies to show that these proofs can fail.
+Three checks were run on copies, outside any target, to show that these proofs can fail.
 With the rule taken out of the wrapper (the input passed straight through),
 the proof of ``x38`` fails at the partition of the encoder's payload and that
 of ``x32`` at the partition of ``fcs_now``, where pdr finds a difference in

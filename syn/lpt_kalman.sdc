@@ -8,4 +8,6 @@ set_input_delay -clock clk -min 50 $data_inputs
 set_output_delay -clock clk -max 500 [all_outputs]
 set_output_delay -clock clk -min 50 [all_outputs]
 
+# the reset comes from the synchronizer of lpt_top, and its recovery is timed
+# in the layout of the filter's block, so this estimate leaves it out
 set_false_path -from [get_ports rst_ni]
