@@ -437,7 +437,9 @@ case, where one exists.
        8 bytes). The risk gate's queue sizing states 132 (182). This figure
        predates the change.
      - low, figure
-     - The figures are 133 and 183, with margins of 123 and 73.
+     - The figures are 133 and 183, with margins of 123 and 73. The
+       queue sizing now counts the 1,464-byte payload of a 1,522-byte frame,
+       134 responses with a margin of 122.
      - ``review_tr6_segment_responses`` (133 in a 1,460-byte payload, and
        134 in the 1,464 payload bytes of a 1,522-byte frame)
    * - TR-7

@@ -151,8 +151,8 @@ Verification not complete
        ``MAX_FRAME_LENGTH`` of port 2 raised to 9,000, because the segment
        ahead of the cut frames must carry at least 255 shortest responses.
        Whether the loss can be reached at the reset limit of 1,522 bytes
-       (at most 132 shortest responses in a segment) is neither shown nor
-       proved.
+       (at most 134 shortest responses in a segment) is neither shown nor
+       proved. The review of the change argues that it cannot.
    * - unmarked lost-response halt event
      - The loss of an unmarked lost-response halt event to another session
        event in its cycle is argued out of reach of the ports in the test

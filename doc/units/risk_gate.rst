@@ -406,11 +406,13 @@ set.
 
 The queue is sized for a maximum segment of minimum-length responses. A
 response template places the 8-byte client order ID after the 3-byte message
-header, so a response message has at least 11 bytes. A 1,460-byte payload
-completes at most 133 responses (one begun by the segment before it, whose
-last byte is the payload's first, and 132 more), which leaves 123 entries for
-the frames that arrive before that segment's verdict. Even 183 messages of 8
-bytes, the most that such a payload could complete, would leave 73.
+header, so a response message has at least 11 bytes. A 1,522-byte frame, the
+reset ``MAX_FRAME_LENGTH``, without VLAN tags or IPv4 and TCP options carries
+a 1,464-byte payload. It completes at most 134 responses (one begun by the
+segment before it, whose last byte is the payload's first, and 133 more),
+which leaves 122 entries for the frames that arrive before that segment's
+verdict. Even 183 messages of 8 bytes, the most that such a payload could
+complete, would leave 73.
 
 Kill switch and halts
 ^^^^^^^^^^^^^^^^^^^^^
