@@ -122,11 +122,6 @@ Verification not complete
        (``REMOVE_ABC_BUFFERS``), because a block's reset drives every clear
        of the block (up to about 23,600 in the index estimator) unbuffered
        until placement builds its tree.
-   * - layout wall time
-     - A complete ``make pnr`` of all 19 blocks has not been timed in one
-       run. ``make pnr`` of the seven blocks that the last RTL change touched
-       took 22 minutes, and the other twelve layouts, run earlier two at a
-       time, took from 2 to 18 minutes each.
    * - stopped response stream
      - ``review_cr8_stopped_responses`` and ``session_lost_unfollowed`` reach
        a stream stopped by a missing verdict only by forcing the port 2

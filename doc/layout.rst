@@ -225,7 +225,9 @@ timing as usual.
 Results
 -------
 
-Every block routes with no DRC violation and no unrouted net, and meets setup and hold at both corners (``make pnr``). The equivalence column is the result of ``make pnr-eq`` on these netlists.
+Every block routes with no DRC violation and no unrouted net, and meets
+setup and hold at both corners (``make pnr``). The figures come from one
+``make pnr`` of all 19 blocks with its defaults, at commit ``a662660``.
 
 .. list-table::
    :header-rows: 1
@@ -473,13 +475,13 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
 
 Cells are the standard cells of the routed block with taps, ties and repair
 buffers, without fillers, and the area is that of the die. Slacks are in
-picoseconds, from the final report timed with extracted parasitics. A complete
-``make pnr`` of all 19 blocks was not timed in one run. The seven blocks that
-changed with the last RTL change (feed decoders, header parsers and session)
-come from ``make pnr`` of those blocks, which took 22 minutes (1,302 s) with
-two layouts at a time on two cores each. The other twelve come from an earlier
-pass over the same RTL of those units, in which their layouts took from 2 to
-18 minutes each.
+picoseconds, from the final report timed with extracted parasitics.
+
+``make pnr`` took 2,849 s of wall time (``build/pnr/wall_time.txt``), two
+layouts at a time on two cores each. Synthesis of the 19 blocks took about
+150 s of it, and the layouts took from 81 s (``fut_book``) to 613 s
+(``index_est``) each. Other jobs shared the eight-core machine during the run
+and kept about four more cores busy.
 
 Checks
 ------
