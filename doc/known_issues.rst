@@ -175,12 +175,12 @@ Verification not complete
        of the beat at *v*. No test places a malformed response in those
        beats.
    * - held verdict before a capture
-     - The model takes a held capture's verdict that reaches the broadcast
-       in the four cycles from the next segment's ending beat to its capture
-       as missing and stops the stream, because it decides the stop at the
-       ending beat. Only the start of a frame that reuses the ID of a frame
-       whose ``done`` was taken off gives such a verdict, and no test does
-       this.
+     - A held capture's verdict between the next segment's ending beat and
+       its capture, and a held verdict in the cycle of a capture whose own
+       verdict is known, are checked by ``make model-test`` only. No
+       top-level test can reach them, even with a ``done`` taken off, because
+       the next segment would be classified while the session still waits
+       for the held one, which ``a_one_segment`` of the session forbids.
    * - alert order sweep
      - ``session_full_mismatch`` puts a release mismatch in the cycle of the
        queue-full alert in one round of 40 on seeds 1 to 3. A change in the

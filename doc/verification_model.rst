@@ -138,7 +138,17 @@ later is decoded from the committed copy. A capture whose verdict is still
 unknown when the next segment is captured in cycle *c* stops the stream. The model then reports the lost responses to the
 session in cycle *c* + 1 with cause 7 and the frame ID of the segment
 captured in *c*, decodes nothing more until ``RESP_RESET`` and shows
-``STOPPED`` from *c* + 1. A verdict can only be missing, or come late, when
+``STOPPED`` from *c* + 1.
+
+The front end decodes a beat a few cycles before the inputs that can still
+drop its response have reached the model, and ends a segment before its
+capture. The model therefore puts a response of the beat at *n* in the queue
+only once it has stepped port 2 to cycle *n* + 1, and settles the capture of
+cycle *c* once it has stepped port 2 to *c* - 1. By then it has every verdict
+on the broadcast up to *c* (a ``start`` of a reused ID included) and every
+host write that acts on the capture, so a held capture's verdict that comes
+between the ending beat and the capture is applied in its own cycle, and a
+``drop_i`` from the session up to *c* makes the capture bad. A verdict can only be missing, or come late, when
 the testbench takes a ``done`` off the broadcast (``lpt_model_drop_done``) and
 perhaps puts it back in a later cycle (``lpt_model_late_done``), because every
 frame that carries a segment gets one in time. An ``EvMalformed`` of the
@@ -233,9 +243,7 @@ own copy of the stream state, which a good verdict commits. A capture whose
 verdict is not known in its cycle takes the place of the held one, also in the
 cycle of a stop and while the stream is stopped, and the held capture's entry
 then ends. A capture whose verdict is known in its cycle, while another one is
-held, applies its verdict at once. That verdict can reach the model after the
-segment's ending beat, so the model makes this choice once it has passed the
-capture cycle. The testbench compares every bit of each read.
+held, applies its verdict at once. The testbench compares every bit of each read.
 
 Arithmetic
 ~~~~~~~~~~
@@ -542,14 +550,7 @@ Of the order session it does not model a host ``RCV_PTR`` write that lands
 while a segment's verdict is known to the model but not yet applied, or a
 ``RESP_RESET`` acknowledged while a segment's payload is at the decoder
 input, except that one acknowledged in the cycle of a stop behind a bad
-verdict wins over that stop. The model decides the
-stop of the stream when it has the ending beat of the capturing segment, so a
-held capture's verdict that reaches the broadcast in the four cycles from that
-beat to the capture is taken as missing. Only the start of a frame that reuses
-the ID of a frame whose ``done`` was taken off can give such a verdict, and no
-test does this. For the same reason a pointer write that drops a segment in
-the four cycles from its ending beat to its capture leaves that capture to
-its own verdict. The response stream takes the templates as they stand
+verdict wins over that stop. The response stream takes the templates as they stand
 when a segment ends, not when each type byte arrives. It takes whole-word writes only,
 so a write with partial byte strobes changes nothing in the model. Two cases
 that the specification shows cannot arise in normal traffic are simplified: a
@@ -666,6 +667,17 @@ model against hand-worked cases before it is trusted.
        first payload beat: B stops the stream and halts the session only
        with the ``done`` in B's decision cycle, and is otherwise in order and
        decoded
+   * - capture drop
+     - a ``RCV_PTR`` write while the session is disabled whose ``drop_i`` is
+       one cycle after the segment's ending beat: no verdict record, the
+       pointer written, the fill of the segment leaves and its partial
+       message is dropped with the bad capture
+   * - held verdict at the capture
+     - segment A with a bad TCP checksum loses its ``done``, B with a bad TCP
+       checksum completes A's partial fill, and A's ``done`` is put back, five
+       cycles ahead, in B's capture cycle: the stream does not stop and
+       returns to the state before A. B is classified while the session still
+       waits for A, so the check expects the one model error of that rule
    * - event order
      - a response stream ``EvMalformed`` and a bad verdict event in one cycle,
        and a gap event and an ``EvMalformed`` in another: the malformed and

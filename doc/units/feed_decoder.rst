@@ -470,10 +470,12 @@ a segment and the first payload beat of the next, and the decoder relies on
 at least three, so a segment's stream state has settled when it is
 captured.
 
-If a response capture is still held when the next segment is captured in
-cycle *c* and its verdict is not on ``vbus_i`` in that cycle, the stream is
-stopped: no response leaves until ``RESP_RESET``, and ``RESP_STATE.STOPPED``
-is set at the edge that ends cycle *c*. The verdict of a segment always comes
+The held capture's verdict is applied in the cycle in which it is on
+``vbus_i``, also when that cycle lies between the next segment's ending beat
+and its capture. If a response capture is still held when the next segment is
+captured in cycle *c* and its verdict is not on ``vbus_i`` in that cycle, the
+stream is stopped: no response leaves until ``RESP_RESET``, and
+``RESP_STATE.STOPPED`` is set at the edge that ends cycle *c*. The verdict of a segment always comes
 before the next segment ends, so this is a guard rather than a case of normal
 operation. A ``RESP_RESET`` acknowledged in cycle *c* wins, and the stream is
 not stopped.
@@ -482,7 +484,10 @@ The decoder holds one response capture at a time. A capture whose verdict is
 not known in its own cycle takes the place of the held one, whose verdict is
 then no longer awaited. A capture whose verdict is known in its own cycle
 applies it at once and leaves the held one in place. This holds in the cycle
-of a stop as in any other. A stopped stream decodes no beat, but its segments
+of a stop as in any other. When the held capture's verdict is on ``vbus_i`` in
+the cycle of a capture whose own verdict is known, a good verdict of the
+capture commits the capture's stream state over the held one's, and a bad
+verdict of either restores the committed copy that results. A stopped stream decodes no beat, but its segments
 are still captured, and their verdicts and that of the held capture still
 commit or restore the stream state.
 

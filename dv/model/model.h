@@ -594,7 +594,7 @@ enum {
 void session_port_count(int id, int64_t from);
 void session_parser_clear(int64_t a);
 void session_payload_end(int64_t frame, int last_byte, int ending_beat);
-void resp_progress(void);
+void resp_progress(int64_t n);
 void session_tcp_checked(int64_t frame, int64_t c, int good);
 uint32_t session_recv_ptr(int64_t x);
 int session_halted(int64_t x);

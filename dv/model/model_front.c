@@ -1423,7 +1423,7 @@ static void step_port(int p, int64_t n, int valid, int sh, uint64_t payload)
   flush_records(p, n + 3, 0);
   capture_resolve(p);
   if (p == FUT_PORT)
-    resp_progress();
+    resp_progress(n);
   dec_event_flush(p, n + 2);
   decoder_wait_try(p, n + 2);
   pt->known = n;

@@ -502,12 +502,29 @@ typedef struct {
   int value;
 } rchange_t;
 
-/* a response capture of cycle c, no longer held from cycle `end` on (-1 while it stands) */
+/* a response capture of cycle c, no longer held from cycle `end` on (-1 while it stands), and the cycle of the
+   bad verdict it applied (-1 for none) */
 typedef struct {
   int64_t frame;
   int64_t c;
   int64_t end;
+  int64_t bad_v;
 } rcapture_t;
+
+/* a response of the beat at n, put in the queue only once every input that can still drop it is known */
+typedef struct {
+  int64_t n;
+  int64_t frame;
+  int fid;
+  int kind;
+  uint64_t order_id;
+  int32_t price;
+  uint32_t size;
+  uint32_t leaves;
+  int held;
+} rlater_t;
+
+#define LATER_RING 64
 
 typedef struct {
   int64_t c;
@@ -527,10 +544,14 @@ static struct {
   rstream_t live;
   rstream_t committed;
   rstream_t held;
-  rstream_t waiting;
-  int waiting_capture;
-  int64_t waiting_frame;
-  int64_t waiting_cycle;
+  int settle;
+  int64_t settle_frame;
+  int settle_fid;
+  int64_t settle_e;
+  int64_t settle_drop;
+  rlater_t later[LATER_RING];
+  int later_head;
+  int later_len;
   int64_t beat;
   int beat_partial;
   int64_t reset_at;
@@ -589,8 +610,6 @@ void resp_reset(void)
   R.lost_cycle = -1;
 }
 
-static void resp_waiting_resolve(int force);
-
 static void state_change(int64_t from, int bits, int value)
 {
   if (R.changes_len == R.changes_cap) {
@@ -635,7 +654,6 @@ void resp_host_write(int64_t a, int offset, uint32_t data)
 {
   (void)data;
   if (offset == REG(DECODER_RESP_RESET)) {
-    resp_waiting_resolve(1);
     R.reset_at = a;
     state_change(a + 1, STATE_PARTIAL | STATE_MALFORMED | STATE_STOPPED, 0);
     for (int i = 0; i < CAPTURE_RING; i++)
@@ -771,23 +789,23 @@ static int resp_capture_resolve(int64_t x)
 {
   int64_t at;
   int good;
+  rcapture_t *k;
   if (!R.capture)
     return 1;
-  if (R.waiting_capture)
-    return 0;
   if (!held_verdict(&at, &good) || at > x)
     return 0;
   R.capture = 0;
-  {
-    rcapture_t *k = &R.captures[(R.captures_len - 1) % CAPTURE_RING];
-    if (k->end < 0)
-      k->end = (at > R.capture_cycle ? at : R.capture_cycle) + 1;
-  }
+  if (at < R.capture_cycle)
+    at = R.capture_cycle;
+  k = &R.captures[(R.captures_len - 1) % CAPTURE_RING];
+  if (k->end < 0)
+    k->end = at + 1;
   if (good) {
     memcpy(&R.committed, &R.held, sizeof R.held);
   } else {
+    k->bad_v = at;
     memcpy(&R.live, &R.committed, sizeof R.live);
-    stream_replaced(at > R.capture_cycle ? at : R.capture_cycle);
+    stream_replaced(at);
   }
   return 1;
 }
@@ -807,36 +825,8 @@ static void capture_hold(int64_t frame, int64_t c, const rstream_t *state)
   R.captures[R.captures_len % CAPTURE_RING].frame = frame;
   R.captures[R.captures_len % CAPTURE_RING].c = c;
   R.captures[R.captures_len % CAPTURE_RING].end = -1;
+  R.captures[R.captures_len % CAPTURE_RING].bad_v = -1;
   R.captures_len++;
-}
-
-/* a capture made while another is held takes the held one's place unless its own verdict is known in its cycle.
-   That verdict can reach the model after the segment's ending beat, so the choice waits until the model has passed
-   the capture cycle, or until `force`. A stopped stream decodes nothing meanwhile. */
-static void resp_waiting_resolve(int force)
-{
-  int64_t at;
-  int good;
-  int64_t c = R.waiting_cycle;
-  if (!R.waiting_capture)
-    return;
-  if (!front_holder_verdict(FUT_PORT, R.waiting_frame, c, &at, &good)) {
-    if (M->input_cycle < c && !force)
-      return;
-    at = c + 1;
-  }
-  R.waiting_capture = 0;
-  if (at <= c) {
-    if (good) {
-      memcpy(&R.committed, &R.waiting, sizeof R.waiting);
-    } else {
-      memcpy(&R.live, &R.committed, sizeof R.live);
-      stream_replaced(c);
-    }
-    return;
-  }
-  R.captures[(R.captures_len - 1) % CAPTURE_RING].end = c + 1;
-  capture_hold(R.waiting_frame, c, &R.waiting);
 }
 
 /* an admitted segment whose payload beats start in cycle first_cycle, decoded from byte pay_start on */
@@ -853,10 +843,14 @@ void session_payload_open(int64_t frame, int pay_start, int last_pay, int64_t fi
   R.open_drop = -1;
 }
 
+static void resp_settle(void);
+
 /* the segment's first byte at the decoder input in cycle n */
 static void payload_first(int64_t n)
 {
-  /* RESP_RESET drops both copies of the stream, any held capture and a stop */
+  /* the capture of the segment before is settled, and RESP_RESET drops both copies of the stream, any held
+     capture and a stop */
+  resp_settle();
   if (R.reset_at >= 0 && R.reset_at < n) {
     R.partial = 0;
     R.malformed = 0;
@@ -867,9 +861,6 @@ static void payload_first(int64_t n)
     R.stopped_from = -1;
     R.reset_at = -1;
   }
-
-  /* a verdict still missing here is looked for again when this segment is captured */
-  resp_waiting_resolve(1);
 }
 
 /* a bad verdict of the held capture restores the live stream at the edge that ends its cycle */
@@ -909,7 +900,7 @@ static int held_verdict_beat(int64_t n, int fid)
 {
   int64_t at;
   int good;
-  if (R.capture && !R.waiting_capture && held_verdict(&at, &good)) {
+  if (R.capture && held_verdict(&at, &good)) {
     int64_t v = at > R.capture_cycle ? at : R.capture_cycle;
     if (good && v <= n) {
       resp_capture_resolve(v);
@@ -917,6 +908,7 @@ static int held_verdict_beat(int64_t n, int fid)
       rcapture_t *k = &R.captures[(R.captures_len - 1) % CAPTURE_RING];
       if (k->end < 0)
         k->end = v + 1;
+      k->bad_v = v;
       R.capture = 0;
       R.restore_pending = 1;
       R.restore_cycle = v;
@@ -1008,12 +1000,24 @@ static void resp_decode(int64_t frame, int last_byte)
         if (!(pt->type_valid[i] && t->valid && pt->type_value[i] == type))
           continue;
         if (t->kind >= KIND_ACCEPTED && t->kind <= KIND_REJECT && !held) {
+          rlater_t *r = &R.later[(R.later_head + R.later_len) % LATER_RING];
           uint64_t value[NUM_FIELDS];
           for (int k = 0; k < NUM_FIELDS; k++)
             value[k] = t->enable[k] ? rd_field(s->bytes, t->offset[k], width[k]) : 0;
-          count(CNT_RESP_SENT, n + 4);
-          resp_capture(n + 3, frame, fid, t->kind, value[FLD_ORDER_ID], (int32_t)(uint32_t)value[FLD_PRICE],
-                       (uint32_t)value[FLD_SIZE], (uint32_t)value[FLD_LEAVES]);
+          if (R.later_len == LATER_RING) {
+            model_error("too many responses waiting for their inputs");
+            break;
+          }
+          r->n = n;
+          r->frame = frame;
+          r->fid = fid;
+          r->kind = t->kind;
+          r->order_id = value[FLD_ORDER_ID];
+          r->price = (int32_t)(uint32_t)value[FLD_PRICE];
+          r->size = (uint32_t)value[FLD_SIZE];
+          r->leaves = (uint32_t)value[FLD_LEAVES];
+          r->held = R.capture ? R.captures_len - 1 : -1;
+          R.later_len++;
         }
         break;
       }
@@ -1038,24 +1042,16 @@ static void resp_segment_dropped(int64_t x, int64_t frame)
   model_note("segment of frame %lld dropped by the session in cycle %lld", (long long)frame, (long long)x);
   if (frame == R.open_frame)
     R.open_drop = x;
+  else if (R.settle && frame == R.settle_frame)
+    R.settle_drop = x;
   else if (R.capture && frame == R.capture_frame)
     R.capture_drop = x;
-}
-
-/* the capture of a segment dropped by the session applies a bad verdict in its own cycle */
-static void segment_drop_capture(int64_t c)
-{
-  model_note("capture of cycle %lld of a dropped segment applied as bad", (long long)c);
-  memcpy(&R.live, &R.committed, sizeof R.live);
-  stream_replaced(c);
-  R.open_drop = -1;
 }
 
 void session_payload_end(int64_t frame, int last_byte, int ending_beat)
 {
   port_t *pt = &M->port[FUT_PORT];
   int fid;
-  int64_t capture;
   if (frame != R.open_frame)
     return;
   resp_decode(frame, last_byte);
@@ -1069,13 +1065,48 @@ void session_payload_end(int64_t frame, int last_byte, int ending_beat)
 
   /* an ending beat after the bad verdict, with none of the segment's bytes decoded after it */
   held_verdict_beat(pt->beat_cycle[ending_beat], fid);
-  capture = pt->beat_cycle[ending_beat] + 4;
-  resp_waiting_resolve(1);
-  restore_apply();
+  R.settle = 1;
+  R.settle_frame = frame;
+  R.settle_fid = fid;
+  R.settle_e = pt->beat_cycle[ending_beat];
+  R.settle_drop = R.open_drop;
+  R.open_drop = -1;
+}
 
-  /* a capture still held when this one is made, with no verdict on the broadcast in its cycle, stops the stream.
-     Every response of this segment has left by then, and its frame ID goes to the session in the next cycle. */
-  if (R.capture && !resp_capture_resolve(capture)) {
+/* The capture in cycle c of the segment whose ending beat was at e is decided with the broadcast of c, so the model
+   settles it only once it has every input of the cycles up to c - 2. A verdict of the held capture up to c is
+   applied in its own cycle, a drop by the session up to c makes the capture bad, and a held capture whose verdict
+   is still missing in c stops the stream. In c itself a good verdict of this capture commits its own stream state
+   over the held capture's, and either bad verdict restores the committed copy that results. */
+static void resp_settle(void)
+{
+  int64_t at;
+  int good;
+  int64_t frame = R.settle_frame;
+  int fid = R.settle_fid;
+  int64_t capture = R.settle_e + 4;
+  int held, held_known = 0, held_good = 0, own_known, own_good;
+  if (!R.settle)
+    return;
+  session_to(capture);
+  R.settle = 0;
+  held_verdict_beat(R.settle_e, fid);
+  restore_apply();
+  resp_capture_resolve(capture - 1);
+
+  held = R.capture;
+  if (held && held_verdict(&at, &good) && at <= capture) {
+    held_known = 1;
+    held_good = good;
+  }
+  own_known = R.settle_drop >= 0 || (front_holder_verdict(FUT_PORT, frame, capture, &at, &good) && at <= capture);
+  own_good = R.settle_drop < 0 && own_known && good;
+  if (R.settle_drop >= 0)
+    model_note("capture of cycle %lld of a dropped segment applied as bad", (long long)capture);
+
+  /* a capture still held here, with no verdict on the broadcast in its cycle, stops the stream. Every response
+     of this segment has left by then, and its frame ID goes to the session in the next cycle. */
+  if (held && !held_known) {
     if (R.reset_at >= 0 && R.reset_at <= capture) {
       R.capture = 0;
       return;
@@ -1087,21 +1118,60 @@ void session_payload_end(int64_t frame, int last_byte, int ending_beat)
       state_change(capture + 1, STATE_STOPPED, STATE_STOPPED);
       session_lost(capture + 1, fid, 7);
     }
-    if (R.open_drop >= 0) {
-      segment_drop_capture(capture);
-      return;
+  }
+
+  if (held_known) {
+    rcapture_t *k = &R.captures[(R.captures_len - 1) % CAPTURE_RING];
+    if (k->end < 0)
+      k->end = capture + 1;
+    if (held_good)
+      memcpy(&R.committed, &R.held, sizeof R.held);
+    else
+      k->bad_v = capture;
+    R.capture = 0;
+  }
+  if (own_known && own_good)
+    memcpy(&R.committed, &R.live, sizeof R.live);
+  if ((held_known && !held_good) || (own_known && !own_good)) {
+    memcpy(&R.live, &R.committed, sizeof R.live);
+    stream_replaced(capture);
+  }
+
+  /* a capture whose verdict is not known in its cycle takes the held one's place */
+  if (!own_known) {
+    if (R.capture)
+      R.captures[(R.captures_len - 1) % CAPTURE_RING].end = capture + 1;
+    capture_hold(frame, capture, &R.live);
+  }
+}
+
+/* responses whose beat lies in the three cycles that end with a bad verdict of the capture held at the beat are
+   dropped, the others go to the queue */
+static void resp_flush(int64_t n)
+{
+  while (R.later_len) {
+    rlater_t *r = &R.later[R.later_head];
+    int64_t v = -1;
+    if (r->n + 1 > n)
+      break;
+    if (r->held >= 0 && r->held > R.captures_len - CAPTURE_RING) {
+      const rcapture_t *k = &R.captures[r->held % CAPTURE_RING];
+      int64_t at;
+      int good;
+      v = k->bad_v;
+      if (v < 0 && R.capture && r->held == R.captures_len - 1 && held_verdict(&at, &good) && !good)
+        v = at > R.capture_cycle ? at : R.capture_cycle;
     }
-    R.waiting_capture = 1;
-    R.waiting_frame = frame;
-    R.waiting_cycle = capture;
-    memcpy(&R.waiting, &R.live, sizeof R.live);
-    return;
+    R.later_head = (R.later_head + 1) % LATER_RING;
+    R.later_len--;
+    if (v >= 0 && v - 2 <= r->n && r->n <= v) {
+      model_note("response of the beat of cycle %lld dropped by the held verdict of cycle %lld", (long long)r->n,
+                 (long long)v);
+      continue;
+    }
+    count(CNT_RESP_SENT, r->n + 4);
+    resp_capture(r->n + 3, r->frame, r->fid, r->kind, r->order_id, r->price, r->size, r->leaves);
   }
-  if (R.open_drop >= 0) {
-    segment_drop_capture(capture);
-    return;
-  }
-  capture_hold(frame, capture, &R.live);
 }
 
 /* RESP_STATE as a read in cycle x returns it */
@@ -1111,11 +1181,10 @@ static int resp_state(int64_t x)
   int good;
   int value = 0;
   int64_t best[4] = {INT64_MIN, INT64_MIN, INT64_MIN, INT64_MIN};
-  resp_waiting_resolve(0);
   if (R.restore_pending && R.restore_cycle < x)
     restore_apply();
   session_to(x);
-  if (R.capture && !R.waiting_capture && held_verdict(&at, &good) && at < x)
+  if (R.capture && held_verdict(&at, &good) && at < x)
     resp_capture_resolve(at);
 
   for (int i = 0; i < R.changes_len; i++) {
@@ -1144,10 +1213,15 @@ static int resp_state(int64_t x)
   return value;
 }
 
-void resp_progress(void)
+/* the port 2 front end has stepped cycle n: responses of beats up to n - 1 and the capture of cycle n + 1 are
+   settled */
+void resp_progress(int64_t n)
 {
   int64_t v;
   verdict_known(&v);
+  if (R.settle && R.settle_e + 3 <= n)
+    resp_settle();
+  resp_flush(n);
   resp_resolve();
 }
 

@@ -2323,6 +2323,77 @@ static void test_held_verdict_edge(void)
   }
 }
 
+/* A pointer write whose drop reaches the decoder from the cycle after a segment's ending beat to its capture makes
+   that capture bad, although the frame's verdict is good and comes only in the capture cycle. The segment holds a
+   fill and nine bytes of the next, and the session is disabled after its admission. */
+static void test_capture_drop(void)
+{
+  uint8_t pay[24];
+  uint64_t ids[4];
+  long long beats[16], cyc;
+  frame_t f;
+  put_message(pay, 12, 0x30, 0x500);
+  put_message(pay + 12, 12, 0x30, 0x501);
+  for (int offset = 1; offset <= 1; offset += 3) {
+    int count, records = 0, kind = -1;
+    int64_t decision, ending;
+    session_setup(0);
+    take_responses(ids, 4);
+    tcp_frame(&f, 0, 0x18, pay, 21, 0);
+    decision = byte_block_cycle(2, 48) + 3;
+    ending = byte_block_cycle(2, 54 + 20) + 4;
+    queue_frame(2, &f);
+    run((int)(decision - 2 - now));
+    lpt_model_host_write(now, A(SESSION, 0, CONTROL), 0);
+
+    /* the write is acknowledged in ending + offset - 1 and drop_i follows in ending + offset */
+    run((int)(ending + offset - 1 - 3 - now));
+    lpt_model_host_write(now, A(SESSION, 0, RCV_PTR), 21);
+    run(100);
+    while (lpt_model_next_record(now, 0x04, beats, &count, &cyc)) {
+      kind = (int)(beats[0] >> 8 & 7);
+      records++;
+    }
+    EXPECT(records == 1 && kind == 0, "drop %d after the ending beat: classified, no verdict record (%d records)",
+           offset, records);
+    EXPECT(session_recv_ptr(now) == 21, "drop %d after the ending beat: pointer written", offset);
+    EXPECT(take_responses(ids, 4) == 1 && ids[0] == 0x500, "drop %d after the ending beat: the fill leaves", offset);
+    EXPECT(lpt_model_resp_state(now) == 0, "drop %d after the ending beat: capture bad, partial fill dropped (state %d)",
+           offset, lpt_model_resp_state(now));
+    EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+  }
+}
+
+/* A, with a bad tcp checksum, loses its done, and the done comes back in the capture cycle of B, which follows A at
+   once and has a bad tcp checksum too. The held capture is resolved in that cycle, so the stream does not stop and returns to the state
+   before A. B can only follow A this way by being classified while the session still waits for A, against the
+   session's rule of one segment at a time, so the model reports that once. */
+static void test_held_before_capture(void)
+{
+  uint8_t pay[24];
+  frame_t f;
+  int id;
+  int64_t capture;
+  put_message(pay, 12, 0x30, 0x600);
+  put_message(pay + 12, 12, 0x30, 0x601);
+  session_setup(0);
+  id = M->port[2].next_id;
+  lpt_model_drop_done(2, id);
+  tcp_frame(&f, 0, 0x18, pay, 17, 1);
+  queue_frame(2, &f);
+  tcp_frame(&f, 17, 0x18, pay + 17, 7, 1);
+  capture = byte_block_cycle(2, 54 + 6) + 4 + 4;
+  queue_frame(2, &f);
+  run((int)(capture - 5 - now));
+  lpt_model_late_done(2, id, capture);
+  run(150);
+  EXPECT(!(lpt_model_resp_state(now) & 8), "no stop with the held verdict in the capture cycle (state %d)",
+         lpt_model_resp_state(now));
+  EXPECT(lpt_model_resp_state(now) == 0, "stream back before A (state %d)", lpt_model_resp_state(now));
+  EXPECT(lpt_model_errors() == 1 && strstr(lpt_model_last_error(), "awaits its verdict"),
+         "one model error, for the session rule (%d: %s)", lpt_model_errors(), lpt_model_last_error());
+}
+
 /* an EvMalformed of the response stream and a bad verdict event in one cycle: the first is sent and the other
    counted in CNT_EVENT_DROPS, and a gap event wins over the first */
 static void test_event_order(void)
@@ -2379,6 +2450,8 @@ int main(int argc, char **argv)
   test_session_trim();
   test_held_verdict();
   test_held_verdict_edge();
+  test_capture_drop();
+  test_held_before_capture();
   test_event_order();
   test_port_counters();
   failures += kal_selftest();
