@@ -94,7 +94,9 @@ parser. The session model keeps the speculative and committed pointers, the
 halt and the followed segment. A segment's verdict is the frame verdict that a
 holder capturing in cycle *d* + 1 learns. The segment record of the
 classification is placed at *d* + 2 and the record and halt event of the
-verdict at *v* + 1 as soon as the verdict is known, while the pointer and
+verdict at *v* + 1 as soon as the verdict is known and the model has every
+input of cycle *v* - 3, which holds every ``RCV_PTR`` write that can still drop
+the segment, while the pointer and
 halt changes are applied in cycle order together with the session's register
 writes. The decision unit takes the session halt through the risk gate's
 ``halt_o``, one cycle after the session sets it, so the decision of cycle *d*
@@ -546,8 +548,7 @@ innovation, observation status and counters, and the order session's
 counters and ``RESP_STATE`` named in the table above, and no interrupt. The double
 filter does not saturate its innovation, so it departs from the fixed-point
 filter when an observation lies more than 2^31 ticks from the level.
-Of the order session it does not model a host ``RCV_PTR`` write that lands
-while a segment's verdict is known to the model but not yet applied, or a
+Of the order session it does not model a
 ``RESP_RESET`` acknowledged while a segment's payload is at the decoder
 input, except that one acknowledged in the cycle of a stop behind a bad
 verdict wins over that stop. The response stream takes the templates as they stand
@@ -668,10 +669,11 @@ model against hand-worked cases before it is trusted.
        with the ``done`` in B's decision cycle, and is otherwise in order and
        decoded
    * - capture drop
-     - a ``RCV_PTR`` write while the session is disabled whose ``drop_i`` is
-       one cycle after the segment's ending beat: no verdict record, the
-       pointer written, the fill of the segment leaves and its partial
-       message is dropped with the bad capture
+     - ``RCV_PTR`` writes while the session is disabled whose ``drop_i`` is
+       one, four and five cycles after the segment's ending beat, the last
+       acknowledged in the verdict cycle: no verdict record, the pointer
+       written and the fill of the segment leaving each time, and the
+       partial message dropped with the bad capture by the first two only
    * - held verdict at the capture
      - segment A with a bad TCP checksum loses its ``done``, B with a bad TCP
        checksum completes A's partial fill, and A's ``done`` is put back, five

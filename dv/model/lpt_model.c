@@ -70,6 +70,7 @@ static void locked_lpt_model_reset_at(long long cycle, int num_indices, int num_
   /* ready follows the estimator clearing, which starts in the first cycle out of reset */
   M->ready_cycle = cycle + (num_indices * num_constituents > 4096 ? num_indices * num_constituents : 4096);
   M->input_cycle = cycle;
+  M->given = cycle;
   M->processed = cycle - 1;
   M->stepped = cycle - 1;
   M->kill_pulse_cycle = -1;
@@ -105,6 +106,7 @@ static void advance_to(int64_t cycle)
     model_error("input at cycle %lld after cycle %lld", (long long)cycle, (long long)M->input_cycle);
     return;
   }
+  M->given = cycle;
   /* the front end of cycle c reads time commands of earlier cycles, so step both together */
   while (M->stepped < cycle - 1) {
     run_until(M->stepped + 1);

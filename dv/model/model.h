@@ -350,6 +350,7 @@ typedef struct {
   int64_t reset_cycle;
   int64_t ready_cycle;
   int64_t input_cycle;
+  int64_t given;
   int64_t processed;
   int64_t stepped;
   int64_t event_seq;

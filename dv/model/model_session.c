@@ -268,6 +268,10 @@ static int verdict_known(int64_t *v)
   if (s->v < 0) {
     if (!front_holder_verdict(FUT_PORT, s->frame, s->d + 1, &at, &good))
       return 0;
+    /* a pointer write acknowledged by the verdict cycle drops the segment, and such a write has reached the model
+       once it has every input of cycle at - 3 */
+    if (M->given < at - 2)
+      return 0;
     /* a pointer write that may drop the segment by then goes first */
     for (int i = 0; i < S.writes_len; i++)
       if (S.writes[i].offset == REG(SESSION_RCV_PTR) && S.writes[i].a <= at)

@@ -2324,8 +2324,10 @@ static void test_held_verdict_edge(void)
 }
 
 /* A pointer write whose drop reaches the decoder from the cycle after a segment's ending beat to its capture makes
-   that capture bad, although the frame's verdict is good and comes only in the capture cycle. The segment holds a
-   fill and nine bytes of the next, and the session is disabled after its admission. */
+   that capture bad, although the frame's verdict is good and comes only in the capture cycle. A write acknowledged
+   in the verdict cycle itself still drops the segment in the session, with no verdict record, while the capture
+   has already committed. The segment holds a fill and nine bytes of the next, and the session is disabled after
+   its admission. */
 static void test_capture_drop(void)
 {
   uint8_t pay[24];
@@ -2334,7 +2336,9 @@ static void test_capture_drop(void)
   frame_t f;
   put_message(pay, 12, 0x30, 0x500);
   put_message(pay + 12, 12, 0x30, 0x501);
-  for (int offset = 1; offset <= 1; offset += 3) {
+  static const int offsets[3] = {1, 4, 5};
+  for (int i = 0; i < 3; i++) {
+    int offset = offsets[i];
     int count, records = 0, kind = -1;
     int64_t decision, ending;
     session_setup(0);
@@ -2358,8 +2362,9 @@ static void test_capture_drop(void)
            offset, records);
     EXPECT(session_recv_ptr(now) == 21, "drop %d after the ending beat: pointer written", offset);
     EXPECT(take_responses(ids, 4) == 1 && ids[0] == 0x500, "drop %d after the ending beat: the fill leaves", offset);
-    EXPECT(lpt_model_resp_state(now) == 0, "drop %d after the ending beat: capture bad, partial fill dropped (state %d)",
-           offset, lpt_model_resp_state(now));
+    EXPECT(lpt_model_resp_state(now) == (offset <= 4 ? 0 : 1),
+           "drop %d after the ending beat: partial fill dropped only by a drop up to the capture (state %d)", offset,
+           lpt_model_resp_state(now));
     EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
   }
 }
