@@ -150,7 +150,14 @@ cycle *c* once it has stepped port 2 to *c* - 1. By then it has every verdict
 on the broadcast up to *c* (a ``start`` of a reused ID included) and every
 host write that acts on the capture, so a held capture's verdict that comes
 between the ending beat and the capture is applied in its own cycle, and a
-``drop_i`` from the session up to *c* makes the capture bad. A verdict can only be missing, or come late, when
+``drop_i`` from the session up to *c* makes the capture bad.
+
+A ``RESP_RESET`` acknowledged in cycle *a* drops the responses of the beats at
+*a* - 2 to *a*, while the findings of the beats at *a* - 2 and *a* - 1 stand,
+and the beat at *a* is not decoded. It drops the captures of ending beats from
+*a* - 4 to *a*, and the stream, the committed copy, the held capture and a
+stop are cleared at the edge that ends *a*, so the next byte taken is byte 0
+of a message, also inside a segment. A verdict can only be missing, or come late, when
 the testbench takes a ``done`` off the broadcast (``lpt_model_drop_done``) and
 perhaps puts it back in a later cycle (``lpt_model_late_done``), because every
 frame that carries a segment gets one in time. An ``EvMalformed`` of the
@@ -522,7 +529,10 @@ The prediction is exact only when the testbench keeps to these rules, each of
 which follows from a timing that the specification leaves to the host.
 
 - A write is given with the cycle of its handshake and starts in the next
-  cycle, so the previous access must have completed its response first.
+  cycle, so the previous access must have completed its response first. A
+  write is given before the blocks of its cycle, because the beat of the
+  acknowledge cycle of a ``RESP_RESET`` comes from a block of that cycle and
+  must not be decoded.
 - The event and record queues, the stream output register and
   ``report_room_o`` follow the event log section cycle by cycle. They depend
   on ``m_axis_tready``, which the testbench gives for every cycle after the
@@ -548,10 +558,7 @@ innovation, observation status and counters, and the order session's
 counters and ``RESP_STATE`` named in the table above, and no interrupt. The double
 filter does not saturate its innovation, so it departs from the fixed-point
 filter when an observation lies more than 2^31 ticks from the level.
-Of the order session it does not model a
-``RESP_RESET`` acknowledged while a segment's payload is at the decoder
-input, except that one acknowledged in the cycle of a stop behind a bad
-verdict wins over that stop. The response stream takes the templates as they stand
+Of the order session, the response stream takes the templates as they stand
 when a segment ends, not when each type byte arrives. It takes whole-word writes only,
 so a write with partial byte strobes changes nothing in the model. Two cases
 that the specification shows cannot arise in normal traffic are simplified: a
@@ -680,6 +687,13 @@ model against hand-worked cases before it is trusted.
        cycles ahead, in B's capture cycle: the stream does not stop and
        returns to the state before A. B is classified while the session still
        waits for A, so the check expects the one model error of that rule
+   * - reset in a segment
+     - ``RESP_RESET`` acknowledged with the beat holding the end of a third
+       fill: the fills ending in the two beats before and in that beat give no
+       response, the first fill and a fill starting with the next beat do. In
+       another segment a message of length 4 has byte 1 in the beat before
+       the reset: no response leaves, and its ``EvMalformed``, count,
+       ``MALFORMED`` bit up to the reset and session halt stand
    * - event order
      - a response stream ``EvMalformed`` and a bad verdict event in one cycle,
        and a gap event and an ``EvMalformed`` in another: the malformed and

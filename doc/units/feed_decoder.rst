@@ -462,8 +462,10 @@ retransmitted segment once it arrives in order. After a session reset the host
 must write ``RESP_RESET`` before the new session's first segment, because the
 new stream starts at a message boundary. A ``RESP_RESET`` acknowledged in
 cycle *a* drops the TCP beats at the input in cycles *a* - 2 to *a* and the
-captures of segments whose ending beat was at the input in cycles *a* - 3 to
-*a*.
+captures of segments whose ending beat was at the input in cycles *a* - 4 to
+*a*. The findings of the beats at *a* - 2 and *a* - 1 are reported as for a
+restore (above), and the next byte taken is byte 0 of a message, also when it
+belongs to the segment that was open across the reset.
 
 The TCP and IPv4 headers put at least six beats between the ending beat of
 a segment and the first payload beat of the next, and the decoder relies on

@@ -529,6 +529,7 @@ typedef struct {
 } rlater_t;
 
 #define LATER_RING 64
+#define RESET_RING 64
 
 typedef struct {
   int64_t c;
@@ -558,7 +559,9 @@ static struct {
   int later_len;
   int64_t beat;
   int beat_partial;
-  int64_t reset_at;
+  int64_t resets[RESET_RING];
+  int resets_len;
+  int64_t reset_applied;
   int capture;
   int64_t capture_frame;
   int64_t capture_cycle;
@@ -603,7 +606,7 @@ void resp_reset(void)
 {
   free(R.changes);
   memset(&R, 0, sizeof R);
-  R.reset_at = -1;
+  R.reset_applied = -1;
   R.beat = -1;
   R.stopped_from = -1;
   R.open_frame = -1;
@@ -658,7 +661,7 @@ void resp_host_write(int64_t a, int offset, uint32_t data)
 {
   (void)data;
   if (offset == REG(DECODER_RESP_RESET)) {
-    R.reset_at = a;
+    R.resets[R.resets_len++ % RESET_RING] = a;
     state_change(a + 1, STATE_PARTIAL | STATE_MALFORMED | STATE_STOPPED, 0);
     for (int i = 0; i < CAPTURE_RING; i++)
       if (R.captures[i].end < 0 && R.captures[i].c <= a)
@@ -666,6 +669,50 @@ void resp_host_write(int64_t a, int offset, uint32_t data)
   }
   else if (offset == REG(RISK_STATUS) && FIELD(RISK_STATUS, QUEUE_FULL, data))
     R.full_clear_a = a;
+}
+
+/* a RESP_RESET acknowledged in a cycle from lo to hi */
+static int reset_within(int64_t lo, int64_t hi)
+{
+  for (int i = R.resets_len > RESET_RING ? R.resets_len - RESET_RING : 0; i < R.resets_len; i++)
+    if (R.resets[i % RESET_RING] >= lo && R.resets[i % RESET_RING] <= hi)
+      return 1;
+  return 0;
+}
+
+/* the first RESP_RESET not yet applied, or INT64_MAX */
+static int64_t reset_next(void)
+{
+  int64_t a = INT64_MAX;
+  for (int i = R.resets_len > RESET_RING ? R.resets_len - RESET_RING : 0; i < R.resets_len; i++)
+    if (R.resets[i % RESET_RING] > R.reset_applied && R.resets[i % RESET_RING] < a)
+      a = R.resets[i % RESET_RING];
+  return a;
+}
+
+/* RESP_RESET acknowledged in cycle a drops both copies of the stream, any held capture and a stop at the edge that
+   ends a, and the next byte taken starts a message, also inside a segment */
+static void resp_reset_apply(int64_t x)
+{
+  int64_t a = -1;
+  for (int i = R.resets_len > RESET_RING ? R.resets_len - RESET_RING : 0; i < R.resets_len; i++)
+    if (R.resets[i % RESET_RING] > R.reset_applied && R.resets[i % RESET_RING] < x &&
+        R.resets[i % RESET_RING] > a)
+      a = R.resets[i % RESET_RING];
+  if (a < 0)
+    return;
+  R.reset_applied = a;
+  R.partial = 0;
+  R.malformed = 0;
+  memset(&R.live, 0, sizeof R.live);
+  memset(&R.committed, 0, sizeof R.committed);
+  R.capture = 0;
+  R.restore_pending = 0;
+  R.open_dropped = 0;
+  R.stopped_from = -1;
+  for (int i = 0; i < CAPTURE_RING; i++)
+    if (R.captures[i].end < 0 && R.captures[i].c <= a)
+      R.captures[i].end = a + 1;
 }
 
 static void full_set(int64_t from, int value)
@@ -798,9 +845,11 @@ static int resp_capture_resolve(int64_t x)
     return 1;
   if (!held_verdict(&at, &good) || at > x)
     return 0;
-  R.capture = 0;
   if (at < R.capture_cycle)
     at = R.capture_cycle;
+  if (reset_next() <= at)
+    return 0;
+  R.capture = 0;
   k = &R.captures[(R.captures_len - 1) % CAPTURE_RING];
   if (k->end < 0)
     k->end = at + 1;
@@ -855,16 +904,7 @@ static void payload_first(int64_t n)
   /* the capture of the segment before is settled, and RESP_RESET drops both copies of the stream, any held
      capture and a stop */
   resp_settle();
-  if (R.reset_at >= 0 && R.reset_at < n) {
-    R.partial = 0;
-    R.malformed = 0;
-    memset(&R.live, 0, sizeof R.live);
-    memset(&R.committed, 0, sizeof R.committed);
-    R.capture = 0;
-    R.restore_pending = 0;
-    R.stopped_from = -1;
-    R.reset_at = -1;
-  }
+  resp_reset_apply(n);
 }
 
 /* a bad verdict of the held capture restores the live stream at the edge that ends its cycle */
@@ -885,7 +925,7 @@ static void stop_behind_verdict(int fid)
   if (R.open_stopped)
     return;
   R.open_stopped = 1;
-  if (R.reset_at == s || resp_stopped(s))
+  if (reset_within(s, s) || resp_stopped(s))
     return;
   model_note("response stream stopped in cycle %lld behind the bad verdict of cycle %lld", (long long)s,
              (long long)R.restore_cycle);
@@ -904,7 +944,7 @@ static int held_verdict_beat(int64_t n, int fid)
 {
   int64_t at;
   int good;
-  if (R.capture && held_verdict(&at, &good)) {
+  if (R.capture && held_verdict(&at, &good) && (at > R.capture_cycle ? at : R.capture_cycle) < reset_next()) {
     int64_t v = at > R.capture_cycle ? at : R.capture_cycle;
     if (good && v <= n) {
       resp_capture_resolve(v);
@@ -947,15 +987,19 @@ static void resp_decode(int64_t frame, int last_byte)
     payload_first(pt->beat_cycle[first / 8]);
   }
 
-  /* nothing of a stopped stream is decoded until RESP_RESET */
-  if (resp_stopped(pt->beat_cycle[R.open_start / 8]))
-    return;
-
   for (int x = first; x <= last; x++) {
     int64_t n = pt->beat_cycle[x / 8];
     if (n != R.beat || x == first) {
       session_to(n);
+      resp_reset_apply(n);
       held = R.open_drop >= 0 && n >= R.open_drop ? 2 : held_verdict_beat(n, fid);
+
+      /* nothing of a stopped stream is decoded until RESP_RESET, which drops the beats of its cycle and the two
+         before, whose findings still stand */
+      if (resp_stopped(n) || reset_within(n, n))
+        held = 2;
+      else if (!held && reset_within(n + 1, n + 2))
+        held = 1;
       if (n != R.beat) {
         R.beat = n;
         R.beat_partial = s->have > 0;
@@ -1094,9 +1138,17 @@ static void resp_settle(void)
     return;
   session_to(capture);
   R.settle = 0;
+  resp_reset_apply(R.settle_e);
   held_verdict_beat(R.settle_e, fid);
   restore_apply();
   resp_capture_resolve(capture - 1);
+
+  /* RESP_RESET drops the captures of ending beats from its cycle back to three cycles before, and one in its own
+     cycle is cleared with the rest */
+  if (reset_within(R.settle_e, capture)) {
+    resp_reset_apply(capture + 1);
+    return;
+  }
 
   held = R.capture;
   if (held && held_verdict(&at, &good) && at <= capture) {
@@ -1111,10 +1163,6 @@ static void resp_settle(void)
   /* a capture still held here, with no verdict on the broadcast in its cycle, stops the stream. Every response
      of this segment has left by then, and its frame ID goes to the session in the next cycle. */
   if (held && !held_known) {
-    if (R.reset_at >= 0 && R.reset_at <= capture) {
-      R.capture = 0;
-      return;
-    }
     if (!resp_stopped(capture)) {
       model_note("response stream stopped in cycle %lld, capture of frame %lld still held", (long long)capture,
                  (long long)R.capture_frame);
@@ -1168,9 +1216,8 @@ static void resp_flush(int64_t n)
     }
     R.later_head = (R.later_head + 1) % LATER_RING;
     R.later_len--;
-    if (v >= 0 && v - 2 <= r->n && r->n <= v) {
-      model_note("response of the beat of cycle %lld dropped by the held verdict of cycle %lld", (long long)r->n,
-                 (long long)v);
+    if ((v >= 0 && v - 2 <= r->n && r->n <= v) || reset_within(r->n, r->n + 2)) {
+      model_note("response of the beat of cycle %lld dropped by a restore", (long long)r->n);
       continue;
     }
     count(CNT_RESP_SENT, r->n + 4);
@@ -1190,6 +1237,7 @@ static int resp_state(int64_t x)
   session_to(x);
   if (R.capture && held_verdict(&at, &good) && at < x)
     resp_capture_resolve(at);
+  resp_reset_apply(x);
 
   for (int i = 0; i < R.changes_len; i++) {
     const rchange_t *e = &R.changes[i];

@@ -2399,6 +2399,72 @@ static void test_held_before_capture(void)
          "one model error, for the session rule (%d: %s)", lpt_model_errors(), lpt_model_last_error());
 }
 
+/* RESP_RESET acknowledged in cycle a inside a segment: the responses of the beats at a - 2 to a are dropped, a finding
+   in the beat at a - 1 is still reported, and the next beat is decoded from a message boundary */
+static void test_reset_in_segment(void)
+{
+  enum { RESPONSES = 12 };
+  uint8_t pay[64];
+  uint64_t ids[8];
+  long long beats[16], cyc, responses, malformed;
+  frame_t f;
+  int kinds[2], count, n, found = 0;
+  int64_t a, finding;
+
+  /* fills end in beats 8, 9 and 11, six bytes of a fill start in beat 11, and a fresh fill starts with beat 12;
+     the reset is acknowledged with beat 11 */
+  memset(pay, 0, sizeof pay);
+  put_message(pay, 12, 0x30, 0x700);
+  put_message(pay + 12, 12, 0x30, 0x701);
+  put_message(pay + 24, 12, 0x30, 0x702);
+  put_message(pay + 36, 12, 0x30, 0x7FF);
+  put_message(pay + 42, 12, 0x30, 0x703);
+  session_setup(0);
+  take_responses(ids, 8);
+  tcp_frame(&f, 0, 0x18, pay, 54, 0);
+  a = byte_block_cycle(2, 88) + 4;
+  queue_frame(2, &f);
+  run((int)(a - 2 - now));
+  lpt_model_host_write(now, A(DECODER, 2, RESP_RESET), 1);
+  run(100);
+  n = 0;
+  while (n < 2 && lpt_model_next_record(now, 0x04, beats, &count, &cyc))
+    kinds[n++] = (int)(beats[0] >> 8 & 7);
+  EXPECT(n == 2 && kinds[1] == 7, "segment with a reset inside committed");
+  n = take_responses(ids, 8);
+  EXPECT(n == 2 && ids[0] == 0x700 && ids[1] == 0x703, "responses of beats 8 and 12 only (%d, %llx, %llx)", n,
+         (unsigned long long)ids[0], (unsigned long long)ids[1]);
+  EXPECT(lpt_model_resp_state(now) == 0, "message boundary after the segment (state %d)", lpt_model_resp_state(now));
+
+  /* a fill ends in beat 8, the next in beat 9, and a message of length 4 has byte 1 in beat 9, the beat before the
+     reset: no response leaves, and the finding is reported with MALFORMED up to the reset */
+  memset(pay, 0, sizeof pay);
+  put_message(pay, 12, 0x30, 0x710);
+  put_message(pay + 12, 12, 0x30, 0x711);
+  le(pay + 24, 4, 2);
+  pay[26] = 0x30;
+  responses = lpt_model_session_counter(now, RESPONSES);
+  malformed = lpt_model_session_counter(now, PORT_MALFORMED);
+  tcp_frame(&f, 54, 0x18, pay, 28, 0);
+  a = byte_block_cycle(2, 80) + 4;
+  finding = a;
+  queue_frame(2, &f);
+  run((int)(a - 2 - now));
+  lpt_model_host_write(now, A(DECODER, 2, RESP_RESET), 1);
+  run(100);
+  EXPECT(take_responses(ids, 8) == 0 && lpt_model_session_counter(now, RESPONSES) == responses,
+         "no response of the beats before the reset");
+  while (find_event(EV_MALFORMED, beats, &cyc))
+    found += cyc == finding + 1 && ((beats[2] >> 24) & 0xF) == 5;
+  EXPECT(found == 1, "the finding of the beat before the reset is logged (%d)", found);
+  EXPECT(lpt_model_session_counter(now, PORT_MALFORMED) == malformed + 1, "and counted");
+  EXPECT(lpt_model_resp_state(finding) == 5 && lpt_model_resp_state(finding + 1) == 0,
+         "MALFORMED with PARTIAL kept up to the reset (%d, %d)", lpt_model_resp_state(finding),
+         lpt_model_resp_state(finding + 1));
+  EXPECT(session_halted(now), "the lost responses halt the session");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
 /* an EvMalformed of the response stream and a bad verdict event in one cycle: the first is sent and the other
    counted in CNT_EVENT_DROPS, and a gap event wins over the first */
 static void test_event_order(void)
@@ -2457,6 +2523,7 @@ int main(int argc, char **argv)
   test_held_verdict_edge();
   test_capture_drop();
   test_held_before_capture();
+  test_reset_in_segment();
   test_event_order();
   test_port_counters();
   failures += kal_selftest();
