@@ -170,10 +170,12 @@ Verification not complete
        once. The malformed event is checked against a bad verdict event only,
        not against a gap event, which cannot share its cycle.
    * - findings beside a held bad verdict
-     - The model reports the findings of the beats at *v* - 2 and *v* - 1 of a
-       segment dropped by a held capture's bad verdict in cycle *v*, and none
-       of the beat at *v*. No test places a malformed response in those
-       beats.
+     - The findings of the beats at *v* - 2 and *v* - 1 beside a held
+       capture's bad verdict in cycle *v* are checked by ``make model-test``
+       only through the same rule of a ``RESP_RESET``. No top-level test can
+       place a TCP payload beat in those cycles, because the next segment's
+       first payload beat follows its decision cycle, by which the session
+       needs the held segment's verdict.
    * - held verdict before a capture
      - A held capture's verdict between the next segment's ending beat and
        its capture, and a held verdict in the cycle of a capture whose own

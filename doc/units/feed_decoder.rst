@@ -419,8 +419,11 @@ separately from the packet capture.
        the cycle in which the verdict is applied
 
 A bad verdict applied in cycle *v* drops the TCP beats at the input in cycles
-*v* - 2 to *v*, so none of their responses leaves, and a finding already made
-for a dropped beat is still reported. After a bad segment the session's
+*v* - 2 to *v*, so none of their responses leaves. The beats at *v* - 2 and
+*v* - 1 are still checked, and a finding in them is reported in full, with
+``EvMalformed``, ``bad_o``, ``lost_o``, ``CNT_MALFORMED`` and
+``RESP_STATE.MALFORMED`` up to the restore. The beat at *v* is neither decoded
+nor checked. After a bad segment the session's
 receive pointer returns to the first byte that the segment added (its first
 byte, or *S* for a trimmed segment), and the decoder's stream returns to the
 same point. From the ports of the engine, the next segment's ``pay_first``
