@@ -126,7 +126,9 @@ capture applies a bad verdict in its own cycle and is not held, and if it is
 the held capture, that capture takes a bad verdict in *a* + 1.
 
 The response stream of an admitted segment is decoded beat by beat as the
-beats arrive, as one stream of messages across segments. Each response goes
+beats arrive, as one stream of messages across segments. Each message keeps
+the template that its type byte selected, and a TCP payload beat keeps a
+deferred decoder command waiting, as a UDP payload beat does. Each response goes
 to the queue in cycle *n* + 3 of the beat with its last byte. The held
 capture's verdict is checked at each beat of the next segment. A good one
 commits the capture's copy. A bad one applied in cycle *v* restores the
@@ -558,8 +560,7 @@ innovation, observation status and counters, and the order session's
 counters and ``RESP_STATE`` named in the table above, and no interrupt. The double
 filter does not saturate its innovation, so it departs from the fixed-point
 filter when an observation lies more than 2^31 ticks from the level.
-Of the order session, the response stream takes the templates as they stand
-when a segment ends, not when each type byte arrives. It takes whole-word writes only,
+Of the order session, the model takes whole-word writes only,
 so a write with partial byte strobes changes nothing in the model. Two cases
 that the specification shows cannot arise in normal traffic are simplified: a
 holder that captures a frame ID after the ID has been reused takes a bad
@@ -694,6 +695,10 @@ model against hand-worked cases before it is trusted.
        another segment a message of length 4 has byte 1 in the beat before
        the reset: no response leaves, and its ``EvMalformed``, count,
        ``MALFORMED`` bit up to the reset and session halt stand
+   * - template in a segment
+     - a template load acknowledged with a segment's first payload beat waits
+       for the bubble after the beat of a fill's type byte: that fill takes
+       the old order ID offset and the next fill the new one
    * - event order
      - a response stream ``EvMalformed`` and a bad verdict event in one cycle,
        and a gap event and an ``EvMalformed`` in another: the malformed and

@@ -143,6 +143,9 @@ typedef struct {
   int tcp_length;
   int64_t tcp_decision;
   uint32_t tcp_pseudo;
+  /* frame bytes of the payload that the parser passes to the decoder, from -1 for none */
+  int tcp_pay_from;
+  int tcp_pay_to;
   int link_was_up;
   int64_t link_cycle[16];
   int link_state[16];
@@ -746,6 +749,8 @@ static void parse_tcp(int p, int e, int ihl, int tl)
   f->tcp_pseudo = csum_add(0, b + e + 12, 8) + 6 + (uint32_t)(tl - 4 * ihl);
   /* a trimmed segment is decoded from the pointer on, with the beats and capture of its whole payload */
   if (admitted && tl > 4 * ihl + 4 * offset + skip) {
+    f->tcp_pay_from = u + 4 * offset;
+    f->tcp_pay_to = e + tl - 1;
     f->pay_start = u + 4 * offset + skip;
     f->last_pay = e + tl - 1;
     session_payload_open(pt->frame_number, f->pay_start, f->last_pay, pt->beat_cycle[q]);
@@ -976,6 +981,10 @@ static void mac_beat(int p, int64_t cycle, const uint8_t *data, int keep_bytes, 
     price_trigger(p, bi, cycle);
 
   parse_progress(p);
+
+  /* a tcp payload beat keeps the decoder from idling, as a udp one does */
+  if (f->tcp_pay_from >= 0 && bi * 8 + 7 >= f->tcp_pay_from && bi * 8 <= f->tcp_pay_to)
+    f->last_pay_beat_cycle = cycle;
   tcp_check_progress(p, bi, eof);
   if (f->parse_state == 1 && f->packet_active) {
     int bytes_end = bi * 8 + 7;
@@ -1023,6 +1032,7 @@ static void frame_open(int p, int64_t m, int preamble_bad)
   f->packet_active = 0;
   f->pending_count = 0;
   f->tcp_check = 0;
+  f->tcp_pay_from = -1;
 }
 
 /* a flag joins the verdict when start < c <= own verdict + FLAG_WINDOW */

@@ -485,6 +485,8 @@ typedef struct {
   int need;
   int stopped;
   int stopped_partial;
+  int matched;
+  template_t tmpl;
   uint8_t bytes[65536];
 } rstream_t;
 
@@ -1023,9 +1025,13 @@ static void resp_decode(int64_t frame, int last_byte)
         s->need = length;
       }
     } else if (s->have == 3) {
+      /* the template in force at the type byte decodes the whole message */
       int type = s->bytes[2];
+      s->matched = 0;
       for (int i = 0; i < NUM_TEMPLATES; i++) {
         if (pt->type_valid[i] && pt->tmpl[i].valid && pt->type_value[i] == type) {
+          s->matched = 1;
+          s->tmpl = pt->tmpl[i];
           if (s->need < pt->tmpl[i].extent) {
             s->stopped = 1;
             session_lost(n + 1, fid, 6);
@@ -1042,20 +1048,15 @@ static void resp_decode(int64_t frame, int last_byte)
       break;
     }
     if (s->have >= 3 && s->have == s->need) {
-      int type = s->bytes[2];
-      for (int i = 0; i < NUM_TEMPLATES; i++) {
-        template_t *t = &pt->tmpl[i];
-        if (!(pt->type_valid[i] && t->valid && pt->type_value[i] == type))
-          continue;
-        if (t->kind >= KIND_ACCEPTED && t->kind <= KIND_REJECT && !held) {
-          rlater_t *r = &R.later[(R.later_head + R.later_len) % LATER_RING];
-          uint64_t value[NUM_FIELDS];
-          for (int k = 0; k < NUM_FIELDS; k++)
-            value[k] = t->enable[k] ? rd_field(s->bytes, t->offset[k], width[k]) : 0;
-          if (R.later_len == LATER_RING) {
-            model_error("too many responses waiting for their inputs");
-            break;
-          }
+      const template_t *t = &s->tmpl;
+      if (s->matched && t->kind >= KIND_ACCEPTED && t->kind <= KIND_REJECT && !held) {
+        rlater_t *r = &R.later[(R.later_head + R.later_len) % LATER_RING];
+        uint64_t value[NUM_FIELDS];
+        for (int k = 0; k < NUM_FIELDS; k++)
+          value[k] = t->enable[k] ? rd_field(s->bytes, t->offset[k], width[k]) : 0;
+        if (R.later_len == LATER_RING) {
+          model_error("too many responses waiting for their inputs");
+        } else {
           r->n = n;
           r->frame = frame;
           r->fid = fid;
@@ -1067,7 +1068,6 @@ static void resp_decode(int64_t frame, int last_byte)
           r->held = R.capture ? R.captures_len - 1 : -1;
           R.later_len++;
         }
-        break;
       }
       s->have = 0;
       s->need = 0;

@@ -2465,6 +2465,37 @@ static void test_reset_in_segment(void)
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
+/* A template load acknowledged in the first payload beat of a segment waits for an idle decoder cycle, which a bubble
+   after the beat holding a fill's type byte gives. That fill is decoded with the template of its type byte, order
+   ID at byte 4, and the next fill with the loaded one, order ID at byte 3. */
+static void test_template_in_segment(void)
+{
+  uint8_t pay[24];
+  uint64_t ids[4];
+  frame_t f;
+  int first, n;
+  int64_t a;
+  put_message(pay, 12, 0x30, 0x900);
+  put_message(pay + 12, 12, 0x30, 0x901);
+  session_setup(0);
+  take_responses(ids, 4);
+  host(A(DECODER, 2, TMPL_ORDER_ID), 3u | 1u << 31);
+  run(10);
+  tcp_frame(&f, 0, 0x18, pay, 24, 0);
+  first = stream_len[2];
+  a = byte_block_cycle(2, 48) + 4;
+  queue_frame(2, &f);
+  stream[2][first + 1 + 56 / 8].gap_after = 2;
+  run((int)(a - 2 - now));
+  lpt_model_host_write(now, A(DECODER, 2, TMPL_CMD), 1u);
+  run(100);
+  n = take_responses(ids, 4);
+  EXPECT(n == 2 && ids[0] == 0x900 && ids[1] == 0x090100,
+         "template of the type byte for each fill (%d, %llx, %llx)", n, (unsigned long long)ids[0],
+         (unsigned long long)ids[1]);
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
 /* an EvMalformed of the response stream and a bad verdict event in one cycle: the first is sent and the other
    counted in CNT_EVENT_DROPS, and a gap event wins over the first */
 static void test_event_order(void)
@@ -2524,6 +2555,7 @@ int main(int argc, char **argv)
   test_capture_drop();
   test_held_before_capture();
   test_reset_in_segment();
+  test_template_in_segment();
   test_event_order();
   test_port_counters();
   failures += kal_selftest();
