@@ -369,7 +369,13 @@ The SystemVerilog import of each function uses the types below. ``frame`` and
    * - ``lpt_model_host_write``
      - ``longint cycle``, ``int address``, ``int data``
      - every AXI4-Lite write, at the cycle of the later of its AW and W
-       handshakes, whole-word writes only
+       handshakes, with all four byte strobes set
+   * - ``lpt_model_host_write_strobe``
+     - ``longint cycle``, ``int address``, ``int data``, ``int strobe``
+     - the same for a write with its byte strobes in bits 3:0. The order
+       session's registers take the strobed bytes and the feed decoders
+       every write whole, as their sections specify. A write with partial
+       strobes to any other unit changes nothing in the model
    * - ``lpt_model_advance``
      - ``longint cycle``
      - every input of cycles below ``cycle`` has been given
@@ -560,8 +566,7 @@ innovation, observation status and counters, and the order session's
 counters and ``RESP_STATE`` named in the table above, and no interrupt. The double
 filter does not saturate its innovation, so it departs from the fixed-point
 filter when an observation lies more than 2^31 ticks from the level.
-Of the order session, the model takes whole-word writes only,
-so a write with partial byte strobes changes nothing in the model. Two cases
+Of the order session, two cases
 that the specification shows cannot arise in normal traffic are simplified: a
 holder that captures a frame ID after the ID has been reused takes a bad
 verdict at once, and a decoder capture still held when the next packet ends
@@ -699,6 +704,11 @@ model against hand-worked cases before it is trusted.
      - a template load acknowledged with a segment's first payload beat waits
        for the bubble after the beat of a fill's type byte: that fill takes
        the old order ID offset and the next fill the new one
+   * - write strobes
+     - ``RCV_PTR`` written with strobes 0101 merges bytes 0 and 2 into the
+       pointer, ``CONTROL.enable`` written without byte 0 is not taken (the
+       parser drops the segment) and with byte 0 alone it is, and
+       ``RESP_RESET`` with strobes 0010 clears a partial message
    * - event order
      - a response stream ``EvMalformed`` and a bad verdict event in one cycle,
        and a gap event and an ``EvMalformed`` in another: the malformed and

@@ -158,15 +158,20 @@ static void locked_lpt_model_rx_block_plain32(long long cycle, int port, int syn
                            (long long)((uint64_t)(uint32_t)payload_hi << 32 | (uint32_t)payload_lo));
 }
 
-static void locked_lpt_model_host_write(long long cycle, int address, int data)
+/* Byte strobes are taken by the order session's registers, and the feed decoders take every write whole. A write
+   with partial strobes to any other unit changes nothing in the model. */
+static void locked_lpt_model_host_write_strobe(long long cycle, int address, int data, int strobe)
 {
-  record("W %lld %x %x\n", cycle, (unsigned)address, (unsigned)data);
+  record("S %lld %x %x %x\n", cycle, (unsigned)address, (unsigned)data, (unsigned)strobe);
   int region = (address >> 16) & 0xF;
   int instance = (address >> 14) & 0x3;
   int offset = address & 0x3FFC;
   if (!M || cycle < M->reset_cycle)
     return;
   if (address & 3)
+    return;
+  strobe &= 0xF;
+  if (strobe != 0xF && region != REGION(SESSION) && region != REGION(DECODER))
     return;
   if (cycle < M->input_cycle) {
     model_error("host write of cycle %lld given after the inputs of cycle %lld; writes must be given "
@@ -179,7 +184,7 @@ static void locked_lpt_model_host_write(long long cycle, int address, int data)
       region == REGION(DECODER))
     front_host_write(cycle, region, instance, offset, (uint32_t)data);
   else if (region == REGION(SESSION) && instance == 0)
-    session_host_write(cycle, offset, (uint32_t)data);
+    session_host_write(cycle, offset, (uint32_t)data, strobe);
   else if (region != REGION(GLOBAL) && region <= REGION(EVENT_LOG))
     back_host_write(cycle, region, instance, offset, (uint32_t)data);
 }
@@ -373,7 +378,14 @@ void lpt_model_rx_block_plain32(long long cycle, int port, int sync_header, int 
 void lpt_model_host_write(long long cycle, int address, int data)
 {
   model_lock();
-  locked_lpt_model_host_write(cycle, address, data);
+  locked_lpt_model_host_write_strobe(cycle, address, data, 0xF);
+  model_unlock();
+}
+
+void lpt_model_host_write_strobe(long long cycle, int address, int data, int strobe)
+{
+  model_lock();
+  locked_lpt_model_host_write_strobe(cycle, address, data, strobe);
   model_unlock();
 }
 

@@ -21,6 +21,7 @@ void lpt_model_rx_block_plain(long long cycle, int port, int sync_header, long l
 void lpt_model_rx_block_plain32(long long cycle, int port, int sync_header, int payload_lo,
                                 int payload_hi);
 void lpt_model_host_write(long long cycle, int address, int data);
+void lpt_model_host_write_strobe(long long cycle, int address, int data, int strobe);
 void lpt_model_advance(long long cycle);
 
 /* predictions */

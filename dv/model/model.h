@@ -559,7 +559,7 @@ int64_t stream_side_drops(int64_t now, int kind);
 
 /* order session, response stream and response queue */
 void session_reset(void);
-void session_host_write(int64_t h, int offset, uint32_t data);
+void session_host_write(int64_t h, int offset, uint32_t data, int strobe);
 int session_match(uint32_t src_ip, uint32_t dst_ip, int src_port, int dst_port, int64_t d);
 int session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_t *tcp, int length, int *skip);
 void session_payload_open(int64_t frame, int pay_start, int last_pay, int64_t first_cycle);

@@ -22,6 +22,7 @@ typedef struct {
   int64_t a;
   int offset;
   uint32_t data;
+  int strobe;
 } swrite_t;
 
 /* counters that the model predicts, by id: the eight segment record kinds, then the response, decoder and
@@ -229,26 +230,41 @@ static void verdict_edge(int64_t v)
 
 static void resp_segment_dropped(int64_t x, int64_t frame);
 
+/* the bytes of data whose strobes are set, over old */
+static uint32_t strobe_merge(uint32_t old, uint32_t data, int strobe)
+{
+  uint32_t mask = 0;
+  for (int i = 0; i < 4; i++)
+    if (strobe >> i & 1)
+      mask |= 0xFFu << (8 * i);
+  return (old & ~mask) | (data & mask);
+}
+
 /* a write at the edge that ends a */
 static void write_edge(const swrite_t *w)
 {
   uint32_t d = w->data;
   if (w->offset == REG(SESSION_CONTROL)) {
-    S.enable = (int)FIELD(SESSION_CONTROL, ENABLE, d);
-    if (FIELD(SESSION_CONTROL, HALT_CLEAR, d)) {
-      S.halted = 0;
-      history_set(&S.halt_history, w->a + 1, 0);
+    /* both control bits lie in byte 0 */
+    if (w->strobe & 1) {
+      S.enable = (int)FIELD(SESSION_CONTROL, ENABLE, d);
+      if (FIELD(SESSION_CONTROL, HALT_CLEAR, d)) {
+        S.halted = 0;
+        history_set(&S.halt_history, w->a + 1, 0);
+      }
     }
   } else if (w->offset == REG(SESSION_LOCAL_IP)) {
-    S.local_ip = d;
+    S.local_ip = strobe_merge(S.local_ip, d, w->strobe);
   } else if (w->offset == REG(SESSION_REMOTE_IP)) {
-    S.remote_ip = d;
+    S.remote_ip = strobe_merge(S.remote_ip, d, w->strobe);
   } else if (w->offset == REG(SESSION_PORTS)) {
+    d = strobe_merge((uint32_t)S.local_port | (uint32_t)S.remote_port << 16, d, w->strobe);
     S.local_port = (int)FIELD(SESSION_PORTS, LOCAL, d);
     S.remote_port = (int)FIELD(SESSION_PORTS, REMOTE, d);
   } else if (w->offset == REG(SESSION_RCV_PTR)) {
     /* taken only while halted or disabled in the ack cycle, and the followed segment is forgotten */
     if (S.halted || !S.enable) {
+      d = strobe_merge(S.committed, d, w->strobe);
       S.committed = S.speculative = d;
       history_set(&S.ptr_history, w->a + 1, d);
       if (S.seg.active && admitted_kind(S.seg.kind))
@@ -320,7 +336,7 @@ static void session_to(int64_t x)
   }
 }
 
-void session_host_write(int64_t h, int offset, uint32_t data)
+void session_host_write(int64_t h, int offset, uint32_t data, int strobe)
 {
   int64_t a = h + CSR_REQ + 1;
   if (S.writes_len == MAX_SWRITES) {
@@ -329,13 +345,14 @@ void session_host_write(int64_t h, int offset, uint32_t data)
   }
   if (offset == REG(SESSION_COUNTER_CLEAR)) {
     /* a clear at the edge that ends a wins over a count at that edge */
-    if (FIELD(SESSION_COUNTER_CLEAR, CLEAR, data) && C.clears < MAX_CLEARS)
+    if ((strobe & 1) && FIELD(SESSION_COUNTER_CLEAR, CLEAR, data) && C.clears < MAX_CLEARS)
       C.clear_from[C.clears++] = a + 1;
     return;
   }
   S.writes[S.writes_len].a = a;
   S.writes[S.writes_len].offset = offset;
   S.writes[S.writes_len].data = data;
+  S.writes[S.writes_len].strobe = strobe;
   S.writes_len++;
 }
 

@@ -1722,6 +1722,7 @@ static int replay(const char *path)
     case 'B': ok = fscanf(in, "%lld %d %d %llx", &a, &x, &y, &u) == 4; if (ok) lpt_model_rx_block(a, x, y, (long long)u); break;
     case 'P': ok = fscanf(in, "%lld %d %d %llx", &a, &x, &y, &u) == 4; if (ok) lpt_model_rx_block_plain(a, x, y, (long long)u); break;
     case 'W': ok = fscanf(in, "%lld %x %x", &a, (unsigned *)&x, (unsigned *)&y) == 3; if (ok) lpt_model_host_write(a, x, y); break;
+    case 'S': ok = fscanf(in, "%lld %x %x %x", &a, (unsigned *)&x, (unsigned *)&y, (unsigned *)&z) == 4; if (ok) lpt_model_host_write_strobe(a, x, y, z); break;
     case 'T': ok = fscanf(in, "%lld %d", &a, &x) == 2; if (ok) lpt_model_axis_tready(a, x); break;
     case 'O': ok = fscanf(in, "%lld", &a) == 1; if (ok) orders += lpt_model_next_order(a, frame, &x, &b2, &y, &z); break;
     case 'Q': ok = fscanf(in, "%lld", &a) == 1; if (ok) records += lpt_model_next_report(a, beats, &x, &b2); break;
@@ -2496,6 +2497,40 @@ static void test_template_in_segment(void)
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
+/* byte strobes: the session's pointer and control take only the strobed bytes, and the decoder takes RESP_RESET
+   whole */
+static void test_write_strobes(void)
+{
+  uint8_t pay[12];
+  int kinds[2];
+  int64_t at;
+  put_message(pay, 12, 0x30, 0xA00);
+  session_setup(0);
+  host(A(SESSION, 0, CONTROL), 0u);
+  host(A(SESSION, 0, RCV_PTR), 0x11223344u);
+  lpt_model_host_write_strobe(now, A(SESSION, 0, RCV_PTR), (int)0xAABBCCDDu, 0x5);
+  now += 6;
+  run(10);
+  EXPECT(session_recv_ptr(now) == 0x11BB33DDu, "pointer bytes 0 and 2 written (%x)", session_recv_ptr(now));
+  host(A(SESSION, 0, RCV_PTR), 0u);
+  lpt_model_host_write_strobe(now, A(SESSION, 0, CONTROL), 1, 0x2);
+  now += 6;
+  run(10);
+  EXPECT(session_payload(0, 0x18, pay, 7, 0, kinds, &at) == 0 && session_recv_ptr(now) == 0,
+         "enable without byte 0 not taken, segment dropped by the parser");
+  lpt_model_host_write_strobe(now, A(SESSION, 0, CONTROL), 1, 0x1);
+  now += 6;
+  run(10);
+  EXPECT(session_payload(0, 0x18, pay, 7, 0, kinds, &at) == 2 && session_recv_ptr(now) == 7 &&
+             lpt_model_resp_state(now) == 1,
+         "enable in byte 0 taken, segment with a partial fill committed");
+  lpt_model_host_write_strobe(now, A(DECODER, 2, RESP_RESET), 1, 0x2);
+  now += 6;
+  run(10);
+  EXPECT(lpt_model_resp_state(now) == 0, "RESP_RESET taken whole (state %d)", lpt_model_resp_state(now));
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
 /* an EvMalformed of the response stream and a bad verdict event in one cycle: the first is sent and the other
    counted in CNT_EVENT_DROPS, and a gap event wins over the first */
 static void test_event_order(void)
@@ -2556,6 +2591,7 @@ int main(int argc, char **argv)
   test_held_before_capture();
   test_reset_in_segment();
   test_template_in_segment();
+  test_write_strobes();
   test_event_order();
   test_port_counters();
   failures += kal_selftest();
