@@ -45,7 +45,12 @@ verdict of a reused frame ID. A frame takes the ID counter at its Start and
 advances it with the word that takes its length past 40 bytes, so the frame
 that reuses an ID is found by its ID among the held frames and can follow an
 unclaimed frame at once. Other flags are given through
-``front_verdict_flag``, before the frame's own verdict is processed.
+``front_verdict_flag``, before the frame's own verdict is processed. A
+packet capture whose verdict is still unknown when the next packet is
+captured in cycle *u* takes a bad verdict in *u*, unless its own verdict is on
+the broadcast by then, with the event priority of a held capture, and its
+restore of the channel's speculative copy wins over the next packet's write
+to the same channel.
 
 The back end is an event queue ordered by cycle. Each state change is placed in
 the first cycle in which it is visible, which is the cycle after the edge that
@@ -566,11 +571,11 @@ innovation, observation status and counters, and the order session's
 counters and ``RESP_STATE`` named in the table above, and no interrupt. The double
 filter does not saturate its innovation, so it departs from the fixed-point
 filter when an observation lies more than 2^31 ticks from the level.
-Of the order session, two cases
-that the specification shows cannot arise in normal traffic are simplified: a
-holder that captures a frame ID after the ID has been reused takes a bad
-verdict at once, and a decoder capture still held when the next packet ends
-is not applied as bad.
+A holder that captures a frame ID after the ID has been reused takes a bad
+verdict at once, where the engine would wait for the verdict of the frame that
+took the ID over. This cannot arise: the frame ID section of the receive MAC
+shows that every capture of an ID comes before the next ``start`` of that ID,
+and a ``done`` taken off the broadcast moves no capture.
 
 Self-test
 ~~~~~~~~~
@@ -709,6 +714,11 @@ model against hand-worked cases before it is trusted.
        pointer, ``CONTROL.enable`` written without byte 0 is not taken (the
        parser drops the segment) and with byte 0 alone it is, and
        ``RESP_RESET`` with strobes 0010 clears a partial message
+   * - held packet capture
+     - a futures packet of port 2 loses its ``done`` and the next packet's
+       capture applies it as bad: its ``EvBadVerdict``, ``CNT_BAD_VERDICTS``
+       and channel fault, and a gap found by a third packet in sequence,
+       because the restore won over the second packet's write
    * - event order
      - a response stream ``EvMalformed`` and a bad verdict event in one cycle,
        and a gap event and an ``EvMalformed`` in another: the malformed and

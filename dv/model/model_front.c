@@ -116,6 +116,16 @@ typedef struct {
   uint64_t capture_value;
   int capture_fid;
 
+  /* a held capture that the next packet's capture, in cycle displaced_until, applies as bad unless its verdict
+     comes by then */
+  int displaced_active;
+  int displaced_channel;
+  int64_t displaced_frame;
+  int64_t displaced_e4;
+  uint64_t displaced_value;
+  int displaced_fid;
+  int64_t displaced_until;
+
   /* decoder open-packet window for table writes */
   int64_t open_from;
   int64_t open_until;
@@ -641,6 +651,8 @@ static void decode_progress(int p)
   }
 }
 
+static void displaced_resolve(int p, int64_t stepped);
+
 static void packet_end(int p)
 {
   fport_t *f = &front[p];
@@ -663,6 +675,18 @@ static void packet_end(int p)
                   (uint64_t)(f->packet_mal_m & 0xFFFF) << 8 | (uint64_t)(f->packet_mal_cause & 0xF) << 24);
   }
   ch->speculative = value;
+
+  /* a capture still unresolved gives way to this one, which decides it in its own cycle */
+  displaced_resolve(p, -1);
+  if (f->capture_active) {
+    f->displaced_active = 1;
+    f->displaced_channel = f->capture_channel;
+    f->displaced_frame = f->capture_frame;
+    f->displaced_e4 = f->capture_e4;
+    f->displaced_value = f->capture_value;
+    f->displaced_fid = f->capture_fid;
+    f->displaced_until = f->packet_end_cycle + 4;
+  }
   f->capture_active = 1;
   f->capture_channel = f->packet_channel;
   f->capture_frame = f->packet_frame;
@@ -673,14 +697,47 @@ static void packet_end(int p)
   f->packet_active = 0;
 }
 
-/* the held capture is applied once the frame's verdict is known */
-static void capture_resolve(int p)
+/* A held capture that the next packet's capture in cycle u meets takes a bad verdict in u, unless its own verdict is
+   on the broadcast by then. The model knows every such verdict once it has stepped the port to u - 1, or at once
+   when stepped is -1 and the verdict is known. A restore of its channel wins over the new capture's write. */
+static void displaced_resolve(int p, int64_t stepped)
 {
   fport_t *f = &front[p];
   port_t *pt = &M->port[p];
   int64_t at;
   int good;
-  if (!f->capture_active)
+  int64_t u = f->displaced_until;
+  if (!f->displaced_active)
+    return;
+  if (!front_holder_verdict(p, f->displaced_frame, f->displaced_e4, &at, &good) || at > u) {
+    if (stepped < u - 1)
+      return;
+    at = u;
+    good = 0;
+  }
+  if (at < f->displaced_e4)
+    at = f->displaced_e4;
+  f->displaced_active = 0;
+  if (good) {
+    pt->chan[f->displaced_channel].committed = f->displaced_value;
+    return;
+  }
+  pt->chan[f->displaced_channel].speculative = pt->chan[f->displaced_channel].committed;
+  pt->count_bad_verdicts++;
+  port_count(p, PORT_BAD_VERDICTS, at + 1);
+  fault(p, 1 << f->displaced_channel, at + 1);
+  dec_event(p, at + 1, 2, EV_BAD_VERDICT, (uint64_t)f->displaced_channel | (uint64_t)(f->displaced_fid & 0xF) << 4);
+}
+
+/* the held capture is applied once the frame's verdict is known, after one it displaced */
+static void capture_resolve(int p, int64_t stepped)
+{
+  fport_t *f = &front[p];
+  port_t *pt = &M->port[p];
+  int64_t at;
+  int good;
+  displaced_resolve(p, stepped);
+  if (!f->capture_active || f->displaced_active)
     return;
   if (!front_holder_verdict(p, f->capture_frame, f->capture_e4, &at, &good))
     return;
@@ -1074,7 +1131,7 @@ static void frame_close(int p, int64_t own_verdict, int good)
   else
     pt->count_frames_bad++;
   pt->in_frame = 0;
-  capture_resolve(p);
+  capture_resolve(p, -1);
 }
 
 /* the mac closes a frame at once in cycle m */
@@ -1431,7 +1488,7 @@ static void step_port(int p, int64_t n, int valid, int sh, uint64_t payload)
 
   /* records, captures, events and decoder waits settle */
   flush_records(p, n + 3, 0);
-  capture_resolve(p);
+  capture_resolve(p, n);
   if (p == FUT_PORT)
     resp_progress(n);
   dec_event_flush(p, n + 2);

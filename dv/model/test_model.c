@@ -2531,6 +2531,40 @@ static void test_write_strobes(void)
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
+/* A futures packet of port 2 loses its done, so its capture is held, and the next packet's capture applies it as bad:
+   EvBadVerdict of the held capture, the channel's fault and CNT_BAD_VERDICTS, and the restore of the channel's
+   speculative copy wins over the next packet's write, so a third packet in sequence finds a gap. */
+static void test_packet_displaced(void)
+{
+  long long beats[16], cyc;
+  long long bad_verdicts, gaps;
+  uint64_t seq;
+  frame_t f;
+  int id, held = 0;
+  setup_engine();
+  run(50);
+  bad_verdicts = lpt_model_session_counter(now, PORT_BAD_VERDICTS);
+  gaps = lpt_model_session_counter(now, PORT_GAPS);
+  id = M->port[2].next_id;
+  seq = M->port[2].chan[0].committed;
+  lpt_model_drop_done(2, id);
+  fut_packet(&f, seq, 1, 1, 0, 0);
+  queue_frame(2, &f);
+  fut_packet(&f, seq + 1, 1, 1, 0, 0);
+  queue_frame(2, &f);
+  run(80);
+  fut_packet(&f, seq + 2, 1, 1, 0, 0);
+  queue_frame(2, &f);
+  run(80);
+  while (find_event(EV_BAD_VERDICT, beats, &cyc))
+    held += ((beats[2] >> 4) & 0xF) == id;
+  EXPECT(held == 1, "bad verdict event of the held packet (%d)", held);
+  EXPECT(lpt_model_session_counter(now, PORT_BAD_VERDICTS) == bad_verdicts + 1, "one bad verdict counted");
+  EXPECT(lpt_model_session_counter(now, PORT_GAPS) == gaps + 1, "the third packet finds a gap");
+  EXPECT(lpt_model_fault(now, 2, 0), "channel fault set");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
 /* an EvMalformed of the response stream and a bad verdict event in one cycle: the first is sent and the other
    counted in CNT_EVENT_DROPS, and a gap event wins over the first */
 static void test_event_order(void)
@@ -2592,6 +2626,7 @@ int main(int argc, char **argv)
   test_reset_in_segment();
   test_template_in_segment();
   test_write_strobes();
+  test_packet_displaced();
   test_event_order();
   test_port_counters();
   failures += kal_selftest();
