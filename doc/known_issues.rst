@@ -176,6 +176,14 @@ Verification not complete
        place a TCP payload beat in those cycles, because the next segment's
        first payload beat follows its decision cycle, by which the session
        needs the held segment's verdict.
+   * - model rules without a top-level test
+     - These rules of the port 2 decoder and the session are checked by
+       ``make model-test`` only: a ``RCV_PTR`` write acknowledged between a
+       segment's ending beat and its verdict, a ``RESP_RESET`` acknowledged
+       inside a segment, a template load that lands in a bubble inside a
+       segment, session writes with partial byte strobes (the testbench
+       gives the model whole-word writes only) and a held packet capture
+       applied as bad by the next packet's capture.
    * - held verdict before a capture
      - A held capture's verdict between the next segment's ending beat and
        its capture, and a held verdict in the cycle of a capture whose own
