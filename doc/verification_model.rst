@@ -485,7 +485,9 @@ The SystemVerilog import of each function uses the types below. ``frame`` and
    * - ``lpt_model_late_done``
      - ``int port``, ``int id``, ``longint cycle``
      - the ``done`` taken off for the last frame of the port with frame ID
-       ``id`` is on the broadcast in ``cycle``, with the frame's own verdict
+       ``id`` is on the broadcast in ``cycle``, bad, as the testbench forces
+       it. The scoreboard keeps the frame's own ``done``, so a holder that
+       captures the frame after that ``done`` reads the frame's own verdict
    * - ``lpt_model_done_cycle``
      - ``int port``, ``int id``
      - the cycle of the ``done`` of the last frame of the port with frame ID
@@ -719,6 +721,10 @@ model against hand-worked cases before it is trusted.
        capture applies it as bad: its ``EvBadVerdict``, ``CNT_BAD_VERDICTS``
        and channel fault, and a gap found by a third packet in sequence,
        because the restore won over the second packet's write
+   * - scoreboard capture
+     - a segment cut by the maximum frame length loses its ``done``, and its
+       capture, one cycle after the frame's own ``done``, reads the bad
+       verdict in the scoreboard and is never held
    * - event order
      - a response stream ``EvMalformed`` and a bad verdict event in one cycle,
        and a gap event and an ``EvMalformed`` in another: the malformed and

@@ -104,6 +104,10 @@ typedef struct {
   int64_t own_verdict_cycle;
   int64_t flag_cycle;
   int done_dropped;
+  /* the scoreboard has the frame's own done from sb_cycle on, whatever the broadcast shows, and a done put back
+     late is bad */
+  int64_t sb_cycle;
+  int late;
 } frame_rec_t;
 
 typedef struct {

@@ -255,6 +255,13 @@ int front_holder_verdict(int p, int64_t frame, int64_t capture, int64_t *cycle, 
     *good = 0;
     return 1;
   }
+  /* a capture after the frame's own done reads it in the scoreboard, which no removal from the broadcast reaches */
+  if (r->closed && (r->done_dropped || r->late) && r->sb_cycle <= capture &&
+      !(reuse && reuse->start_cycle < capture)) {
+    *cycle = r->sb_cycle - 1;
+    *good = r->good;
+    return 1;
+  }
   /* a frame whose done was removed is resolved only by the reuse of its id */
   closed = r->closed && !r->done_dropped;
   /* an id reuse before the verdict resolves the holder as bad */
@@ -272,7 +279,7 @@ int front_holder_verdict(int p, int64_t frame, int64_t capture, int64_t *cycle, 
       return 1;
     }
     *cycle = r->verdict_cycle;
-    *good = r->good;
+    *good = r->good && !r->late;
     return 1;
   }
   if (r->done_dropped && reuse) {
@@ -300,6 +307,7 @@ void front_late_done(int p, int id, int64_t x)
     if (!r->closed || !r->done_dropped || x < r->verdict_cycle)
       model_error("port %d frame id %d has no removed done to place in cycle %lld", p, id, (long long)x);
     r->done_dropped = 0;
+    r->late = 1;
     r->verdict_cycle = x;
     return;
   }
@@ -1075,6 +1083,8 @@ static void frame_open(int p, int64_t m, int preamble_bad)
   r->own_verdict_cycle = -1;
   r->flag_cycle = -1;
   r->done_dropped = 0;
+  r->late = 0;
+  r->sb_cycle = -1;
   pt->in_frame = 1;
   pt->drop_rest = 0;
   pt->len = 0;
@@ -1126,6 +1136,7 @@ static void frame_close(int p, int64_t own_verdict, int good)
   }
   r->own_verdict_cycle = own_verdict;
   r->verdict_cycle = own_verdict + VERDICT_DELAY;
+  r->sb_cycle = r->verdict_cycle + 1;
   if (good)
     pt->count_frames_good++;
   else

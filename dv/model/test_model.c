@@ -2565,6 +2565,32 @@ static void test_packet_displaced(void)
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
+/* A segment cut by the maximum frame length loses its done. Its verdict is three cycles after the ending beat, so its
+   capture reads the frame's own bad verdict in the scoreboard, which the removal from the broadcast does not
+   reach, and is never held. */
+static void test_scoreboard_capture(void)
+{
+  uint8_t pay[40];
+  frame_t f;
+  int held = 0;
+  int64_t start;
+  memset(pay, 0, sizeof pay);
+  put_message(pay, 12, 0x30, 0xB00);
+  session_setup(0);
+  host(A(MAC, 2, MAX_FRAME_LENGTH), 80u);
+  run(10);
+  lpt_model_drop_done(2, M->port[2].next_id);
+  start = now;
+  tcp_frame(&f, 0, 0x18, pay, 40, 0);
+  queue_frame(2, &f);
+  run(100);
+  for (int64_t x = start; x <= now; x++)
+    held |= lpt_model_resp_state(x) & 2;
+  EXPECT(!held && !(lpt_model_resp_state(now) & 8), "capture of the cut segment never held (state %d)",
+         lpt_model_resp_state(now));
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
 /* an EvMalformed of the response stream and a bad verdict event in one cycle: the first is sent and the other
    counted in CNT_EVENT_DROPS, and a gap event wins over the first */
 static void test_event_order(void)
@@ -2627,6 +2653,7 @@ int main(int argc, char **argv)
   test_template_in_segment();
   test_write_strobes();
   test_packet_displaced();
+  test_scoreboard_capture();
   test_event_order();
   test_port_counters();
   failures += kal_selftest();
