@@ -725,6 +725,10 @@ model against hand-worked cases before it is trusted.
      - a segment cut by the maximum frame length loses its ``done``, and its
        capture, one cycle after the frame's own ``done``, reads the bad
        verdict in the scoreboard and is never held
+   * - session reuse
+     - a segment loses its ``done`` and the sixteenth futures packet after it
+       reuses its ID: the session records it dropped at that ``start`` with
+       the pointer kept, and the venue's copy is in order and committed
    * - event order
      - a response stream ``EvMalformed`` and a bad verdict event in one cycle,
        and a gap event and an ``EvMalformed`` in another: the malformed and

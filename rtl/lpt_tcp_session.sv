@@ -106,6 +106,8 @@ module lpt_tcp_session
   logic [PtrW-1:0] pend_ack_q;
   logic [7:0] pend_flags_q;
   logic [15:0] pend_length_q;
+  logic done_hit;
+  logic start_hit;
   logic verdict;
   logic verdict_good;
   logic pend_admitted;
@@ -120,8 +122,11 @@ module lpt_tcp_session
   logic lost_verdict;
   logic [3:0] verdict_cause;
 
-  assign verdict = pending_q && vbus_i.done && (vbus_i.done_id == pend_id_q) && !pointer_write;
-  assign verdict_good = vbus_i.good;
+  // a start with the followed ID means the ID was reused, so the segment's own done was lost
+  assign done_hit = vbus_i.done && (vbus_i.done_id == pend_id_q);
+  assign start_hit = vbus_i.start && (vbus_i.start_id == pend_id_q);
+  assign verdict = pending_q && (done_hit || start_hit) && !pointer_write;
+  assign verdict_good = done_hit && vbus_i.good;
   assign pend_admitted = pend_kind_q inside {SegInOrder, SegFin, SegTrimmed};
   assign kind_halt = verdict && verdict_good
                   && ((pend_kind_q inside {SegFin, SegReset, SegOutOfOrder})
@@ -383,11 +388,10 @@ module lpt_tcp_session
     end
   end
 
-  // starts need no tracking, because a header always comes before its verdict, and the
-  // decoder alone uses the skip
+  // the decoder alone uses the skip
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{vbus_i.start, vbus_i.start_id, segment_i.skip};
+  assign unused_inputs = ^{segment_i.skip};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // assertions

@@ -151,8 +151,11 @@ Verdict
 ^^^^^^^
 
 The session follows each session segment from its header to its verdict,
-the first ``done`` on ``vbus_i`` that names its frame ID, in cycle *v*. At
-the edge that ends cycle *v*:
+the first ``done`` or ``start`` on ``vbus_i`` that names its frame ID, in
+cycle *v*. A ``start`` means that the ID has been reused before the frame's
+own ``done`` reached the session, so it is a bad verdict, as for every unit
+that follows a frame ID (see the receive MAC). At the edge that ends cycle
+*v*:
 
 .. list-table::
    :header-rows: 1

@@ -2591,6 +2591,37 @@ static void test_scoreboard_capture(void)
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
+/* A segment loses its done, and fifteen futures packets later the next frame reuses its ID: the session takes that
+   start as the segment's bad verdict, with a dropped record and the pointer kept, so the venue's copy is in order
+   and committed */
+static void test_session_reuse(void)
+{
+  uint8_t pay[12];
+  long long beats[16], cyc;
+  frame_t f;
+  uint64_t seq;
+  int kinds[2], count, n = 0;
+  int64_t at;
+  put_message(pay, 12, 0x30, 0xC00);
+  session_setup(0);
+  lpt_model_drop_done(2, M->port[2].next_id);
+  EXPECT(session_payload(0, 0x18, pay, 12, 0, kinds, &at) == 1 && kinds[0] == 0, "segment without a verdict");
+  seq = M->port[2].chan[0].committed;
+  for (int k = 0; k < 16; k++) {
+    fut_packet(&f, seq + (uint64_t)k, 1, 1, 0, 0);
+    queue_frame(2, &f);
+  }
+  run(400);
+  while (n < 2 && lpt_model_next_record(now, 0x04, beats, &count, &cyc))
+    kinds[n++] = (int)(beats[0] >> 8 & 7);
+  EXPECT(n == 1 && kinds[0] == 6, "dropped at the start that reuses the ID (%d records)", n);
+  EXPECT(session_recv_ptr(now) == 0 && !session_halted(now), "pointer kept, no halt");
+  EXPECT(session_payload(0, 0x18, pay, 12, 0, kinds, &at) == 2 && kinds[0] == 0 && kinds[1] == 7 &&
+             session_recv_ptr(now) == 12,
+         "the copy in order and committed");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
 /* an EvMalformed of the response stream and a bad verdict event in one cycle: the first is sent and the other
    counted in CNT_EVENT_DROPS, and a gap event wins over the first */
 static void test_event_order(void)
@@ -2654,6 +2685,7 @@ int main(int argc, char **argv)
   test_write_strobes();
   test_packet_displaced();
   test_scoreboard_capture();
+  test_session_reuse();
   test_event_order();
   test_port_counters();
   failures += kal_selftest();
