@@ -138,6 +138,9 @@ and position write changes, and ``draw.py --follow`` updated their line
 numbers. Their old and new text did not change. Row ``m51`` moved down by six
 lines when the response queue's depth and frame groups became fields of the
 configuration struct, and ``draw.py --follow`` updated it in the same way.
+Rows ``m41`` to ``m43`` and ``m65`` moved down by five lines when the order
+session began to take a ``start`` of its followed frame ID as a verdict, and
+``draw.py --follow`` gave the same new line numbers.
 
 The first run used the tests named at the draw. Eight rows survived their
 named test and were then run against every test of the top-level testbench or
