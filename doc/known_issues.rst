@@ -367,6 +367,16 @@ Weaknesses
        the verdict. That bound is argued in the feed decoder section, not
        proved, and the ``resp_reach`` decoder proof assumes it. The stop is
        reached only by tests that move a ``done`` on the broadcast.
+   * - early forced verdict
+     - A ``done`` forced onto the port 2 broadcast alone, before the frame's
+       own ``done``, lets the session take a segment's verdict while the
+       decoder, whose scoreboard the force does not reach, holds the
+       segment's capture. The next segment is then admitted, and a bad
+       verdict of the held capture between that segment's last three beats
+       and its capture drops its responses without a stop or a halt. No port
+       input gives this, because every ``done`` of the MAC reaches the
+       broadcast and the scoreboard together, and neither the design nor the
+       model is meant for this stimulus.
    * - trimmed and dropped segments in the proofs
      - The ``resp_reach`` wrapper of ``lpt_feed_resp`` ties the segment header
        and the session's drop input to zero, so the decoder proofs cover no
