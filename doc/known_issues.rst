@@ -170,17 +170,27 @@ Verification not complete
        once. The malformed event is checked against a bad verdict event only,
        not against a gap event, which cannot share its cycle.
    * - findings beside a held bad verdict
-     - The model reports the findings of the beats at *v* - 2 and *v* - 1 of a
-       segment dropped by a held capture's bad verdict in cycle *v*, and none
-       of the beat at *v*. No test places a malformed response in those
-       beats.
+     - The findings of the beats at *v* - 2 and *v* - 1 beside a held
+       capture's bad verdict in cycle *v* are checked by ``make model-test``
+       only through the same rule of a ``RESP_RESET``. No top-level test can
+       place a TCP payload beat in those cycles, because the next segment's
+       first payload beat follows its decision cycle, by which the session
+       needs the held segment's verdict.
+   * - model rules without a top-level test
+     - These rules of the port 2 decoder and the session are checked by
+       ``make model-test`` only: a ``RCV_PTR`` write acknowledged between a
+       segment's ending beat and its verdict, a ``RESP_RESET`` acknowledged
+       inside a segment, a template load that lands in a bubble inside a
+       segment, session writes with partial byte strobes (the testbench
+       gives the model whole-word writes only) and a held packet capture
+       applied as bad by the next packet's capture.
    * - held verdict before a capture
-     - The model takes a held capture's verdict that reaches the broadcast
-       in the four cycles from the next segment's ending beat to its capture
-       as missing and stops the stream, because it decides the stop at the
-       ending beat. Only the start of a frame that reuses the ID of a frame
-       whose ``done`` was taken off gives such a verdict, and no test does
-       this.
+     - A held capture's verdict between the next segment's ending beat and
+       its capture, and a held verdict in the cycle of a capture whose own
+       verdict is known, are checked by ``make model-test`` only. No
+       top-level test can reach them, even with a ``done`` taken off, because
+       the next segment would be classified while the session still waits
+       for the held one, which ``a_one_segment`` of the session forbids.
    * - alert order sweep
      - ``session_full_mismatch`` puts a release mismatch in the cycle of the
        queue-full alert in one round of 40 on seeds 1 to 3. A change in the
@@ -357,6 +367,16 @@ Weaknesses
        the verdict. That bound is argued in the feed decoder section, not
        proved, and the ``resp_reach`` decoder proof assumes it. The stop is
        reached only by tests that move a ``done`` on the broadcast.
+   * - early forced verdict
+     - A ``done`` forced onto the port 2 broadcast alone, before the frame's
+       own ``done``, lets the session take a segment's verdict while the
+       decoder, whose scoreboard the force does not reach, holds the
+       segment's capture. The next segment is then admitted, and a bad
+       verdict of the held capture between that segment's last three beats
+       and its capture drops its responses without a stop or a halt. No port
+       input gives this, because every ``done`` of the MAC reaches the
+       broadcast and the scoreboard together, and neither the design nor the
+       model is meant for this stimulus.
    * - trimmed and dropped segments in the proofs
      - The ``resp_reach`` wrapper of ``lpt_feed_resp`` ties the segment header
        and the session's drop input to zero, so the decoder proofs cover no
