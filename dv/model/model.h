@@ -104,6 +104,10 @@ typedef struct {
   int64_t own_verdict_cycle;
   int64_t flag_cycle;
   int done_dropped;
+  /* the scoreboard has the frame's own done from sb_cycle on, whatever the broadcast shows, and a done put back
+     late is bad */
+  int64_t sb_cycle;
+  int late;
 } frame_rec_t;
 
 typedef struct {
@@ -350,6 +354,7 @@ typedef struct {
   int64_t reset_cycle;
   int64_t ready_cycle;
   int64_t input_cycle;
+  int64_t given;
   int64_t processed;
   int64_t stepped;
   int64_t event_seq;
@@ -558,7 +563,7 @@ int64_t stream_side_drops(int64_t now, int kind);
 
 /* order session, response stream and response queue */
 void session_reset(void);
-void session_host_write(int64_t h, int offset, uint32_t data);
+void session_host_write(int64_t h, int offset, uint32_t data, int strobe);
 int session_match(uint32_t src_ip, uint32_t dst_ip, int src_port, int dst_port, int64_t d);
 int session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_t *tcp, int length, int *skip);
 void session_payload_open(int64_t frame, int pay_start, int last_pay, int64_t first_cycle);
@@ -594,7 +599,7 @@ enum {
 void session_port_count(int id, int64_t from);
 void session_parser_clear(int64_t a);
 void session_payload_end(int64_t frame, int last_byte, int ending_beat);
-void resp_progress(void);
+void resp_progress(int64_t n);
 void session_tcp_checked(int64_t frame, int64_t c, int good);
 uint32_t session_recv_ptr(int64_t x);
 int session_halted(int64_t x);

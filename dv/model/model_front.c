@@ -116,6 +116,16 @@ typedef struct {
   uint64_t capture_value;
   int capture_fid;
 
+  /* a held capture that the next packet's capture, in cycle displaced_until, applies as bad unless its verdict
+     comes by then */
+  int displaced_active;
+  int displaced_channel;
+  int64_t displaced_frame;
+  int64_t displaced_e4;
+  uint64_t displaced_value;
+  int displaced_fid;
+  int64_t displaced_until;
+
   /* decoder open-packet window for table writes */
   int64_t open_from;
   int64_t open_until;
@@ -143,6 +153,9 @@ typedef struct {
   int tcp_length;
   int64_t tcp_decision;
   uint32_t tcp_pseudo;
+  /* frame bytes of the payload that the parser passes to the decoder, from -1 for none */
+  int tcp_pay_from;
+  int tcp_pay_to;
   int link_was_up;
   int64_t link_cycle[16];
   int link_state[16];
@@ -242,6 +255,13 @@ int front_holder_verdict(int p, int64_t frame, int64_t capture, int64_t *cycle, 
     *good = 0;
     return 1;
   }
+  /* a capture after the frame's own done reads it in the scoreboard, which no removal from the broadcast reaches */
+  if (r->closed && (r->done_dropped || r->late) && r->sb_cycle <= capture &&
+      !(reuse && reuse->start_cycle < capture)) {
+    *cycle = r->sb_cycle - 1;
+    *good = r->good;
+    return 1;
+  }
   /* a frame whose done was removed is resolved only by the reuse of its id */
   closed = r->closed && !r->done_dropped;
   /* an id reuse before the verdict resolves the holder as bad */
@@ -259,7 +279,7 @@ int front_holder_verdict(int p, int64_t frame, int64_t capture, int64_t *cycle, 
       return 1;
     }
     *cycle = r->verdict_cycle;
-    *good = r->good;
+    *good = r->good && !r->late;
     return 1;
   }
   if (r->done_dropped && reuse) {
@@ -287,6 +307,7 @@ void front_late_done(int p, int id, int64_t x)
     if (!r->closed || !r->done_dropped || x < r->verdict_cycle)
       model_error("port %d frame id %d has no removed done to place in cycle %lld", p, id, (long long)x);
     r->done_dropped = 0;
+    r->late = 1;
     r->verdict_cycle = x;
     return;
   }
@@ -638,6 +659,8 @@ static void decode_progress(int p)
   }
 }
 
+static void displaced_resolve(int p, int64_t stepped);
+
 static void packet_end(int p)
 {
   fport_t *f = &front[p];
@@ -660,6 +683,18 @@ static void packet_end(int p)
                   (uint64_t)(f->packet_mal_m & 0xFFFF) << 8 | (uint64_t)(f->packet_mal_cause & 0xF) << 24);
   }
   ch->speculative = value;
+
+  /* a capture still unresolved gives way to this one, which decides it in its own cycle */
+  displaced_resolve(p, -1);
+  if (f->capture_active) {
+    f->displaced_active = 1;
+    f->displaced_channel = f->capture_channel;
+    f->displaced_frame = f->capture_frame;
+    f->displaced_e4 = f->capture_e4;
+    f->displaced_value = f->capture_value;
+    f->displaced_fid = f->capture_fid;
+    f->displaced_until = f->packet_end_cycle + 4;
+  }
   f->capture_active = 1;
   f->capture_channel = f->packet_channel;
   f->capture_frame = f->packet_frame;
@@ -670,14 +705,47 @@ static void packet_end(int p)
   f->packet_active = 0;
 }
 
-/* the held capture is applied once the frame's verdict is known */
-static void capture_resolve(int p)
+/* A held capture that the next packet's capture in cycle u meets takes a bad verdict in u, unless its own verdict is
+   on the broadcast by then. The model knows every such verdict once it has stepped the port to u - 1, or at once
+   when stepped is -1 and the verdict is known. A restore of its channel wins over the new capture's write. */
+static void displaced_resolve(int p, int64_t stepped)
 {
   fport_t *f = &front[p];
   port_t *pt = &M->port[p];
   int64_t at;
   int good;
-  if (!f->capture_active)
+  int64_t u = f->displaced_until;
+  if (!f->displaced_active)
+    return;
+  if (!front_holder_verdict(p, f->displaced_frame, f->displaced_e4, &at, &good) || at > u) {
+    if (stepped < u - 1)
+      return;
+    at = u;
+    good = 0;
+  }
+  if (at < f->displaced_e4)
+    at = f->displaced_e4;
+  f->displaced_active = 0;
+  if (good) {
+    pt->chan[f->displaced_channel].committed = f->displaced_value;
+    return;
+  }
+  pt->chan[f->displaced_channel].speculative = pt->chan[f->displaced_channel].committed;
+  pt->count_bad_verdicts++;
+  port_count(p, PORT_BAD_VERDICTS, at + 1);
+  fault(p, 1 << f->displaced_channel, at + 1);
+  dec_event(p, at + 1, 2, EV_BAD_VERDICT, (uint64_t)f->displaced_channel | (uint64_t)(f->displaced_fid & 0xF) << 4);
+}
+
+/* the held capture is applied once the frame's verdict is known, after one it displaced */
+static void capture_resolve(int p, int64_t stepped)
+{
+  fport_t *f = &front[p];
+  port_t *pt = &M->port[p];
+  int64_t at;
+  int good;
+  displaced_resolve(p, stepped);
+  if (!f->capture_active || f->displaced_active)
     return;
   if (!front_holder_verdict(p, f->capture_frame, f->capture_e4, &at, &good))
     return;
@@ -746,6 +814,8 @@ static void parse_tcp(int p, int e, int ihl, int tl)
   f->tcp_pseudo = csum_add(0, b + e + 12, 8) + 6 + (uint32_t)(tl - 4 * ihl);
   /* a trimmed segment is decoded from the pointer on, with the beats and capture of its whole payload */
   if (admitted && tl > 4 * ihl + 4 * offset + skip) {
+    f->tcp_pay_from = u + 4 * offset;
+    f->tcp_pay_to = e + tl - 1;
     f->pay_start = u + 4 * offset + skip;
     f->last_pay = e + tl - 1;
     session_payload_open(pt->frame_number, f->pay_start, f->last_pay, pt->beat_cycle[q]);
@@ -976,6 +1046,10 @@ static void mac_beat(int p, int64_t cycle, const uint8_t *data, int keep_bytes, 
     price_trigger(p, bi, cycle);
 
   parse_progress(p);
+
+  /* a tcp payload beat keeps the decoder from idling, as a udp one does */
+  if (f->tcp_pay_from >= 0 && bi * 8 + 7 >= f->tcp_pay_from && bi * 8 <= f->tcp_pay_to)
+    f->last_pay_beat_cycle = cycle;
   tcp_check_progress(p, bi, eof);
   if (f->parse_state == 1 && f->packet_active) {
     int bytes_end = bi * 8 + 7;
@@ -1009,6 +1083,8 @@ static void frame_open(int p, int64_t m, int preamble_bad)
   r->own_verdict_cycle = -1;
   r->flag_cycle = -1;
   r->done_dropped = 0;
+  r->late = 0;
+  r->sb_cycle = -1;
   pt->in_frame = 1;
   pt->drop_rest = 0;
   pt->len = 0;
@@ -1023,6 +1099,7 @@ static void frame_open(int p, int64_t m, int preamble_bad)
   f->packet_active = 0;
   f->pending_count = 0;
   f->tcp_check = 0;
+  f->tcp_pay_from = -1;
 }
 
 /* a flag joins the verdict when start < c <= own verdict + FLAG_WINDOW */
@@ -1059,12 +1136,13 @@ static void frame_close(int p, int64_t own_verdict, int good)
   }
   r->own_verdict_cycle = own_verdict;
   r->verdict_cycle = own_verdict + VERDICT_DELAY;
+  r->sb_cycle = r->verdict_cycle + 1;
   if (good)
     pt->count_frames_good++;
   else
     pt->count_frames_bad++;
   pt->in_frame = 0;
-  capture_resolve(p);
+  capture_resolve(p, -1);
 }
 
 /* the mac closes a frame at once in cycle m */
@@ -1421,9 +1499,9 @@ static void step_port(int p, int64_t n, int valid, int sh, uint64_t payload)
 
   /* records, captures, events and decoder waits settle */
   flush_records(p, n + 3, 0);
-  capture_resolve(p);
+  capture_resolve(p, n);
   if (p == FUT_PORT)
-    resp_progress();
+    resp_progress(n);
   dec_event_flush(p, n + 2);
   decoder_wait_try(p, n + 2);
   pt->known = n;
