@@ -77,7 +77,7 @@ Blocks
      - 6,282
    * - ``tcp_session``
      - ``lpt_tcp_session``
-     - 3,691
+     - 3,708
 
 ``syn/pnr/blocks.mk`` lists the blocks with their tops, wrappers and netlists.
 ``make pnr`` synthesizes every block and then lays them out two at a time on
@@ -227,7 +227,12 @@ Results
 
 Every block routes with no DRC violation and no unrouted net, and meets
 setup and hold at both corners (``make pnr``). The figures come from one
-``make pnr`` of all 19 blocks with its defaults, at commit ``a662660``.
+``make pnr`` of all 19 blocks with its defaults, at commit ``a662660``, but
+for ``tcp_session``. Its RTL changed after that run (a start of the followed
+frame ID taken as a bad verdict), so its row comes from ``make pnr
+PNR_BLOCKS=tcp_session`` at commit ``e501674``, and so does its cell count
+after synthesis above. The equivalence column is the result of ``make
+pnr-eq`` on the same layouts.
 
 .. list-table::
    :header-rows: 1
@@ -461,16 +466,16 @@ setup and hold at both corners (``make pnr``). The figures come from one
      - 0 of 7,972
      - proved
    * - ``tcp_session``
-     - 1,706
-     - 48.8%
-     - 5,300
+     - 1,709
+     - 48.9%
+     - 5,371
      - 0
-     - 258.7
-     - 39.9
-     - 516.2
-     - 19.1
+     - 283.2
+     - 30.0
+     - 524.2
+     - 18.1
      - 0
-     - 0 of 5,207
+     - 0 of 5,283
      - proved
 
 Cells are the standard cells of the routed block with taps, ties and repair
@@ -553,16 +558,11 @@ Results
 
 The routed netlists of 18 blocks are proved equal to their RTL, and the risk
 gate gives no answer within its budget, so ``make pnr-eq`` fails. The routed
-column comes from ``make pnr-eq`` runs on the layouts of the table above,
-read from another build folder (``PNR_EQ_FROM``) in several groups of blocks
-as the layouts finished, with one or two blocks side by side on a shared
-machine. The 12 blocks whose RTL the session change that widened the segment
-header did not touch were laid out before it, and the other 7 after it. A
-single call over all 19 blocks was not run on these layouts. The blocks took
-2,677 s of wall time added up, with the reading of each reference, and
-1,191 s of that was the risk gate running out its budget. A later single
-call over the 18 other blocks, three side by side (``PNR_EQ_JOBS=3``),
-proved all 18 in 549 s of wall time.
+column comes from one ``make pnr-eq PNR_EQ_JOBS=3`` over all 19 blocks on the
+layouts of the complete run above, which took 1,190 s of wall time, as long
+as the risk gate ran out its budget. The other 18 blocks ran two at a time
+beside it and had all ended after about 620 s. The row of ``tcp_session``
+comes from ``make pnr-eq PNR_BLOCKS=tcp_session`` on its later layout.
 
 The synthesized column comes from one ``make pnr-eq PNR_EQ_NETLIST=synth``
 over all 19 blocks, two at a time, which took 1,333 s of wall time. It read
@@ -587,55 +587,55 @@ are the checker's own.
      - 424
      - allowed
      - proved, 220 s
-     - proved, 241 s
+     - proved, 240 s
    * - ``feed_decoder_2``
      - 575
      - 0
      - none
      - proved, 125 s
-     - proved, 315 s
+     - proved, 153 s
    * - ``kalman``
      - 546
      - 0
      - none
      - proved, 135 s
-     - proved, 104 s
+     - proved, 146 s
    * - ``risk_gate``
      - 1,041
      - 876
      - none
      - no answer, 1,189 s
-     - no answer, 1,190 s
+     - no answer, 1,189 s
    * - ``feed_decoder_0``
      - 310
      - 0
      - none
      - proved, 87 s
-     - proved, 169 s
+     - proved, 99 s
    * - ``feed_decoder_1``
      - 310
      - 0
      - none
      - proved, 80 s
-     - proved, 109 s
+     - proved, 101 s
    * - ``order_tx``
      - 1,189
      - 0
      - none
      - proved, 103 s
-     - proved, 120 s
+     - proved, 70 s
    * - ``event_log``
      - 110
      - 2,332
      - allowed
      - proved, 63 s
-     - proved, 53 s
+     - proved, 63 s
    * - ``decision``
      - 867
      - 0
      - none
      - proved, 74 s
-     - proved, 60 s
+     - proved, 42 s
    * - ``hdr_parser_2``
      - 397
      - 0
@@ -647,55 +647,55 @@ are the checker's own.
      - 0
      - none
      - proved, 44 s
-     - proved, 74 s
+     - proved, 59 s
    * - ``hdr_parser_1``
      - 397
      - 0
      - none
      - proved, 44 s
-     - proved, 70 s
+     - proved, 63 s
    * - ``inst_lookup``
      - 468
      - 3,600
      - none
      - proved, 21 s
-     - proved, 17 s
+     - proved, 13 s
    * - ``rx_0``
      - 338
      - 0
      - allowed
      - proved, 17 s
-     - proved, 12 s
+     - proved, 15 s
    * - ``rx_1``
      - 338
      - 0
      - allowed
      - proved, 21 s
-     - proved, 14 s
+     - proved, 19 s
    * - ``rx_2``
      - 338
      - 0
      - allowed
      - proved, 23 s
-     - proved, 14 s
+     - proved, 21 s
    * - ``control``
      - 1,463
      - 0
      - allowed
      - proved, 23 s
-     - proved, 15 s
+     - proved, 20 s
    * - ``fut_book``
      - 1,151
      - 0
      - none
      - proved, 13 s
-     - proved, 7 s
+     - proved, 10 s
    * - ``tcp_session``
      - 443
      - 0
      - none
      - proved, 10 s
-     - proved, 6 s
+     - proved, 4 s
 
 The risk gate's check leaves about 16,000 compare points open, among them
 the pins of the response queue's register files and the next state of the
