@@ -297,11 +297,12 @@ Weaknesses
        ``RESP_RESET``. The proofs of ``resp_reach`` show that port traffic
        and host writes cannot cause this.
    * - timing margin
-     - ``make synth`` meets 2.560 ns by 71 ps, by the synthesis estimate of
-       the layout. The latest path runs inside a multiplier of the index
-       estimator. A layout can part from the estimate by a few percent.
+     - ``make synth`` meets 2.560 ns by 39 ps, by the synthesis estimate of
+       the layout. The latest path runs through the index estimator's
+       accumulator (``u_acc``). A layout can part from the estimate by a few
+       percent.
    * - filter size
-     - The rebuilt filter is 63,674 cells and 13,097 registers (``make
+     - The rebuilt filter is 63,507 cells and 13,097 registers (``make
        synth``), against 55,072 and 11,587 before, mostly the five-stage
        64x64 multiplier and the eleven-stage reciprocal.
    * - lookup seed change
