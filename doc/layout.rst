@@ -714,8 +714,8 @@ Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
 The gate-level runs use the netlist of the whole reduced build, which ``make
-pnr-synth-top`` synthesizes at the slow corner (527,467 cells, 118,555 of them
-registers, in the run below). It is not laid out.
+pnr-synth-top`` synthesizes at the slow corner (526,556 cells, 118,555 of them
+registers, in the run below at commit ``e501674``). It is not laid out.
 
 .. list-table::
    :header-rows: 1
