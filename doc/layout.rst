@@ -226,12 +226,12 @@ Results
 -------
 
 Every block routes with no DRC violation and no unrouted net, and meets
-setup and hold at both corners (``make pnr``). The figures come from one
-``make pnr`` of all 19 blocks with its defaults, at commit ``a662660``, but
-for ``tcp_session``. Its RTL changed after that run (a start of the followed
-frame ID taken as a bad verdict), so its row comes from ``make pnr
-PNR_BLOCKS=tcp_session`` at commit ``e501674``, and so does its cell count
-after synthesis above. The equivalence column is the result of ``make
+setup and hold at both corners (``make pnr``). The figures of 18 blocks come
+from one ``make pnr`` of all 19 blocks with its defaults, at commit
+``a662660``. The RTL of ``tcp_session`` changed after that run (a start of
+the followed frame ID taken as a bad verdict), so its row comes from ``make
+pnr PNR_BLOCKS=tcp_session`` at commit ``e501674``, and so does its cell
+count after synthesis above. The equivalence column is the result of ``make
 pnr-eq`` on the same layouts.
 
 .. list-table::
@@ -482,7 +482,7 @@ Cells are the standard cells of the routed block with taps, ties and repair
 buffers, without fillers, and the area is that of the die. Slacks are in
 picoseconds, from the final report timed with extracted parasitics.
 
-``make pnr`` took 2,849 s of wall time (``build/pnr/wall_time.txt``), two
+The complete ``make pnr`` took 2,849 s of wall time by its own count, two
 layouts at a time on two cores each. Synthesis of the 19 blocks took about
 150 s of it, and the layouts took from 81 s (``fut_book``) to 613 s
 (``index_est``) each. Other jobs shared the eight-core machine during the run
