@@ -164,8 +164,9 @@ A ``RESP_RESET`` acknowledged in cycle *a* drops the responses of the beats at
 and the beat at *a* is not decoded. It drops the captures of ending beats from
 *a* - 4 to *a*, and the stream, the committed copy, the held capture and a
 stop are cleared at the edge that ends *a*, so the next byte taken is byte 0
-of a message, also inside a segment. A verdict can only be missing, or come late, when
-the testbench takes a ``done`` off the broadcast (``lpt_model_drop_done``) and
+of a message, also inside a segment.
+
+A verdict can only be missing, or come late, when the testbench takes a ``done`` off the broadcast (``lpt_model_drop_done``) and
 perhaps puts it back in a later cycle (``lpt_model_late_done``), because every
 frame that carries a segment gets one in time. An ``EvMalformed`` of the
 response stream joins the decoder events of port 2 with the priority of a
