@@ -1,8 +1,8 @@
 Design review
 =============
 
-The plan was reviewed against the requirements before design work, by
-reviewers who had no part in it. Each finding below came with a failing case
+The plan was reviewed against the requirements before design work,
+independently of its writing. Each finding below came with a failing case
 worked through the plan, and each was fixed in the plan before the RTL was
 written. A second review of the plan added SR-1 to SR-5, and a review of the
 design added CR-1 to CR-4, each fixed in the specification and the RTL. A
@@ -383,8 +383,7 @@ case, where one exists.
      - low, text
      - Admission and payload marking state that only an admitted segment
        with bytes at or above the pointer has payload beats.
-     - ``session_trim_random`` (segments wholly below the pointer, not a
-       segment ahead of it)
+     - ``review_tr1_segment_ahead``
    * - TR-2
      - With the pointer at 1,000, a segment from 900 to 1,199 has a bad FCS.
        The decoder text returned the pointer and the stream to the
@@ -438,8 +437,11 @@ case, where one exists.
        8 bytes). The risk gate's queue sizing states 132 (182). This figure
        predates the change.
      - low, figure
-     - The figures are 133 and 183, with margins of 123 and 73.
-     - no test covers it yet
+     - The figures are 133 and 183, with margins of 123 and 73. The
+       queue sizing now counts the 1,464-byte payload of a 1,522-byte frame,
+       134 responses with a margin of 122.
+     - ``review_tr6_segment_responses`` (133 in a 1,460-byte payload, and
+       134 in the 1,464 payload bytes of a 1,522-byte frame)
    * - TR-7
      - A segment B whose first payload beat comes one cycle after the bad
        verdict of A, applied in *v*, was classified against A's end. The
