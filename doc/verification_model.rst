@@ -164,7 +164,11 @@ A ``RESP_RESET`` acknowledged in cycle *a* drops the responses of the beats at
 and the beat at *a* is not decoded. It drops the captures of ending beats from
 *a* - 4 to *a*, and the stream, the committed copy, the held capture and a
 stop are cleared at the edge that ends *a*, so the next byte taken is byte 0
-of a message, also inside a segment.
+of a message, also inside a segment. The beat at *a* comes from a block of
+cycle *a* - 2, the handshake cycle of the write, which the testbench may give
+before the write. A finding of the beat at *n* is therefore reported only once
+the model has every input of cycle *n* - 2, and a flag of the response stream
+may join its frame's verdict after the model has closed the frame.
 
 A verdict can only be missing, or come late, when the testbench takes a ``done`` off the broadcast (``lpt_model_drop_done``) and
 perhaps puts it back in a later cycle (``lpt_model_late_done``), because every
@@ -545,10 +549,7 @@ The prediction is exact only when the testbench keeps to these rules, each of
 which follows from a timing that the specification leaves to the host.
 
 - A write is given with the cycle of its handshake and starts in the next
-  cycle, so the previous access must have completed its response first. A
-  write is given before the blocks of its cycle, because the beat of the
-  acknowledge cycle of a ``RESP_RESET`` comes from a block of that cycle and
-  must not be decoded.
+  cycle, so the previous access must have completed its response first.
 - The event and record queues, the stream output register and
   ``report_room_o`` follow the event log section cycle by cycle. They depend
   on ``m_axis_tready``, which the testbench gives for every cycle after the
@@ -707,7 +708,10 @@ model against hand-worked cases before it is trusted.
        response, the first fill and a fill starting with the next beat do. In
        another segment a message of length 4 has byte 1 in the beat before
        the reset: no response leaves, and its ``EvMalformed``, count,
-       ``MALFORMED`` bit up to the reset and session halt stand
+       ``MALFORMED`` bit up to the reset and session halt stand. With byte 1
+       in the beat of the reset, whose write is given after the blocks of its
+       handshake cycle, there is no finding, and the next beat starts a
+       message
    * - template in a segment
      - a template load acknowledged with a segment's first payload beat waits
        for the bubble after the beat of a fill's type byte: that fill takes

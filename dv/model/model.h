@@ -547,6 +547,7 @@ int64_t front_frame_owner(int port, int id, int64_t x);
 const frame_rec_t *front_frame(int port, int64_t number);
 const frame_rec_t *front_frame_reuse(int port, int64_t number);
 void front_drop_done(int port, int id);
+void front_verdict_flag_late(int p, int64_t frame, int64_t cycle);
 
 /* event log queues and stream */
 void stream_reset(int64_t cycle);

@@ -1122,6 +1122,23 @@ void front_verdict_flag(int p, int64_t frame, int64_t cycle)
   }
 }
 
+/* A flag of the response stream can reach the model after the frame's close, because its finding waits for a reset
+   write of the beat's cycle. No holder reads a segment frame's verdict that early, so the verdict still turns bad. */
+void front_verdict_flag_late(int p, int64_t frame, int64_t cycle)
+{
+  port_t *pt = &M->port[p];
+  frame_rec_t *r = frame_rec(p, frame);
+  if (!r || !flag_joins(r, cycle))
+    return;
+  if (r->flag_cycle < 0 || cycle < r->flag_cycle)
+    r->flag_cycle = cycle;
+  if (r->closed && r->good) {
+    r->good = 0;
+    pt->count_frames_good--;
+    pt->count_frames_bad++;
+  }
+}
+
 static void frame_close(int p, int64_t own_verdict, int good)
 {
   port_t *pt = &M->port[p];

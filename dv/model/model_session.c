@@ -547,7 +547,16 @@ typedef struct {
   int held;
 } rlater_t;
 
+/* a finding of the response stream in the beat at n */
+typedef struct {
+  int64_t n;
+  int64_t frame;
+  int fid;
+  int cause;
+} rfinding_t;
+
 #define LATER_RING 64
+#define FINDING_RING 16
 #define RESET_RING 64
 
 typedef struct {
@@ -576,6 +585,9 @@ static struct {
   rlater_t later[LATER_RING];
   int later_head;
   int later_len;
+  rfinding_t findings[FINDING_RING];
+  int findings_head;
+  int findings_len;
   int64_t beat;
   int beat_partial;
   int64_t resets[RESET_RING];
@@ -988,6 +1000,47 @@ static int held_verdict_beat(int64_t n, int fid)
   return 2;
 }
 
+static void finding_report(const rfinding_t *f)
+{
+  session_lost(f->n + 1, f->fid, f->cause);
+  count(PORT_MALFORMED, f->n + 2);
+  front_verdict_flag_late(FUT_PORT, f->frame, f->n + 2);
+  front_decoder_event(FUT_PORT, f->n + 2, EV_MALFORMED, (uint64_t)(f->fid & 0xF) << 4 | (uint64_t)f->cause << 24);
+}
+
+/* A RESP_RESET acknowledged in cycle n keeps the beat at n from being checked, and its write can reach the model
+   after the blocks of cycle n - 2, which give that beat. A finding is therefore reported only once the model has
+   every input of cycle n - 2, and dropped when such a reset came. */
+static void findings_flush(void)
+{
+  while (R.findings_len && M->given > R.findings[R.findings_head].n - 2) {
+    rfinding_t f = R.findings[R.findings_head];
+    R.findings_head = (R.findings_head + 1) % FINDING_RING;
+    R.findings_len--;
+    if (reset_within(f.n, f.n))
+      model_note("finding of the beat of cycle %lld dropped by RESP_RESET", (long long)f.n);
+    else
+      finding_report(&f);
+  }
+}
+
+static void resp_finding(int64_t n, int64_t frame, int fid, int cause)
+{
+  if (R.findings_len == FINDING_RING) {
+    model_error("too many findings waiting for their inputs");
+    return;
+  }
+  {
+    rfinding_t *f = &R.findings[(R.findings_head + R.findings_len) % FINDING_RING];
+    f->n = n;
+    f->frame = frame;
+    f->fid = fid;
+    f->cause = cause;
+  }
+  R.findings_len++;
+  findings_flush();
+}
+
 /* the open segment's bytes up to last_byte, decoded into responses as their beats arrive */
 static void resp_decode(int64_t frame, int last_byte)
 {
@@ -1034,10 +1087,7 @@ static void resp_decode(int64_t frame, int last_byte)
       int length = (int)rd_field(s->bytes, 0, 2);
       if (length < 8) {
         s->stopped = 1;
-        session_lost(n + 1, fid, 5);
-        count(PORT_MALFORMED, n + 2);
-        front_verdict_flag(FUT_PORT, frame, n + 2);
-        front_decoder_event(FUT_PORT, n + 2, EV_MALFORMED, (uint64_t)(fid & 0xF) << 4 | 5ull << 24);
+        resp_finding(n, frame, fid, 5);
       } else {
         s->need = length;
       }
@@ -1051,10 +1101,7 @@ static void resp_decode(int64_t frame, int last_byte)
           s->tmpl = pt->tmpl[i];
           if (s->need < pt->tmpl[i].extent) {
             s->stopped = 1;
-            session_lost(n + 1, fid, 6);
-            count(PORT_MALFORMED, n + 2);
-            front_verdict_flag(FUT_PORT, frame, n + 2);
-            front_decoder_event(FUT_PORT, n + 2, EV_MALFORMED, (uint64_t)(fid & 0xF) << 4 | 6ull << 24);
+            resp_finding(n, frame, fid, 6);
           }
           break;
         }
@@ -1287,6 +1334,7 @@ static int resp_state(int64_t x)
 void resp_progress(int64_t n)
 {
   int64_t v;
+  findings_flush();
   verdict_known(&v);
   if (R.settle && R.settle_e + 3 <= n)
     resp_settle();

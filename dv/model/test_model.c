@@ -2464,6 +2464,25 @@ static void test_reset_in_segment(void)
          lpt_model_resp_state(finding + 1));
   EXPECT(session_halted(now), "the lost responses halt the session");
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+
+  /* the same message of length 4 with byte 1 in the beat of the reset's acknowledge, whose write is given after the
+     blocks of its handshake cycle as the testbench gives it: that beat is not checked, and the next one starts a
+     message of length 48 */
+  host(A(SESSION, 0, CONTROL), 3u);
+  run(10);
+  take_responses(ids, 8);
+  malformed = lpt_model_session_counter(now, PORT_MALFORMED);
+  tcp_frame(&f, 54, 0x18, pay, 28, 0);
+  a = byte_block_cycle(2, 72) + 4;
+  queue_frame(2, &f);
+  run((int)(a - 2 - now + 1));
+  lpt_model_host_write(now - 1, A(DECODER, 2, RESP_RESET), 1);
+  run(100);
+  EXPECT(lpt_model_session_counter(now, PORT_MALFORMED) == malformed && !session_halted(now),
+         "no finding in the beat of the reset");
+  EXPECT(take_responses(ids, 8) == 0 && lpt_model_resp_state(now) == 1,
+         "no response, and a partial message after the reset (state %d)", lpt_model_resp_state(now));
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
 /* A template load acknowledged in the first payload beat of a segment waits for an idle decoder cycle, which a bubble
