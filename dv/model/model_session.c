@@ -274,6 +274,9 @@ static void write_edge(const swrite_t *w)
   }
 }
 
+static void findings_flush(void);
+static int findings_busy;
+
 static int verdict_known(int64_t *v)
 {
   segment_t *s = &S.seg;
@@ -288,6 +291,10 @@ static int verdict_known(int64_t *v)
        once it has every input of cycle at - 3 */
     if (M->given < at - 2)
       return 0;
+    /* a lost mark of a finding still held back goes first */
+    if (findings_busy)
+      return 0;
+    findings_flush();
     /* a pointer write that may drop the segment by then goes first */
     for (int i = 0; i < S.writes_len; i++)
       if (S.writes[i].offset == REG(SESSION_RCV_PTR) && S.writes[i].a <= at)
@@ -1013,6 +1020,9 @@ static void finding_report(const rfinding_t *f)
    every input of cycle n - 2, and dropped when such a reset came. */
 static void findings_flush(void)
 {
+  if (findings_busy)
+    return;
+  findings_busy = 1;
   while (R.findings_len && M->given > R.findings[R.findings_head].n - 2) {
     rfinding_t f = R.findings[R.findings_head];
     R.findings_head = (R.findings_head + 1) % FINDING_RING;
@@ -1022,6 +1032,7 @@ static void findings_flush(void)
     else
       finding_report(&f);
   }
+  findings_busy = 0;
 }
 
 static void resp_finding(int64_t n, int64_t frame, int fid, int cause)
