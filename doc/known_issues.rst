@@ -173,9 +173,10 @@ Verification not complete
      - The findings of the beats at *v* - 2 and *v* - 1 beside a held
        capture's bad verdict in cycle *v* are checked by ``make model-test``
        only through the same rule of a ``RESP_RESET``. No top-level test can
-       place a TCP payload beat in those cycles, because the next segment's
-       first payload beat follows its decision cycle, by which the session
-       needs the held segment's verdict.
+       place a TCP payload beat in those cycles with a ``done`` taken off and
+       put back later, because the next segment's first payload beat follows
+       its decision cycle, by which the session needs the held segment's
+       verdict. Only the early forced verdict below reaches them.
    * - model rules without a top-level test
      - These rules of the port 2 decoder and the session are checked by
        ``make model-test`` only: a ``RCV_PTR`` write acknowledged between a
@@ -188,9 +189,10 @@ Verification not complete
      - A held capture's verdict between the next segment's ending beat and
        its capture, and a held verdict in the cycle of a capture whose own
        verdict is known, are checked by ``make model-test`` only. No
-       top-level test can reach them, even with a ``done`` taken off, because
-       the next segment would be classified while the session still waits
-       for the held one, which ``a_one_segment`` of the session forbids.
+       top-level test can reach them with a ``done`` taken off and put back
+       later, because the next segment would be classified while the session
+       still waits for the held one, which ``a_one_segment`` of the session
+       forbids. Only the early forced verdict below reaches them.
    * - alert order sweep
      - ``session_full_mismatch`` puts a release mismatch in the cycle of the
        queue-full alert in one round of 40 on seeds 1 to 3. A change in the
