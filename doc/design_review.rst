@@ -417,7 +417,7 @@ case, where one exists.
      - The known issue is removed and the segment test reworded. The
        capture check advances to *seq* + *L* + *F* for every good segment
        that covers the pointer.
-     - no test covers it yet
+     - ``session_trim_ack`` with ``make tb-pcap-check``
    * - TR-5
      - While a 1,200-byte segment arrives, the host disables the session
        and writes ``RCV_PTR``. The session drops the segment, but the parser

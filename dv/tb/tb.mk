@@ -75,8 +75,15 @@ tb-regs:
 tb-cases:
 	python3 dv/tests/gen_cases.py dv/tests/cases
 
-# checksums and sequence numbers of the order port frames
+# checksums and sequence numbers of the order port frames. The captures of TB_PCAP_TESTS must exist, because their
+# venue segments are what the acknowledgment check is there for.
+TB_PCAP_TESTS ?= session_trim_ack
+
 tb-pcap-check:
 	@for pcap in $(wildcard $(TB_BUILD)/orders_*.pcap); do \
 	  python3 dv/tests/check_pcap.py $$pcap || exit 1; \
+	done
+	@for name in $(TB_PCAP_TESTS); do \
+	  ls $(TB_BUILD)/$$name.*.pcap > /dev/null 2>&1 || { echo "tb-pcap-check: no capture of $$name"; exit 1; }; \
+	  for pcap in $(TB_BUILD)/$$name.*.pcap; do python3 dv/tests/check_pcap.py $$pcap || exit 1; done; \
 	done

@@ -817,6 +817,7 @@ endtask
 `include "tb_session_reach.svh"
 `include "tb_session_trim.svh"
 `include "tb_session_stream.svh"
+`include "tb_session_capture.svh"
 `include "tb_host.svh"
 `include "tb_risk.svh"
 `include "tb_kalman.svh"
@@ -900,6 +901,7 @@ task automatic run_test(input string name);
     "session_held_verdict_edge": test_session_held_verdict_edge();
     "session_malformed_event": test_session_malformed_event();
     "session_pointer_write": test_session_pointer_write();
+    "session_trim_ack": test_session_trim_ack();
     "orders_host_sweep": test_orders_host_sweep();
     "orders_host_random": test_orders_host_random();
     "orders_host_cases": test_orders_host_cases();

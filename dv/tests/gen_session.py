@@ -823,6 +823,25 @@ def malformed_event(path):
     w.write()
 
 
+# orders behind segments that cross the receive pointer, for the acknowledgment check of the capture: one in order,
+# one trimmed by 7 bytes, a bad copy and a good one trimmed by 30, and a duplicate then a segment trimmed by 100
+def trim_ack(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    ends = [0]
+    for k in range(4):
+        oid = order_id(k, 0)
+        ends.append(st.add(fill(oid, CLIP, 0) + done(oid)))
+    st.send("r0", 0, ends[1])
+    st.send("r1", ends[1] - 7, ends[2])
+    st.send("r2_bad", ends[2] - 30, ends[3], bad_fcs=True, advance=False)
+    st.send("r2", ends[2] - 30, ends[3])
+    st.send("r3_dup", ends[3] - 40, ends[3] - 4)
+    st.send("r3", ends[3] - 100, ends[4])
+    w.write()
+
+
 def main():
     out = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(__file__).parent / "cases"
     out.mkdir(parents=True, exist_ok=True)
@@ -860,6 +879,7 @@ def main():
     held_verdict_edge(out / "session_held_verdict_edge.txt")
     malformed_event(out / "session_malformed_event.txt")
     pointer_write(out / "session_pointer_write.txt")
+    trim_ack(out / "session_trim_ack.txt")
 
 
 if __name__ == "__main__":
