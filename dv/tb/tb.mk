@@ -31,11 +31,13 @@ tb-list:
 # every test of the list, one log each, with a summary line at the end
 tb-test: tb-selftest $(if $(TB_MODEL_FILES),$(MODEL_LIB))
 	@mkdir -p $(TB_BUILD)
-	@rm -f $(TB_BUILD)/rows.txt; \
-	while read -r name seed cycles start; do \
+	@rm -f $(TB_BUILD)/rows.txt $(TB_BUILD)/known.txt; touch $(TB_BUILD)/known.txt; \
+	while read -r name seed cycles marks; do \
 	  case "$$name" in ''|\#*) continue ;; esac; \
 	  if [ -n "$(TB_ONLY)" ] && ! echo " $(TB_ONLY) " | grep -q " $$name "; then continue; fi; \
 	  if [ -n "$(TB_SEED)" ]; then seed=$(TB_SEED); fi; \
+	  start=""; \
+	  for mark in $$marks; do case "$$mark" in random) start=random ;; known) echo "$$name $$seed" >> $(TB_BUILD)/known.txt ;; esac; done; \
 	  if [ -n "$(TB_START)" ]; then start=$(TB_START); fi; \
 	  log=$(TB_BUILD)/$$name.$$seed.log; options=""; \
 	  if [ "$$start" = random ]; then log=$(TB_BUILD)/$$name.$$seed.random.log; options="$(call TB_ROW_RANDOM,$$seed)"; fi; \
@@ -46,17 +48,19 @@ tb-test: tb-selftest $(if $(TB_MODEL_FILES),$(MODEL_LIB))
 	[ -s $(TB_BUILD)/rows.txt ] || { echo "tb: no test of $(TB_TESTS) selected"; exit 1; }
 	@$(call TB_SIM_BATCH,$(TB_JOBS),$(TB_ROW_SECONDS),$(TB_BUILD)/rows.txt,$(TB_BUILD)/batch) \
 	  $(TB_DEFINES) $(TB_FILES) > $(TB_BUILD)/status.txt || { cat $(TB_BUILD)/status.txt; exit 1; }
-	@passed=0; failed=0; failures=""; \
-	while read -r log test rest; do \
-	  name=$${test#+test=}; \
+	@passed=0; failed=0; known=0; failures=""; \
+	while read -r log test seed rest; do \
+	  name=$${test#+test=}; seed=$${seed#+seed=}; \
 	  status=$$(awk -v path=$$log '$$1 == path { print $$2 }' $(TB_BUILD)/status.txt); \
 	  if [ "$$status" = 0 ] && grep -q "^TEST $$name PASSED" $$log; then \
 	    passed=$$((passed + 1)); echo "PASS $$name"; \
+	  elif grep -qx "$$name $$seed" $(TB_BUILD)/known.txt; then \
+	    known=$$((known + 1)); echo "KNOWN FAIL $$name ($$log)"; \
 	  else \
 	    failed=$$((failed + 1)); failures="$$failures $$name"; echo "FAIL $$name ($$log)"; \
 	  fi; \
 	done < $(TB_BUILD)/rows.txt; \
-	echo "tb: $$passed passed, $$failed failed"; \
+	echo "tb: $$passed passed, $$failed failed, $$known known failures"; \
 	[ -z "$$failures" ] || { echo "failing:$$failures"; exit 1; }
 
 # the testbench components looped into each other, without the design
