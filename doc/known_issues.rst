@@ -3,7 +3,8 @@ Known issues
 
 Each entry is a feature not built yet, a target not met or not measured, or a
 weakness found by a test, a probe or by reasoning. No test of ``make ci``
-fails at present.
+fails at present, apart from the rows that the test list marks ``known``,
+which are listed here and do not fail the run.
 
 Targets not met
 ---------------
@@ -128,9 +129,9 @@ Verification not complete
        took 22 minutes, and the other twelve layouts, run earlier two at a
        time, took from 2 to 18 minutes each.
    * - stopped response stream
-     - ``review_cr8_stopped_responses`` and ``session_lost_unfollowed`` reach
-       a stream stopped by a missing verdict only by forcing the port 2
-       verdict broadcast in the testbench. The proofs of ``resp_reach`` show
+     - ``review_cr8_stopped_responses``, ``session_lost_unfollowed`` and
+       ``session_held_window`` reach a stream stopped by a missing verdict
+       only by forcing the port 2 verdict broadcast in the testbench. The proofs of ``resp_reach`` show
        that no port traffic or host write reaches it. They cover the MAC, the
        port 2 parser, ``lpt_feed_resp`` and ``lpt_tcp_session`` each on its
        own, and the wiring that joins them in ``lpt_top`` and
@@ -162,25 +163,42 @@ Verification not complete
        ``session_malformed_event`` reach a held capture's bad verdict in the
        next segment's decision cycle and a bad verdict event in the cycle of
        a response ``EvMalformed`` only by taking a ``done`` off the verdict
-       broadcast and putting it back later. Both cases are out of reach of
-       the ports. A held capture's bad verdict after the next segment's first
-       payload beat, and the stop of the stream at a capture while another is
-       held, are not reached even so, because a pointer write that lets the
-       session go of the held segment gives its capture a bad verdict at
-       once. The malformed event is checked against a bad verdict event only,
-       not against a gap event, which cannot share its cycle.
+       broadcast and putting it back later. ``session_held_window`` and
+       ``session_held_findings`` reach a held capture's bad verdict during
+       and after the next segment, and the stop at a capture while another is
+       held, only with a second forced ``done`` before the held segment's
+       capture, which lets the session go while the decoder holds the
+       capture. All these cases are out of reach of the ports. The malformed
+       event is checked against a bad verdict event only, not against a gap
+       event, which cannot share its cycle.
    * - findings beside a held bad verdict
-     - The model reports the findings of the beats at *v* - 2 and *v* - 1 of a
-       segment dropped by a held capture's bad verdict in cycle *v*, and none
-       of the beat at *v*. No test places a malformed response in those
-       beats.
+     - ``session_held_findings`` places a malformed response in the beats at
+       *v* - 3 to *v* + 1 of a segment dropped by a held capture's bad verdict
+       in cycle *v*. The design reports the findings of the beats up to
+       *v* - 1 and none of the later ones, as specified, but the model cannot
+       take the forced stimulus yet (see held capture tests), so the
+       responses, records and counters are not compared. With a finding before
+       the stop, the design sends one lost-response pulse of cause 5 and none
+       of cause 7, which the specification does not settle.
    * - held verdict before a capture
      - The model takes a held capture's verdict that reaches the broadcast
        in the four cycles from the next segment's ending beat to its capture
        as missing and stops the stream, because it decides the stop at the
-       ending beat. Only the start of a frame that reuses the ID of a frame
-       whose ``done`` was taken off gives such a verdict, and no test does
-       this.
+       ending beat. ``session_held_window`` puts the verdict in each of these
+       cycles by a forced ``done``. The design does not stop the stream in
+       any of them, as specified, but the test fails in the model first (see
+       held capture tests).
+   * - held capture tests
+     - ``session_held_window``, ``session_held_findings`` and
+       ``session_held_reuse`` fail and are marked ``known`` in the test list.
+       The first two force a ``done`` before the held segment's capture,
+       which the model does not take: it reports the frame ID as not held,
+       then a segment decided while the previous one awaits its verdict, so
+       every later comparison with the model differs. The test's own checks
+       of the stop, the halt and the findings pass on the design.
+       ``session_held_reuse`` fails on the design's session, which takes the
+       reusing frame's ``done`` as the held segment's verdict (see held
+       segment and a reused frame ID).
    * - alert order sweep
      - ``session_full_mismatch`` puts a release mismatch in the cycle of the
        queue-full alert in one round of 40 on seeds 1 to 3. A change in the
@@ -357,6 +375,21 @@ Weaknesses
        the verdict. That bound is argued in the feed decoder section, not
        proved, and the ``resp_reach`` decoder proof assumes it. The stop is
        reached only by tests that move a ``done`` on the broadcast.
+   * - held segment and a reused frame ID
+     - A session segment whose ``done`` is missing is let go by the ``done``
+       of the frame that reuses its ID, as the session section reads, while
+       the response capture takes that frame's ``start`` as a bad verdict, as
+       the receive MAC section gives for every holder. A reusing frame with a
+       good FCS therefore commits the pointer past responses that were
+       dropped, with no lost response and no halt. Only a ``done`` taken off
+       the broadcast leads here (``session_held_reuse``).
+   * - held verdict in a segment's last beats
+     - A held capture's bad verdict applied in cycle *v* drops the beats of
+       *v* - 2 to *v*, but the stream stops only for a segment whose ending
+       beat is after *v*. A segment ending in *v* - 2 to *v* loses the
+       responses of its dropped beats without a lost response or a halt, and
+       its good verdict moves the pointer past them. The design does this
+       (``session_held_window``), and only a forced ``done`` leads here.
    * - trimmed and dropped segments in the proofs
      - The ``resp_reach`` wrapper of ``lpt_feed_resp`` ties the segment header
        and the session's drop input to zero, so the decoder proofs cover no

@@ -818,6 +818,7 @@ endtask
 `include "tb_session_trim.svh"
 `include "tb_session_stream.svh"
 `include "tb_session_capture.svh"
+`include "tb_session_held.svh"
 `include "tb_host.svh"
 `include "tb_risk.svh"
 `include "tb_kalman.svh"
@@ -902,6 +903,9 @@ task automatic run_test(input string name);
     "session_malformed_event": test_session_malformed_event();
     "session_pointer_write": test_session_pointer_write();
     "session_trim_ack": test_session_trim_ack();
+    "session_held_window": test_session_held_window();
+    "session_held_findings": test_session_held_findings();
+    "session_held_reuse": test_session_held_reuse();
     "orders_host_sweep": test_orders_host_sweep();
     "orders_host_random": test_orders_host_random();
     "orders_host_cases": test_orders_host_cases();

@@ -842,6 +842,61 @@ def trim_ack(path):
     w.write()
 
 
+# Rounds of a segment whose done is taken off after the session has been let go of it, and its good copy. Each
+# round has its own stretch of the stream, and the test moves the pointer there. The copy carries 143 bytes (4
+# accepted responses, a short one, and the order's fill and done), so its own done trails its ending beat by 5
+# cycles and leaves the swept cycles free.
+HELD_WINDOW_OFFSETS = [-8, -3, -2, -1, 0, 1, 2, 3, 4, 6]
+
+
+def held_window(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    for k in range(len(HELD_WINDOW_OFFSETS)):
+        oid = order_id(k, 0)
+        start = len(st.data)
+        body = b"".join(response("accepted", oid) for _ in range(4)) + response("accepted_short", oid)
+        end = st.add(body + fill(oid, CLIP, 0) + done(oid))
+        st.send("h%d" % k, start, end, bad_fcs=True, advance=False)
+        st.send("n%d" % k, start, end)
+    w.write()
+
+
+# Rounds as above. The held segment carries 7 accepted responses, and the next one, at the same sequence number, a
+# response of length 6 after 5 accepted responses, with 60 bytes behind it, so that the stream is open across the
+# held capture's verdict
+HELD_FINDING_BEATS = [-3, -2, -1, 0, 1]
+
+
+def held_findings(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    short = bytearray(done(order_id(0, 0)))
+    short[0] = 6
+    for k in range(len(HELD_FINDING_BEATS)):
+        start = len(st.data)
+        held = b"".join(response("accepted", order_id(0, 0)) for _ in range(7))
+        w.segment("h%d" % k, held, seq=RECV_START + start, bad_fcs=True, advance=False)
+        body = b"".join(response("accepted", order_id(0, 0)) for _ in range(5))
+        end = st.add(body + bytes(short[:6]) + bytes(60))
+        st.send("n%d" % k, start, end)
+    w.write()
+
+
+# a fill whose done is taken off, so that only the frame that reuses its frame ID resolves it, then its good copy
+def held_reuse(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    o0 = order_id(0, 0)
+    a = st.add(fill(o0, 2, 3) + done(o0))
+    st.send("held", 0, a, bad_fcs=True, advance=False)
+    st.send("copy", 0, a)
+    w.write()
+
+
 def main():
     out = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(__file__).parent / "cases"
     out.mkdir(parents=True, exist_ok=True)
@@ -880,6 +935,9 @@ def main():
     malformed_event(out / "session_malformed_event.txt")
     pointer_write(out / "session_pointer_write.txt")
     trim_ack(out / "session_trim_ack.txt")
+    held_window(out / "session_held_window.txt")
+    held_findings(out / "session_held_findings.txt")
+    held_reuse(out / "session_held_reuse.txt")
 
 
 if __name__ == "__main__":
