@@ -252,3 +252,81 @@ task automatic test_session_held_reuse();
   expect_recv(session_recv_end, "reuse");
   session_finish("held verdict resolved by a reused frame ID");
 endtask
+
+// The window test with the held capture resolved by the start of the frame that reuses its ID. Fourteen packets of
+// port 2 follow the held segment, the copy is the fifteenth frame, and the sixteenth, a packet, follows the copy
+// with the inter-frame gap and wait of the round. Its start is on the broadcast four cycles after its Start block,
+// from one cycle after the copy's ending beat (no gap, the copy's last payload byte in its Terminate block) to one
+// cycle after the copy's capture. A start in the ending beat's own cycle would need a Terminate and a Start in one
+// block, which the SerDes model does not send. The stream stops at the capture only for the start after it.
+localparam int ReuseRounds = 5;
+
+task automatic test_session_held_reuse_window();
+  logic [63:0] id;
+  logic [31:0] value;
+  int gaps[ReuseRounds] = '{0, 0, 12, 12, 12};
+  int waits[ReuseRounds] = '{0, 0, 0, 2, 3};
+  int ipg;
+  bit reached[int];
+  session_start("session_held_reuse_window.txt");
+  ipg = serdes[FutPort].ipg;
+  for (int k = 0; k < ReuseRounds; k++) begin
+    string what = $sformatf("reusing packet after a gap of %0d and %0d cycles", gaps[k], waits[k]);
+    string copy_tag = $sformatf("n%0d", k);
+    feed_msg_t msgs[$] = '{filler(12)};
+    lpt_tb_frame copy;
+    lpt_tb_frame reuse;
+    int held_id;
+    longint ending;
+    longint start;
+    logic [31:0] low;
+    logic [31:0] high;
+    bit stop;
+    if (k > 0) held_move($sformatf("h%0d", k));
+    session_fire(0, id, what);
+    held_first($sformatf("h%0d", k), what, held_id);
+    for (int i = 0; i < 14; i++) review_send(FutPort, '{filler(12)}, 0, 10);
+    reg_read("mac", "NEXT_FRAME_ID", value, FutPort);
+    if (value[3:0] !== 4'(held_id - 1))
+      fail($sformatf("%s: next frame ID %0d, expected %0d", what, value[3:0], 4'(held_id - 1)));
+
+    serdes[FutPort].ipg = gaps[k];
+    copy = session_frame(copy_tag);
+    serdes[FutPort].push(copy);
+    wait_frame_start(copy);
+    ending = held_beat(copy, frame_payload(copy_tag) - 1);
+    if (waits[k] == 0) begin
+      reuse = make_feed_frame(FutPort, msgs);
+      serdes[FutPort].push(reuse);
+    end else begin
+      while (copy.block_cycle[copy.num_blocks() - 1] < 0) @(posedge clk);
+      repeat (waits[k]) @(posedge clk);
+      reuse = make_feed_frame(FutPort, msgs);
+      serdes[FutPort].push(reuse);
+    end
+    wait_serdes_idle(FutPort);
+    serdes[FutPort].ipg = ipg;
+    session_rx_record(copy);
+    repeat (200) @(posedge clk);
+    start = reuse.start_cycle() + 4;
+    stop = start > ending + 4;
+    reached[int'(start - ending)] = 1;
+
+    session_model_resp_state(what, value);
+    note($sformatf("%s: copy's ending beat %0d, reusing start %0d, RESP_STATE %b", what, ending, start, value[3:0]));
+    if (value[3] !== stop) fail($sformatf("%s: RESP_STATE %b, stopped expected %b", what, value[3:0], stop));
+    expect_halt(stop, what);
+    held_model_expect(what);
+    reg_read("risk", "FREE_LO", low);
+    reg_read("risk", "FREE_HI", high);
+    if ({high, low} !== '1) begin
+      note($sformatf("%s: order %h released by the host", what, id));
+      release_order(id);
+      repeat (20) @(posedge clk);
+    end
+    expect_free('1, what);
+  end
+  for (int delta = 1; delta <= 5; delta++)
+    if (!reached.exists(delta)) fail($sformatf("no reusing start %0d cycles after the ending beat", delta));
+  session_finish("held verdict by a reused frame ID before a capture");
+endtask

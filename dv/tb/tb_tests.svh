@@ -906,6 +906,7 @@ task automatic run_test(input string name);
     "session_held_window": test_session_held_window();
     "session_held_findings": test_session_held_findings();
     "session_held_reuse": test_session_held_reuse();
+    "session_held_reuse_window": test_session_held_reuse_window();
     "orders_host_sweep": test_orders_host_sweep();
     "orders_host_random": test_orders_host_random();
     "orders_host_cases": test_orders_host_cases();

@@ -843,20 +843,25 @@ def trim_ack(path):
 
 
 # Rounds of a segment whose done is taken off after the session has been let go of it, and its good copy. Each
-# round has its own stretch of the stream, and the test moves the pointer there. The copy carries 143 bytes (4
-# accepted responses, a short one, and the order's fill and done), so its own done trails its ending beat by 5
-# cycles and leaves the swept cycles free.
+# round has its own stretch of the stream, and the test moves the pointer there. The copy of the window test
+# carries 143 bytes (4 accepted responses, a short one, and the order's fill and done), so its own done trails its
+# ending beat by 5 cycles and leaves the swept cycles free.
 HELD_WINDOW_OFFSETS = [-8, -3, -2, -1, 0, 1, 2, 3, 4, 6]
+# rounds of the reuse window test whose copy has no short response, 132 bytes, so that its last payload byte is in
+# its Terminate block
+HELD_REUSE_SHORT = [False, True, True, True, True]
 
 
-def held_window(path):
+def held_window(path, shorts):
     w = SessionWriter(path)
     w.templates()
     st = Stream(w)
-    for k in range(len(HELD_WINDOW_OFFSETS)):
+    for k, short in enumerate(shorts):
         oid = order_id(k, 0)
         start = len(st.data)
-        body = b"".join(response("accepted", oid) for _ in range(4)) + response("accepted_short", oid)
+        body = b"".join(response("accepted", oid) for _ in range(4))
+        if short:
+            body += response("accepted_short", oid)
         end = st.add(body + fill(oid, CLIP, 0) + done(oid))
         st.send("h%d" % k, start, end, bad_fcs=True, advance=False)
         st.send("n%d" % k, start, end)
@@ -935,7 +940,8 @@ def main():
     malformed_event(out / "session_malformed_event.txt")
     pointer_write(out / "session_pointer_write.txt")
     trim_ack(out / "session_trim_ack.txt")
-    held_window(out / "session_held_window.txt")
+    held_window(out / "session_held_window.txt", [True] * len(HELD_WINDOW_OFFSETS))
+    held_window(out / "session_held_reuse_window.txt", HELD_REUSE_SHORT)
     held_findings(out / "session_held_findings.txt")
     held_reuse(out / "session_held_reuse.txt")
 
