@@ -199,6 +199,14 @@ Verification not complete
        ``session_held_reuse`` fails on the design's session, which takes the
        reusing frame's ``done`` as the held segment's verdict (see held
        segment and a reused frame ID).
+   * - model rules without a top-level test
+     - These rules of the port 2 decoder and the session are checked by
+       ``make model-test`` only: a ``RCV_PTR`` write acknowledged between a
+       segment's ending beat and its verdict, a ``RESP_RESET`` acknowledged
+       inside a segment, a template load that lands in a bubble inside a
+       segment, session writes with partial byte strobes (the testbench
+       gives the model whole-word writes only) and a held packet capture
+       applied as bad by the next packet's capture.
    * - alert order sweep
      - ``session_full_mismatch`` puts a release mismatch in the cycle of the
        queue-full alert in one round of 40 on seeds 1 to 3. A change in the

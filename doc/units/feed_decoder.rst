@@ -419,8 +419,11 @@ separately from the packet capture.
        the cycle in which the verdict is applied
 
 A bad verdict applied in cycle *v* drops the TCP beats at the input in cycles
-*v* - 2 to *v*, so none of their responses leaves, and a finding already made
-for a dropped beat is still reported. After a bad segment the session's
+*v* - 2 to *v*, so none of their responses leaves. The beats at *v* - 2 and
+*v* - 1 are still checked, and a finding in them is reported in full, with
+``EvMalformed``, ``bad_o``, ``lost_o``, ``CNT_MALFORMED`` and
+``RESP_STATE.MALFORMED`` up to the restore. The beat at *v* is neither decoded
+nor checked. After a bad segment the session's
 receive pointer returns to the first byte that the segment added (its first
 byte, or *S* for a trimmed segment), and the decoder's stream returns to the
 same point. From the ports of the engine, the next segment's ``pay_first``
@@ -462,18 +465,22 @@ retransmitted segment once it arrives in order. After a session reset the host
 must write ``RESP_RESET`` before the new session's first segment, because the
 new stream starts at a message boundary. A ``RESP_RESET`` acknowledged in
 cycle *a* drops the TCP beats at the input in cycles *a* - 2 to *a* and the
-captures of segments whose ending beat was at the input in cycles *a* - 3 to
-*a*.
+captures of segments whose ending beat was at the input in cycles *a* - 4 to
+*a*. The findings of the beats at *a* - 2 and *a* - 1 are reported as for a
+restore (above), and the next byte taken is byte 0 of a message, also when it
+belongs to the segment that was open across the reset.
 
 The TCP and IPv4 headers put at least six beats between the ending beat of
 a segment and the first payload beat of the next, and the decoder relies on
 at least three, so a segment's stream state has settled when it is
 captured.
 
-If a response capture is still held when the next segment is captured in
-cycle *c* and its verdict is not on ``vbus_i`` in that cycle, the stream is
-stopped: no response leaves until ``RESP_RESET``, and ``RESP_STATE.STOPPED``
-is set at the edge that ends cycle *c*. The verdict of a segment always comes
+The held capture's verdict is applied in the cycle in which it is on
+``vbus_i``, also when that cycle lies between the next segment's ending beat
+and its capture. If a response capture is still held when the next segment is
+captured in cycle *c* and its verdict is not on ``vbus_i`` in that cycle, the
+stream is stopped: no response leaves until ``RESP_RESET``, and
+``RESP_STATE.STOPPED`` is set at the edge that ends cycle *c*. The verdict of a segment always comes
 before the next segment ends, so this is a guard rather than a case of normal
 operation. A ``RESP_RESET`` acknowledged in cycle *c* wins, and the stream is
 not stopped.
@@ -482,7 +489,10 @@ The decoder holds one response capture at a time. A capture whose verdict is
 not known in its own cycle takes the place of the held one, whose verdict is
 then no longer awaited. A capture whose verdict is known in its own cycle
 applies it at once and leaves the held one in place. This holds in the cycle
-of a stop as in any other. A stopped stream decodes no beat, but its segments
+of a stop as in any other. When the held capture's verdict is on ``vbus_i`` in
+the cycle of a capture whose own verdict is known, a good verdict of the
+capture commits the capture's stream state over the held one's, and a bad
+verdict of either restores the committed copy that results. A stopped stream decodes no beat, but its segments
 are still captured, and their verdicts and that of the held capture still
 commit or restore the stream state.
 
