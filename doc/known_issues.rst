@@ -189,12 +189,13 @@ Verification not complete
        any of them, as specified, but the test fails in the model first (see
        held capture tests).
    * - held capture tests
-     - ``session_held_window``, ``session_held_findings`` and
-       ``session_held_reuse`` fail and are marked ``known`` in the test list.
-       The first two force a ``done`` before the held segment's capture,
+     - ``session_held_window``, ``session_held_findings``,
+       ``session_held_reuse_window`` and ``session_held_reuse`` fail and are
+       marked ``known`` in the test list. The first three force a ``done``
+       before the held segment's capture,
        which the model does not take: it reports the frame ID as not held,
        then a segment decided while the previous one awaits its verdict, so
-       every later comparison with the model differs. The test's own checks
+       every later comparison with the model differs. The tests' own checks
        of the stop, the halt and the findings pass on the design.
        ``session_held_reuse`` fails on the design's session, which takes the
        reusing frame's ``done`` as the held segment's verdict (see held

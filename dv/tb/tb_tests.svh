@@ -819,6 +819,7 @@ endtask
 `include "tb_session_stream.svh"
 `include "tb_session_capture.svh"
 `include "tb_session_held.svh"
+`include "tb_session_rules.svh"
 `include "tb_host.svh"
 `include "tb_risk.svh"
 `include "tb_kalman.svh"
@@ -907,6 +908,11 @@ task automatic run_test(input string name);
     "session_held_findings": test_session_held_findings();
     "session_held_reuse": test_session_held_reuse();
     "session_held_reuse_window": test_session_held_reuse_window();
+    "session_drop_capture": test_session_drop_capture();
+    "session_reset_in_segment": test_session_reset_in_segment();
+    "session_held_packet": test_session_held_packet();
+    "session_write_strobes": test_session_write_strobes();
+    "session_template_bubble": test_session_template_bubble();
     "orders_host_sweep": test_orders_host_sweep();
     "orders_host_random": test_orders_host_random();
     "orders_host_cases": test_orders_host_cases();

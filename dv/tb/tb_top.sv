@@ -258,6 +258,8 @@ module tb;
   import "DPI-C" function void lpt_model_rx_block(input longint cycle, input int port, input int sync_header,
                                                   input longint payload);
   import "DPI-C" function void lpt_model_host_write(input longint cycle, input int address, input int data);
+  import "DPI-C" function void lpt_model_host_write_strobe(input longint cycle, input int address, input int data,
+                                                           input int strobe);
   import "DPI-C" function void lpt_model_advance(input longint cycle);
   import "DPI-C" function int lpt_model_next_order(input longint now, output byte unsigned frame[2048],
                                                    output int length, output longint tx_cycle,
@@ -327,6 +329,9 @@ module tb;
       if (u_axil.completed_strb[k] == 4'hF)
         lpt_model_host_write(u_axil.completed_cycle[k], int'(u_axil.completed_addr[k]),
                              int'(u_axil.completed_data[k]));
+      else
+        lpt_model_host_write_strobe(u_axil.completed_cycle[k], int'(u_axil.completed_addr[k]),
+                                    int'(u_axil.completed_data[k]), int'(u_axil.completed_strb[k]));
     end
     lpt_model_advance(cycle);
 `endif

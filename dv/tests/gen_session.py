@@ -902,6 +902,70 @@ def held_reuse(path):
     w.write()
 
 
+# Rounds of 8 accepted responses, the round's fill and done and the first 5 bytes of one more accepted response, each
+# dropped by a RCV_PTR write with the session disabled at a sweep of cycles around its capture. The next round starts
+# after the cut message, where the test moves the pointer.
+DROP_ROUNDS = 10
+
+
+def drop_capture(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    for k in range(DROP_ROUNDS):
+        oid = order_id(k, 0)
+        start = len(st.data)
+        body = b"".join(response("accepted", oid) for _ in range(8)) + fill(oid, CLIP, 0) + done(oid)
+        end = st.add(body + response("accepted", oid)[:5])
+        st.send("s%d" % k, start, end)
+    w.write()
+
+
+# Rounds of a 10-byte type miss and 12 accepted responses, so that every accepted response starts in lane 0 of a
+# beat, with a RESP_RESET acknowledged at a sweep of beats inside the segment
+RESET_ROUNDS = 8
+TYPE_MISS = 0x7A
+
+
+def reset_in_segment(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    miss = bytearray(10)
+    struct.pack_into("<HB", miss, 0, 10, TYPE_MISS)
+    for k in range(RESET_ROUNDS):
+        start = len(st.data)
+        end = st.add(bytes(miss) + b"".join(response("accepted", order_id(0, 0)) for _ in range(12)))
+        st.send("r%d" % k, start, end)
+    w.write()
+
+
+# a fill and the head of a done, sent while the session is disabled and again once a strobed write enables it, and
+# the next fill and done after the host has moved the pointer past the rest of the cut done
+def write_strobes(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    o0 = order_id(0, 0)
+    a = st.add(fill(o0, 2, 3))
+    b = st.add(done(o0))
+    st.send("part", 0, a + 5)
+    c = st.add(fill(o0, 3, 0) + done(o0))
+    st.send("next", b, c)
+    w.write()
+
+
+# two rounds of two fills and a done of the round's order, during which the fill template moves its size field onto
+# the leaves field; the first round has a bubble between the fills, the second none
+def template_bubble(path):
+    w = SessionWriter(path)
+    w.templates()
+    for k in range(2):
+        oid = order_id(k, 0)
+        w.segment("t%d" % k, fill(oid, 1, 4) + fill(oid, 1, 3) + done(oid))
+    w.write()
+
+
 def main():
     out = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(__file__).parent / "cases"
     out.mkdir(parents=True, exist_ok=True)
@@ -944,6 +1008,10 @@ def main():
     held_window(out / "session_held_reuse_window.txt", HELD_REUSE_SHORT)
     held_findings(out / "session_held_findings.txt")
     held_reuse(out / "session_held_reuse.txt")
+    drop_capture(out / "session_drop_capture.txt")
+    reset_in_segment(out / "session_reset_in_segment.txt")
+    write_strobes(out / "session_write_strobes.txt")
+    template_bubble(out / "session_template_bubble.txt")
 
 
 if __name__ == "__main__":
