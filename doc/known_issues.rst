@@ -384,21 +384,16 @@ Weaknesses
        the verdict. That bound is argued in the feed decoder section, not
        proved, and the ``resp_reach`` decoder proof assumes it. The stop is
        reached only by tests that move a ``done`` on the broadcast.
-   * - held segment and a reused frame ID
-     - A session segment whose ``done`` is missing is let go by the ``done``
-       of the frame that reuses its ID, as the session section reads, while
-       the response capture takes that frame's ``start`` as a bad verdict, as
-       the receive MAC section gives for every holder. A reusing frame with a
-       good FCS therefore commits the pointer past responses that were
-       dropped, with no lost response and no halt. Only a ``done`` taken off
-       the broadcast leads here (``session_held_reuse``).
-   * - held verdict in a segment's last beats
-     - A held capture's bad verdict applied in cycle *v* drops the beats of
-       *v* - 2 to *v*, but the stream stops only for a segment whose ending
-       beat is after *v*. A segment ending in *v* - 2 to *v* loses the
-       responses of its dropped beats without a lost response or a halt, and
-       its good verdict moves the pointer past them. The design does this
-       (``session_held_window``), and only a forced ``done`` leads here.
+   * - early forced verdict
+     - A ``done`` forced onto the port 2 broadcast alone, before the frame's
+       own ``done``, lets the session take a segment's verdict while the
+       decoder, whose scoreboard the force does not reach, holds the
+       segment's capture. The next segment is then admitted, and a bad
+       verdict of the held capture between that segment's last three beats
+       and its capture drops its responses without a stop or a halt. No port
+       input gives this, because every ``done`` of the MAC reaches the
+       broadcast and the scoreboard together, and neither the design nor the
+       model is meant for this stimulus.
    * - trimmed and dropped segments in the proofs
      - The ``resp_reach`` wrapper of ``lpt_feed_resp`` ties the segment header
        and the session's drop input to zero, so the decoder proofs cover no

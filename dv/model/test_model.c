@@ -2565,6 +2565,63 @@ static void test_packet_displaced(void)
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
+/* A segment cut by the maximum frame length loses its done. Its verdict is three cycles after the ending beat, so its
+   capture reads the frame's own bad verdict in the scoreboard, which the removal from the broadcast does not
+   reach, and is never held. */
+static void test_scoreboard_capture(void)
+{
+  uint8_t pay[40];
+  frame_t f;
+  int held = 0;
+  int64_t start;
+  memset(pay, 0, sizeof pay);
+  put_message(pay, 12, 0x30, 0xB00);
+  session_setup(0);
+  host(A(MAC, 2, MAX_FRAME_LENGTH), 80u);
+  run(10);
+  lpt_model_drop_done(2, M->port[2].next_id);
+  start = now;
+  tcp_frame(&f, 0, 0x18, pay, 40, 0);
+  queue_frame(2, &f);
+  run(100);
+  for (int64_t x = start; x <= now; x++)
+    held |= lpt_model_resp_state(x) & 2;
+  EXPECT(!held && !(lpt_model_resp_state(now) & 8), "capture of the cut segment never held (state %d)",
+         lpt_model_resp_state(now));
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* A segment loses its done, and fifteen futures packets later the next frame reuses its ID: the session takes that
+   start as the segment's bad verdict, with a dropped record and the pointer kept, so the venue's copy is in order
+   and committed */
+static void test_session_reuse(void)
+{
+  uint8_t pay[12];
+  long long beats[16], cyc;
+  frame_t f;
+  uint64_t seq;
+  int kinds[2], count, n = 0;
+  int64_t at;
+  put_message(pay, 12, 0x30, 0xC00);
+  session_setup(0);
+  lpt_model_drop_done(2, M->port[2].next_id);
+  EXPECT(session_payload(0, 0x18, pay, 12, 0, kinds, &at) == 1 && kinds[0] == 0, "segment without a verdict");
+  seq = M->port[2].chan[0].committed;
+  for (int k = 0; k < 16; k++) {
+    fut_packet(&f, seq + (uint64_t)k, 1, 1, 0, 0);
+    queue_frame(2, &f);
+  }
+  run(400);
+  while (n < 2 && lpt_model_next_record(now, 0x04, beats, &count, &cyc))
+    kinds[n++] = (int)(beats[0] >> 8 & 7);
+  EXPECT(n == 1 && kinds[0] == 6, "dropped at the start that reuses the ID (%d records)", n);
+  EXPECT(session_recv_ptr(now) == 0 && !session_halted(now), "pointer kept, no halt");
+  EXPECT(session_payload(0, 0x18, pay, 12, 0, kinds, &at) == 2 && kinds[0] == 0 && kinds[1] == 7 &&
+             session_recv_ptr(now) == 12,
+         "the copy in order and committed");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
 /* an EvMalformed of the response stream and a bad verdict event in one cycle: the first is sent and the other
    counted in CNT_EVENT_DROPS, and a gap event wins over the first */
 static void test_event_order(void)
@@ -2627,6 +2684,8 @@ int main(int argc, char **argv)
   test_template_in_segment();
   test_write_strobes();
   test_packet_displaced();
+  test_scoreboard_capture();
+  test_session_reuse();
   test_event_order();
   test_port_counters();
   failures += kal_selftest();
