@@ -163,51 +163,42 @@ Verification not complete
        ``session_malformed_event`` reach a held capture's bad verdict in the
        next segment's decision cycle and a bad verdict event in the cycle of
        a response ``EvMalformed`` only by taking a ``done`` off the verdict
-       broadcast and putting it back later. ``session_held_window`` and
-       ``session_held_findings`` reach a held capture's bad verdict during
-       and after the next segment, and the stop at a capture while another is
-       held, only with a second forced ``done`` before the held segment's
-       capture, which lets the session go while the decoder holds the
-       capture. All these cases are out of reach of the ports. The malformed
-       event is checked against a bad verdict event only, not against a gap
-       event, which cannot share its cycle.
+       broadcast and putting it back later. Both cases are out of reach of
+       the ports. The malformed event is checked against a bad verdict event
+       only, not against a gap event, which cannot share its cycle.
+   * - held verdict after the next segment's start
+     - A held capture's verdict after the next segment's first payload beat,
+       in the four cycles from that segment's ending beat to its capture, or
+       after the capture (a stop at a capture while another is held), cannot
+       arise from any output of the MAC, and ``make model-test`` checks these
+       rules. ``session_held_window``, ``session_held_reuse_window`` and
+       ``session_held_findings`` reach them only with a bad ``done`` forced
+       onto the broadcast before the held segment's own ``done`` (see early
+       forced verdict), which the model does not take. It reports the frame
+       ID as not held and then a segment decided while the previous one awaits
+       its verdict, so the three tests fail and are marked ``known`` in the
+       test list. Their own checks pass on the design: the stream stops
+       exactly for a verdict before the ending beat or after the capture (a
+       reusing ``start`` from 1 to 5 cycles after the ending beat included),
+       and the findings of the beats up to *v* - 1 beside a held bad verdict
+       in *v* are reported and none after. With a finding before such a stop
+       the design sends one lost-response pulse of cause 5 and none of
+       cause 7, which the specification does not settle.
    * - findings beside a held bad verdict
-     - ``session_held_findings`` places a malformed response in the beats at
-       *v* - 3 to *v* + 1 of a segment dropped by a held capture's bad verdict
-       in cycle *v*. The design reports the findings of the beats up to
-       *v* - 1 and none of the later ones, as specified, but the model cannot
-       take the forced stimulus yet (see held capture tests), so the
-       responses, records and counters are not compared. With a finding before
-       the stop, the design sends one lost-response pulse of cause 5 and none
-       of cause 7, which the specification does not settle.
-   * - held verdict before a capture
-     - The model takes a held capture's verdict that reaches the broadcast
-       in the four cycles from the next segment's ending beat to its capture
-       as missing and stops the stream, because it decides the stop at the
-       ending beat. ``session_held_window`` puts the verdict in each of these
-       cycles by a forced ``done``. The design does not stop the stream in
-       any of them, as specified, but the test fails in the model first (see
-       held capture tests).
-   * - held capture tests
-     - ``session_held_window``, ``session_held_findings``,
-       ``session_held_reuse_window`` and ``session_held_reuse`` fail and are
-       marked ``known`` in the test list. The first three force a ``done``
-       before the held segment's capture,
-       which the model does not take: it reports the frame ID as not held,
-       then a segment decided while the previous one awaits its verdict, so
-       every later comparison with the model differs. The tests' own checks
-       of the stop, the halt and the findings pass on the design.
-       ``session_held_reuse`` fails on the design's session, which takes the
-       reusing frame's ``done`` as the held segment's verdict (see held
-       segment and a reused frame ID).
-   * - model rules without a top-level test
-     - These rules of the port 2 decoder and the session are checked by
-       ``make model-test`` only: a ``RCV_PTR`` write acknowledged between a
-       segment's ending beat and its verdict, a ``RESP_RESET`` acknowledged
-       inside a segment, a template load that lands in a bubble inside a
-       segment, session writes with partial byte strobes (the testbench
-       gives the model whole-word writes only) and a held packet capture
-       applied as bad by the next packet's capture.
+     - No top-level test compares with the model the rule that a restore
+       in *v* keeps the findings of the beats at *v* - 2 and *v* - 1, because
+       only the forced stimulus above places a payload beat there. For a
+       ``RESP_RESET`` the same rule is in reach of the ports, and
+       ``session_reset_finding`` places a malformed response in the beats at
+       *a* - 2, *a* - 1 and *a* (see stream reset beside a finding).
+   * - stream reset beside a finding
+     - ``session_reset_finding`` fails and is marked ``known`` in the test
+       list. With ``RESP_RESET`` acknowledged in the cycle of a finding (the
+       malformed byte in the beat before the acknowledge), the design reports
+       the finding and then decodes nothing more of the segment, while the
+       model, as the feed decoder section reads, frames the next beat as a new
+       message and finds its zero length too. With the byte two beats before
+       the acknowledge, or in its own beat, design and model agree.
    * - alert order sweep
      - ``session_full_mismatch`` puts a release mismatch in the cycle of the
        queue-full alert in one round of 40 on seeds 1 to 3. A change in the

@@ -110,7 +110,46 @@ task automatic test_session_reset_in_segment();
     held_model_expect(what);
     rounds++;
   end
+
   session_finish("stream reset inside a segment");
+endtask
+
+// The byte that makes a message malformed (payload byte 59) in the beat at a - 1, a - 2 and a of a RESP_RESET
+// acknowledged in cycle a: the finding stands for the first two, and the beat at a is not checked. The zero bytes
+// behind it are framed from the beat after a and give one more finding, a message of length 0.
+task automatic test_session_reset_finding();
+  logic [31:0] value;
+  session_start("session_reset_in_segment.txt");
+  rule_write_at("session", "COUNTER_CLEAR", 0, 0, 0, value);
+  for (int k = 0; k < 3; k++) begin
+    string tag = $sformatf("m%0d", k);
+    int behind = (k == 2) ? 0 : k + 1;
+    string what = $sformatf("%s reset %0d beats after the malformed byte", tag, behind);
+    lpt_tb_frame f = session_frame(tag);
+    longint beat;
+    longint acked;
+    logic [31:0] found_before;
+    logic [31:0] found_after;
+    held_move(tag);
+    reg_read("decoder", "CNT_MALFORMED", found_before, FutPort);
+    serdes[FutPort].push(f);
+    wait_frame_start(f);
+    beat = held_beat(f, 59);
+    rule_write_at("decoder", "RESP_RESET", 1, FutPort, beat + behind, acked);
+    wait_serdes_idle(FutPort);
+    session_rx_record(f);
+    repeat (150) @(posedge clk);
+    reg_read("decoder", "CNT_MALFORMED", found_after, FutPort);
+    session_model_resp_state(what, value);
+    note($sformatf("%s: malformed byte in the beat at a - %0d, %0d findings, RESP_STATE %b", tag, acked - beat,
+                   found_after - found_before, value[3:0]));
+    if (acked - beat != behind) fail($sformatf("%s: RESP_RESET acknowledged %0d cycles after the beat, expected %0d",
+                                               tag, acked - beat, behind));
+    if (found_after - found_before != 32'((behind > 0) + 1))
+      fail($sformatf("%s: %0d findings, expected %0d", tag, found_after - found_before, (behind > 0) + 1));
+    held_model_expect(what);
+  end
+  session_finish("stream reset beside a finding");
 endtask
 
 // A futures packet of port 2 loses its done, so its capture is held, and the next packet's capture applies it as
@@ -187,16 +226,16 @@ endtask
 // fill template of the session case files, type 0x62
 localparam int FillTemplate = 5;
 
-// the fill template with its size field at offset size_at, loaded by a command acknowledged in cycle target
-task automatic rule_fill_template(input int size_at, input longint target, output longint acked);
+// the fill template with its size field at offset size_at, staged for a load command. With the size on the leaves
+// field the leaves field is disabled, because two fields may not share a byte.
+task automatic rule_fill_template(input int size_at);
   reg_write("decoder", "TMPL_KIND", 4, FutPort);
   reg_write("decoder", "TMPL_ID", 0, FutPort);
   reg_write("decoder", "TMPL_PRICE", {1'b1, 15'h0, 16'd12}, FutPort);
   reg_write("decoder", "TMPL_SIZE", {1'b1, 15'h0, 16'(size_at)}, FutPort);
   reg_write("decoder", "TMPL_SIDE", 0, FutPort);
   reg_write("decoder", "TMPL_ORDER_ID", {1'b1, 15'h0, 16'd4}, FutPort);
-  reg_write("decoder", "TMPL_LEAVES", {1'b1, 15'h0, 16'd20}, FutPort);
-  rule_write_at("decoder", "TMPL_CMD", FillTemplate, FutPort, target, acked);
+  reg_write("decoder", "TMPL_LEAVES", (size_at == 20) ? 32'h0 : {1'b1, 15'h0, 16'd20}, FutPort);
 endtask
 
 // A template load acknowledged with a segment's first payload beat waits for a cycle without a payload beat. With a
@@ -214,20 +253,31 @@ task automatic test_session_template_bubble();
     longint first;
     session_fire(0, id, tag);
     session_expect_id(id, k, 0, tag);
-    if (k == 1) rule_fill_template(16, 0, acked);
+    if (k == 1) begin
+      rule_fill_template(16);
+      reg_write("decoder", "TMPL_CMD", FillTemplate, FutPort);
+    end
+    rule_fill_template(20);
     serdes[FutPort].push(f);
     wait_frame_start(f);
     first = held_beat(f, 0);
-    rule_fill_template(20, first, acked);
-    // frame byte 80, the second fill's type byte, is in block 11; the bubble goes in after block 10
-    if (k == 0) begin
-      while (f.block_cycle[10] < 0) @(posedge clk);
-      serdes[FutPort].bubbles(1);
-    end
+
+    // The first fill's type byte is in block 8 and the second fill's in block 11, so two bubbles go in once block 8
+    // is out. They are asked for beside the load, whose write ends after block 8.
+    if (k == 0)
+      fork
+        begin
+          while (f.block_cycle[8] < 0) @(posedge clk);
+          serdes[FutPort].bubbles(2);
+        end
+      join_none
+    rule_write_at("decoder", "TMPL_CMD", FillTemplate, FutPort, first, acked);
     wait_serdes_idle(FutPort);
     session_rx_record(f);
     repeat (150) @(posedge clk);
-    note($sformatf("%s: template load acknowledged %0d cycles after the first payload beat", tag, acked - first));
+    note($sformatf("%s: template load acknowledged %0d cycles after the first payload beat, blocks 7 to 12 in %0d %0d %0d %0d %0d %0d",
+                   tag, acked - first, f.block_cycle[7], f.block_cycle[8], f.block_cycle[9], f.block_cycle[10],
+                   f.block_cycle[11], f.block_cycle[12]));
     reg_read("decoder", "TMPL_STATUS", value, FutPort);
     if (value[2:0] != 0) fail($sformatf("%s: template load code %0d", tag, value[2:0]));
     held_model_expect(tag);

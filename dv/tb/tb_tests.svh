@@ -910,6 +910,7 @@ task automatic run_test(input string name);
     "session_held_reuse_window": test_session_held_reuse_window();
     "session_drop_capture": test_session_drop_capture();
     "session_reset_in_segment": test_session_reset_in_segment();
+    "session_reset_finding": test_session_reset_finding();
     "session_held_packet": test_session_held_packet();
     "session_write_strobes": test_session_write_strobes();
     "session_template_bubble": test_session_template_bubble();

@@ -924,6 +924,7 @@ def drop_capture(path):
 # Rounds of a 10-byte type miss and 12 accepted responses, so that every accepted response starts in lane 0 of a
 # beat, with a RESP_RESET acknowledged at a sweep of beats inside the segment
 RESET_ROUNDS = 8
+RESET_FINDING_ROUNDS = 3
 TYPE_MISS = 0x7A
 
 
@@ -937,6 +938,14 @@ def reset_in_segment(path):
         start = len(st.data)
         end = st.add(bytes(miss) + b"".join(response("accepted", order_id(0, 0)) for _ in range(12)))
         st.send("r%d" % k, start, end)
+    # then rounds whose message of length 4 after two accepted responses has byte 1 in lane 1 of frame beat 14
+    short = bytearray(4)
+    short[0] = 4
+    for k in range(RESET_FINDING_ROUNDS):
+        start = len(st.data)
+        body = bytes(miss) + b"".join(response("accepted", order_id(0, 0)) for _ in range(2))
+        end = st.add(body + bytes(short) + bytes(30))
+        st.send("m%d" % k, start, end)
     w.write()
 
 
