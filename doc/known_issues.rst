@@ -152,8 +152,8 @@ Verification not complete
        ``MAX_FRAME_LENGTH`` of port 2 raised to 9,000, because the segment
        ahead of the cut frames must carry at least 255 shortest responses.
        Whether the loss can be reached at the reset limit of 1,522 bytes
-       (at most 132 shortest responses in a segment) is neither shown nor
-       proved.
+       (at most 134 shortest responses in a segment) is neither shown nor
+       proved. The review of the change argues that it cannot.
    * - unmarked lost-response halt event
      - The loss of an unmarked lost-response halt event to another session
        event in its cycle is argued out of reach of the ports in the test
@@ -246,9 +246,9 @@ Verification not complete
    * - mutant draw
      - Some RTL files were not yet committed when the first table was drawn,
        so that draw can be repeated only from the sources of that time. The
-       control and data split of the draw is by pattern, not by a parser. No
-       session, response or host frame line had changed since the previous
-       draw, so the last draw holds filter and estimator lines only.
+       control and data split of the draw is by pattern, not by a parser.
+       Rows m60 and m62 were pointed back at the lines they were drawn on
+       after ``--follow`` took a nearer line of the same text.
    * - further transmitter draw
      - The seven survivors of an earlier blind draw were not recorded. Of the
        new draw of 60 transmitter faults, ``x19`` did not build and left the
@@ -258,7 +258,7 @@ Verification not complete
        and the rule is a lemma proved on that unit. These proofs cover the
        default build only (``make mutants-tx-extra``). The checks that the
        wrapper proofs and lemmas can fail (rule removed, assertion inverted)
-       were run by hand on copies and are not part of any target.
+       were run once on copies outside any target.
    * - parser split equivalence
      - The split of the header parser was proved equal to the earlier RTL
        (``make eq-rtl``) for ports 0 and 2 with registers matched freely,
