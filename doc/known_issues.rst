@@ -187,18 +187,9 @@ Verification not complete
    * - findings beside a held bad verdict
      - No top-level test compares with the model the rule that a restore
        in *v* keeps the findings of the beats at *v* - 2 and *v* - 1, because
-       only the forced stimulus above places a payload beat there. For a
-       ``RESP_RESET`` the same rule is in reach of the ports, and
-       ``session_reset_finding`` places a malformed response in the beats at
-       *a* - 2, *a* - 1 and *a* (see stream reset beside a finding).
-   * - stream reset beside a finding
-     - ``session_reset_finding`` fails and is marked ``known`` in the test
-       list. With ``RESP_RESET`` acknowledged in the cycle of a finding (the
-       malformed byte in the beat before the acknowledge), the design reports
-       the finding and then decodes nothing more of the segment, while the
-       model, as the feed decoder section reads, frames the next beat as a new
-       message and finds its zero length too. With the byte two beats before
-       the acknowledge, or in its own beat, design and model agree.
+       only the forced stimulus above places a payload beat there. The same
+       rule for a ``RESP_RESET``, which the ports reach, is compared by
+       ``session_reset_finding``.
    * - alert order sweep
      - ``session_full_mismatch`` puts a release mismatch in the cycle of the
        queue-full alert in one round of 40 on seeds 1 to 3. A change in the

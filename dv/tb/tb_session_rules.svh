@@ -1,5 +1,8 @@
-// a register write is acknowledged three cycles after its handshake
-localparam int CsrAckDelay = 3;
+// cycles from a write's handshake to its acknowledge, as the model takes them: the session acts on a write three
+// cycles after the handshake and the decoder two
+function automatic int rule_ack_delay(input string unit);
+  return (unit == "decoder") ? 2 : 3;
+endfunction
 
 // a write whose acknowledge falls in cycle target, from the handshake latency measured on the first write of the
 // test; returns the acknowledge cycle that the write got
@@ -13,14 +16,14 @@ task automatic rule_write_at(input string unit, input string name, input logic [
     reg_write(unit, name, value, inst_no);
     rule_latency = u_axil.completed_cycle[$] - issued;
   end else begin
-    while (cycle < target - CsrAckDelay - rule_latency) @(posedge clk);
+    while (cycle < target - rule_ack_delay(unit) - rule_latency) @(posedge clk);
     issued = cycle;
     reg_write(unit, name, value, inst_no);
     if (u_axil.completed_cycle[$] - issued != rule_latency)
       note($sformatf("write handshake %0d cycles after its issue, %0d before", u_axil.completed_cycle[$] - issued,
                      rule_latency));
   end
-  acked = u_axil.completed_cycle[$] + CsrAckDelay;
+  acked = u_axil.completed_cycle[$] + rule_ack_delay(unit);
 endtask
 
 // Each segment is dropped by a RCV_PTR write with the session disabled, acknowledged from 3 cycles before the
