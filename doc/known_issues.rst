@@ -171,7 +171,8 @@ Verification not complete
        in the four cycles from that segment's ending beat to its capture, or
        after the capture (a stop at a capture while another is held), cannot
        arise from any output of the MAC, and ``make model-test`` checks these
-       rules. ``session_held_window``, ``session_held_reuse_window`` and
+       rules, and a held verdict in the cycle of a capture whose own verdict
+       is known, which no top-level test reaches. ``session_held_window``, ``session_held_reuse_window`` and
        ``session_held_findings`` reach them only with a bad ``done`` forced
        onto the broadcast before the held segment's own ``done`` (see early
        forced verdict), which the model does not take. It reports the frame
