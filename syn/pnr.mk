@@ -32,7 +32,7 @@ pnr-synth-%:
 	@rm -rf $(call pnr_synth_dir,$*)
 	mkdir -p $(call pnr_synth_dir,$*)
 	printf -- '-f rtl/lpt_reduced.f\n%s\n' $(PNR_SOURCES_$*) > $(call pnr_synth_dir,$*)/files.f
-	$(call synth_stages_run,$(call pnr_synth_dir,$*)/files.f,$(PNR_TOP_$*),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(ASAP7_DONT_USE),$(PNR_SDC),$(call pnr_netlist,$*),$(call pnr_synth_dir,$*)/cells.txt,$(call pnr_stages,$*)) \
+	$(call synth_stages_run,$(call pnr_synth_dir,$*)/files.f,$(PNR_TOP_$*),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(ASAP7_DONT_USE),$(PNR_SDC) $(PNR_SYNTH_SDC_$*),$(call pnr_netlist,$*),$(call pnr_synth_dir,$*)/cells.txt,$(call pnr_stages,$*)) \
 	  > $(call pnr_synth_dir,$*)/synth.log 2>&1 || { tail -n 20 $(call pnr_synth_dir,$*)/synth.log; exit 1; }
 	$(call synth_summary,$(call pnr_synth_dir,$*)/synth.log) | sed 's/^/$*: /'
 

@@ -16,6 +16,9 @@ PNR_BUILD = $(BUILD)/pnr
 $(foreach block,$(PNR_ALL_BLOCKS),$(eval PNR_TOP_$(block) := lpt_blk_$(block)))
 $(foreach block,$(PNR_ALL_BLOCKS),$(eval PNR_SOURCES_$(block) := syn/pnr/blocks/lpt_blk_$(block).sv))
 
+# synthesis constraints of a block beside the block SDC
+PNR_SYNTH_SDC_risk_gate := syn/pnr/blocks/lpt_blk_risk_gate.sdc
+
 # synthesized netlist, synthesis stages and routed netlist of a block
 pnr_netlist = $(PNR_BUILD)/$(1)/synth/$(1).v
 pnr_stages = $(PNR_BUILD)/$(1)/synth/stages
