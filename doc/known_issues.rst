@@ -27,7 +27,7 @@ Targets not met
      - Four blocks are laid out whole past the 40,000-cell size of a
        layout, each of them one unit: the index estimator (107,057 cells
        after synthesis), the port 2 feed decoder (47,624), the basis filter
-       (43,426) and the risk gate (41,483).
+       (43,426) and the risk gate (41,385).
    * - register-file abstracts
      - The layout reads copies of the platform's ``fakeregfile`` abstracts
        whose M4 obstruction covers the whole macro, as in the fakeram
@@ -37,16 +37,6 @@ Targets not met
        the macros placed off the die edge and their pins facing a clear
        channel. A real register file's abstract must be checked for the
        same slot.
-   * - routed netlist equivalence
-     - ``make pnr-eq`` fails on the risk gate block (``risk_gate``), whose
-       routed netlist gives no answer within its 1,200 s budget. About
-       16,000 compare points stay open, among them the pins of the response
-       queue's register files and the next state of the order table. Its
-       synthesized netlist gave no answer either, after 1,200 s and 2,400 s
-       on one thread, after a synthesis that leaves out the rewrites hardest
-       to prove (1,500 s) and in a proof from reset (900 s). A run on two
-       threads was stopped after 1,800 s without an answer. Every other
-       block is proved, see the layout document.
    * - logic outside the blocks
      - The reset synchronizer and the few gates of ``lpt_top`` lie in no
        layout block, so no equivalence proof covers them.
@@ -291,6 +281,13 @@ Weaknesses
        the next segment is captured, the stream would stop until
        ``RESP_RESET``. The proofs of ``resp_reach`` show that port traffic
        and host writes cannot cause this.
+   * - risk gate equivalence
+     - The proof of the risk gate block needs its synthesis to keep the
+       position limit sum (``excess`` of ``lpt_risk_gate``) as one net, which
+       ``syn/pnr/blocks/lpt_blk_risk_gate.sdc`` names. If the sum is renamed
+       or rewritten, the constraint names no net, synthesis only warns, and
+       ``make pnr-eq`` can give no answer on the block again. With the
+       constraint the routed netlist took 445 s of its 1,200 s budget.
    * - timing margin
      - ``make synth`` meets 2.560 ns by 71 ps, by the synthesis estimate of
        the layout. The latest path runs inside a multiplier of the index

@@ -43,7 +43,7 @@ Blocks
      - 43,426
    * - ``risk_gate``
      - ``lpt_risk_gate``
-     - 41,483
+     - 41,385
    * - ``feed_decoder_0``, ``feed_decoder_1``
      - ``lpt_feed_decoder``, ``Port`` 0 and 1 (cash ports)
      - 36,209 and 36,052
@@ -95,8 +95,10 @@ as ``SYNTH_NETLIST_FILES`` and run floorplan, macro placement, placement,
 clock tree, global and detailed routing, extraction, fill and the GDS merge.
 Every block is laid out from one set of settings in ``syn/pnr/config.mk``
 (``PNR_BLOCK`` names the block) and one SDC, ``syn/pnr/lpt_block.sdc``, in
-OpenROAD's own variables and commands. The tool behind each step is given in
-``tools/README.rst``.
+OpenROAD's own variables and commands. The synthesis of the risk gate also
+reads ``syn/pnr/blocks/lpt_blk_risk_gate.sdc``, which keeps one net for the
+equivalence check (see Equivalence below). The tool behind each step is given
+in ``tools/README.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -225,7 +227,7 @@ timing as usual.
 Results
 -------
 
-Every block routes with no DRC violation and no unrouted net, and meets setup and hold at both corners (``make pnr``). The equivalence column is the result of ``make pnr-eq`` on these netlists.
+Every block routes with no DRC violation and no unrouted net, and meets setup and hold at both corners (``make pnr``). The ``risk_gate`` row comes from a later layout of that block alone, after its synthesis constraint was added (``make pnr-synth-risk_gate``, ``make pnr-layout-risk_gate`` and ``make pnr-check PNR_BLOCKS=risk_gate``). The equivalence column is the result of ``make pnr-eq`` on these netlists.
 
 .. list-table::
    :header-rows: 1
@@ -279,17 +281,17 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 0 of 53,028
      - proved
    * - ``risk_gate``
-     - 22,618
+     - 22,665
      - 44.6%
-     - 55,324
+     - 55,730
      - 6
-     - 169.1
-     - 36.4
-     - 482.3
-     - 22.5
+     - 191.9
+     - 24.9
+     - 503.7
+     - 17.3
      - 0
-     - 0 of 53,916
-     - no answer
+     - 0 of 54,352
+     - proved
    * - ``feed_decoder_0``
      - 15,813
      - 43.2%
@@ -549,21 +551,27 @@ at the end.
 Results
 ^^^^^^^
 
-The routed netlists of 18 blocks are proved equal to their RTL, and the risk
-gate gives no answer within its budget, so ``make pnr-eq`` fails. The routed
-column comes from ``make pnr-eq`` runs on the layouts of the table above,
+The routed netlists of all 19 blocks are proved equal to their RTL. For 18
+blocks the routed column comes from ``make pnr-eq`` runs on the layouts of the
+table above,
 read from another build folder (``PNR_EQ_FROM``) in several groups of blocks
 as the layouts finished, with one or two blocks side by side on a shared
 machine. The 12 blocks whose RTL the session change that widened the segment
 header did not touch were laid out before it, and the other 7 after it. A
 single call over all 19 blocks was not run on these layouts. The blocks took
 2,677 s of wall time added up, with the reading of each reference, and
-1,191 s of that was the risk gate running out its budget. A later single
-call over the 18 other blocks, three side by side (``PNR_EQ_JOBS=3``),
-proved all 18 in 549 s of wall time.
+1,191 s of that was the risk gate running out its budget before its
+synthesis constraint. A later single call over the 18 other blocks, three
+side by side (``PNR_EQ_JOBS=3``), proved all 18 in 549 s of wall time. The
+risk gate's routed netlist, from its layout with the constraint, is proved by
+``make pnr-eq PNR_BLOCKS=risk_gate`` in 446 s of wall time, and its
+synthesized netlist by ``make pnr-eq PNR_BLOCKS=risk_gate
+PNR_EQ_NETLIST=synth`` in 420 s. The two ran side by side, each on one
+thread within the default budget of 1,200 s.
 
-The synthesized column comes from one ``make pnr-eq PNR_EQ_NETLIST=synth``
-over all 19 blocks, two at a time, which took 1,333 s of wall time. It read
+For the other 18 blocks the synthesized column comes from one ``make pnr-eq
+PNR_EQ_NETLIST=synth`` over all 19 blocks, two at a time, which took 1,333 s
+of wall time. It read
 an earlier synthesis of the blocks, before the port budgets of the block SDC
 and before the session change, so for ``feed_decoder_0`` to
 ``feed_decoder_2``, ``hdr_parser_0`` to ``hdr_parser_2`` and
@@ -602,8 +610,8 @@ are the checker's own.
      - 1,041
      - 876
      - none
-     - no answer, 1,189 s
-     - no answer, 1,190 s
+     - proved, 417 s
+     - proved, 445 s
    * - ``feed_decoder_0``
      - 310
      - 0
@@ -695,11 +703,55 @@ are the checker's own.
      - proved, 10 s
      - proved, 6 s
 
-The risk gate's check leaves about 16,000 compare points open, among them
-the pins of the response queue's register files and the next state of the
-order table. Runs of its synthesized netlist with more time, with two
-threads, from a synthesis that leaves out the rewrites hardest to prove and
-as a proof from reset gave no answer either. The known issues list them.
+The risk gate's synthesis keeps the sum of its position limit check
+(``excess`` in ``lpt_risk_gate``, the signed sum of position, open quantity
+and order quantity less the limit) as one 51-bit net, by a ``set_dont_touch``
+in ``syn/pnr/blocks/lpt_blk_risk_gate.sdc`` that no other block and no layout
+step reads. Left free, synthesis merges the four-term sum into its comparison
+with zero, and the check of the block then gave no answer. The routed
+netlist left 16,421 compare points undecided after 1,190 s on one thread, and
+the synthesized netlist gave no answer after 1,200 s and 2,400 s on one
+thread, from a synthesis that leaves out the rewrites hardest to prove
+(1,500 s), in a proof from reset (900 s) and on two threads (stopped after
+1,800 s). The first undecided points, the pins of the response queue's
+register files, do not show the cause, because the queue alone is proved in
+5 s.
+
+The cause was found by checks run by hand on wrappers of the gate's parts,
+synthesized alone at their reduced-build parameters into a scratch folder,
+each with the same job as ``make pnr-eq`` and a budget of 200 s to 300 s
+(900 s for the whole block). They are not part of a target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design checked
+     - Result
+   * - ``lpt_risk_events``, ``lpt_resp_queue``, ``lpt_risk_regs`` and
+       ``lpt_risk_resp``, each alone
+     - proved in 2 s, 5 s, 5 s and 17 s
+   * - the gate with an order table of 8 entries
+     - no answer, also with every register kept one to one and with the
+       position slots above the build's contracts kept out of the reads
+   * - the same, with the position or the open quantity held at zero, or the
+       position left out of the sum
+     - proved in 37 s to 62 s
+   * - the same, with the sum written as one sum for each side
+     - no answer
+   * - the same, synthesized with late selects or choice trees left as
+       written
+     - no answer
+   * - the same, with the one-bit result of the comparison kept as a net
+     - no answer
+   * - the same, with the sum kept as a net
+     - proved in 30 s
+   * - the whole block, with the sum kept as a net
+     - proved in 298 s
+
+The constraint adds no register. After synthesis the block has 98 cells
+fewer and 18.5 um2 more cell area, and the estimated slack falls from 76 ps
+to 50 ps. After layout it meets timing at both corners with the figures of
+the table above.
 
 A copy of the synthesized ``tcp_session`` netlist with one AND2 changed to an
 OR2 was reported as not equivalent in 30 s, which shows that the check can
