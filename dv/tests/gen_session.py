@@ -912,6 +912,159 @@ def tr6_full_segment(path):
     w.write()
 
 
+
+# orders behind segments that cross the receive pointer, for the acknowledgment check of the capture: one in order,
+# one trimmed by 7 bytes, a bad copy and a good one trimmed by 30, and a duplicate then a segment trimmed by 100
+def trim_ack(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    ends = [0]
+    for k in range(4):
+        oid = order_id(k, 0)
+        ends.append(st.add(fill(oid, CLIP, 0) + done(oid)))
+    st.send("r0", 0, ends[1])
+    st.send("r1", ends[1] - 7, ends[2])
+    st.send("r2_bad", ends[2] - 30, ends[3], bad_fcs=True, advance=False)
+    st.send("r2", ends[2] - 30, ends[3])
+    st.send("r3_dup", ends[3] - 40, ends[3] - 4)
+    st.send("r3", ends[3] - 100, ends[4])
+    w.write()
+
+
+# Rounds of a segment whose done is taken off after the session has been let go of it, and its good copy. Each
+# round has its own stretch of the stream, and the test moves the pointer there. The copy of the window test
+# carries 143 bytes (4 accepted responses, a short one, and the order's fill and done), so its own done trails its
+# ending beat by 5 cycles and leaves the swept cycles free.
+HELD_WINDOW_OFFSETS = [-8, -3, -2, -1, 0, 1, 2, 3, 4, 6]
+# rounds of the reuse window test whose copy has no short response, 132 bytes, so that its last payload byte is in
+# its Terminate block
+HELD_REUSE_SHORT = [False, True, True, True, True]
+
+
+def held_window(path, shorts):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    for k, short in enumerate(shorts):
+        oid = order_id(k, 0)
+        start = len(st.data)
+        body = b"".join(response("accepted", oid) for _ in range(4))
+        if short:
+            body += response("accepted_short", oid)
+        end = st.add(body + fill(oid, CLIP, 0) + done(oid))
+        st.send("h%d" % k, start, end, bad_fcs=True, advance=False)
+        st.send("n%d" % k, start, end)
+    w.write()
+
+
+# Rounds as above. The held segment carries 7 accepted responses, and the next one, at the same sequence number, a
+# response of length 6 after 5 accepted responses, with 60 bytes behind it, so that the stream is open across the
+# held capture's verdict
+HELD_FINDING_BEATS = [-3, -2, -1, 0, 1]
+
+
+def held_findings(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    short = bytearray(done(order_id(0, 0)))
+    short[0] = 6
+    for k in range(len(HELD_FINDING_BEATS)):
+        start = len(st.data)
+        held = b"".join(response("accepted", order_id(0, 0)) for _ in range(7))
+        w.segment("h%d" % k, held, seq=RECV_START + start, bad_fcs=True, advance=False)
+        body = b"".join(response("accepted", order_id(0, 0)) for _ in range(5))
+        end = st.add(body + bytes(short[:6]) + bytes(60))
+        st.send("n%d" % k, start, end)
+    w.write()
+
+
+# a fill whose done is taken off, so that only the frame that reuses its frame ID resolves it, then its good copy
+def held_reuse(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    o0 = order_id(0, 0)
+    a = st.add(fill(o0, 2, 3) + done(o0))
+    st.send("held", 0, a, bad_fcs=True, advance=False)
+    st.send("copy", 0, a)
+    w.write()
+
+
+# Rounds of 8 accepted responses, the round's fill and done and the first 5 bytes of one more accepted response, each
+# dropped by a RCV_PTR write with the session disabled at a sweep of cycles around its capture. The next round starts
+# after the cut message, where the test moves the pointer.
+DROP_ROUNDS = 10
+
+
+def drop_capture(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    for k in range(DROP_ROUNDS):
+        oid = order_id(k, 0)
+        start = len(st.data)
+        body = b"".join(response("accepted", oid) for _ in range(8)) + fill(oid, CLIP, 0) + done(oid)
+        end = st.add(body + response("accepted", oid)[:5])
+        st.send("s%d" % k, start, end)
+    w.write()
+
+
+# Rounds of a 10-byte type miss and 12 accepted responses, so that every accepted response starts in lane 0 of a
+# beat, with a RESP_RESET acknowledged at a sweep of beats inside the segment
+RESET_ROUNDS = 8
+RESET_FINDING_ROUNDS = 3
+TYPE_MISS = 0x7A
+
+
+def reset_in_segment(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    miss = bytearray(10)
+    struct.pack_into("<HB", miss, 0, 10, TYPE_MISS)
+    for k in range(RESET_ROUNDS):
+        start = len(st.data)
+        end = st.add(bytes(miss) + b"".join(response("accepted", order_id(0, 0)) for _ in range(12)))
+        st.send("r%d" % k, start, end)
+    # then rounds whose message of length 4 after two accepted responses has byte 1 in lane 1 of frame beat 14
+    short = bytearray(4)
+    short[0] = 4
+    for k in range(RESET_FINDING_ROUNDS):
+        start = len(st.data)
+        body = bytes(miss) + b"".join(response("accepted", order_id(0, 0)) for _ in range(2))
+        end = st.add(body + bytes(short) + bytes(30))
+        st.send("m%d" % k, start, end)
+    w.write()
+
+
+# a fill and the head of a done, sent while the session is disabled and again once a strobed write enables it, and
+# the next fill and done after the host has moved the pointer past the rest of the cut done
+def write_strobes(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    o0 = order_id(0, 0)
+    a = st.add(fill(o0, 2, 3))
+    b = st.add(done(o0))
+    st.send("part", 0, a + 5)
+    c = st.add(fill(o0, 3, 0) + done(o0))
+    st.send("next", b, c)
+    w.write()
+
+
+# two rounds of two fills and a done of the round's order, during which the fill template moves its size field onto
+# the leaves field; the first round has a bubble between the fills, the second none
+def template_bubble(path):
+    w = SessionWriter(path)
+    w.templates()
+    for k in range(2):
+        oid = order_id(k, 0)
+        w.segment("t%d" % k, fill(oid, 1, 4) + fill(oid, 1, 3) + done(oid))
+    w.write()
+
+
 def main():
     out = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(__file__).parent / "cases"
     out.mkdir(parents=True, exist_ok=True)
@@ -951,6 +1104,15 @@ def main():
     held_verdict_edge(out / "session_held_verdict_edge.txt")
     malformed_event(out / "session_malformed_event.txt")
     pointer_write(out / "session_pointer_write.txt")
+    trim_ack(out / "session_trim_ack.txt")
+    held_window(out / "session_held_window.txt", [True] * len(HELD_WINDOW_OFFSETS))
+    held_window(out / "session_held_reuse_window.txt", HELD_REUSE_SHORT)
+    held_findings(out / "session_held_findings.txt")
+    held_reuse(out / "session_held_reuse.txt")
+    drop_capture(out / "session_drop_capture.txt")
+    reset_in_segment(out / "session_reset_in_segment.txt")
+    write_strobes(out / "session_write_strobes.txt")
+    template_bubble(out / "session_template_bubble.txt")
 
 
 if __name__ == "__main__":
