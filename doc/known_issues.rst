@@ -299,7 +299,10 @@ Weaknesses
        ``syn/pnr/blocks/lpt_blk_risk_gate.sdc`` names. If the sum is renamed
        or rewritten, the constraint names no net, synthesis only warns, and
        ``make pnr-eq`` can give no answer on the block again. With the
-       constraint the routed netlist took 445 s of its 1,200 s budget.
+       constraint the routed netlist took 445 s of its 1,200 s budget. A
+       fault planted by hand on one bit of that sum in a copy of the routed
+       netlist gave no answer in 600 s instead of a counterexample, so such
+       a fault fails the block without showing where.
    * - timing margin
      - ``make synth`` meets 2.560 ns by 71 ps, by the synthesis estimate of
        the layout. The latest path runs inside a multiplier of the index

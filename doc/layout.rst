@@ -567,7 +567,8 @@ risk gate's routed netlist, from its layout with the constraint, is proved by
 ``make pnr-eq PNR_BLOCKS=risk_gate`` in 446 s of wall time, and its
 synthesized netlist by ``make pnr-eq PNR_BLOCKS=risk_gate
 PNR_EQ_NETLIST=synth`` in 420 s. The two ran side by side, each on one
-thread within the default budget of 1,200 s.
+thread within the default budget of 1,200 s. A second call of the routed
+check, beside one other check, took 202 s.
 
 For the other 18 blocks the synthesized column comes from one ``make pnr-eq
 PNR_EQ_NETLIST=synth`` over all 19 blocks, two at a time, which took 1,333 s
@@ -755,7 +756,12 @@ the table above.
 
 A copy of the synthesized ``tcp_session`` netlist with one AND2 changed to an
 OR2 was reported as not equivalent in 30 s, which shows that the check can
-fail. It was run by hand and is not part of a target.
+fail. It was run by hand and is not part of a target. Two copies of the
+routed risk gate netlist were also run by hand, each with one inverter
+changed to a buffer and a budget of 600 s. With the change before
+``halt_o`` the check reported a difference in 288 s. With the change on one
+bit of the position limit sum it gave no answer in 593 s, so the block
+fails, but no counterexample was found.
 
 The reset synchronizer and the few gates of ``lpt_top`` lie in no block, so
 no equivalence proof covers them.
