@@ -59,6 +59,8 @@ module lpt_risk_gate_formal
   localparam int unsigned WriteSelW = 12;
 
   logic [NumEntries-1:0] unit_open;
+  logic unit_host_release_ok;
+  logic unit_port_release;
 
   logic kill_clear;
   logic halt_clear;
@@ -69,6 +71,7 @@ module lpt_risk_gate_formal
   logic limit_kept;
   logic entry_free;
   logic record_in_table;
+  logic order_id_counted;
   logic same_totals;
   logic same_registers;
   logic same_flags;
@@ -100,6 +103,7 @@ module lpt_risk_gate_formal
       .limit_kept_o          (limit_kept),
       .entry_free_o          (entry_free),
       .record_in_table_o     (record_in_table),
+      .order_id_counted_o    (order_id_counted),
       .unit_open_total_i     (),
       .unit_position_i       (),
       .unit_kill_i           (),
@@ -119,6 +123,7 @@ module lpt_risk_gate_formal
       .unit_contract_i       (),
       .unit_sell_i           (),
       .unit_counter_i        (),
+      .unit_order_count_i    (),
       .unit_port_release_i   (),
       .unit_port_entry_i     (),
       .unit_sent_i           (),
@@ -200,6 +205,7 @@ module lpt_risk_gate_formal
       a_collar_kept : assert (!order_o.req.valid || collar_kept);
       a_limit_kept : assert (!order_o.req.valid || limit_kept);
       a_entry_free : assert (!order_o.req.valid || entry_free);
+      a_order_id_counted : assert (!order_o.req.valid || order_id_counted);
       a_record_in_table : assert (record_in_table);
     end
   end
@@ -266,7 +272,8 @@ module lpt_risk_gate_formal
 
   // reach on a small table: every entry open and the next order refused by
   // the table alone, then one order filled and closed and its entry taken by
-  // a new order
+  // a new order, each kind of close, a host release, and a kill with an order
+  // open followed by a purge
   localparam int unsigned FailedLsb = 8;
   localparam int unsigned ChkTable = 9;
 
@@ -278,6 +285,7 @@ module lpt_risk_gate_formal
   logic filled_q;
   logic closed_q;
   logic [OrderIdW-1:0] tracked_id_q;
+  logic kill_seen_q;
 
   assign table_refusal = event_o.valid && (event_o.code == EvRiskRefuse)
                       && (event_o.data[FailedLsb+:10] == 10'(1 << ChkTable));
@@ -293,8 +301,12 @@ module lpt_risk_gate_formal
       filled_q <= 1'b0;
       closed_q <= 1'b0;
       tracked_id_q <= '0;
+      kill_seen_q <= 1'b0;
     end else begin
       all_open_q <= (unit_open == '1);
+      if (kill_o && (unit_open != '0)) begin
+        kill_seen_q <= 1'b1;
+      end
       if (table_refusal && all_open_q) begin
         full_seen_q <= 1'b1;
       end
@@ -317,6 +329,12 @@ module lpt_risk_gate_formal
         c_entry_reused :
         cover (order_o.req.valid && closed_q && full_seen_q
                && (order_o.entry == tracked_id_q[EntryW-1:0]));
+        c_done_applied : cover (rec_applied && (resp_rec_o.kind == KindDone));
+        c_cancel_applied : cover (rec_applied && (resp_rec_o.kind == KindCancel));
+        c_reject_applied : cover (rec_applied && (resp_rec_o.kind == KindReject));
+        c_host_release : cover (unit_host_release_ok);
+        c_kill_open : cover (kill_o && (unit_open != '0));
+        c_purge_after_kill : cover (kill_seen_q && unit_port_release);
       end
     end
   end

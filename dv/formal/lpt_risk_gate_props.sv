@@ -27,6 +27,7 @@ module lpt_risk_gate_props
     output logic       limit_kept_o,
     output logic       entry_free_o,
     output logic       record_in_table_o,
+    output logic       order_id_counted_o,
 
     // state of the unit, compared with the model
     input  logic [MaxContracts-1:0][1:0][OpenW-1:0] unit_open_total_i,
@@ -48,6 +49,7 @@ module lpt_risk_gate_props
     input  logic [NumEntries-1:0][ContractW-1:0]    unit_contract_i,
     input  logic [NumEntries-1:0]                   unit_sell_i,
     input  logic [NumEntries-1:0][CounterW-1:0]     unit_counter_i,
+    input  logic [CounterW-1:0]                     unit_order_count_i,
     input  logic                                    unit_port_release_i,
     input  logic [EntryW-1:0]                       unit_port_entry_i,
     input  logic                                    unit_sent_i,
@@ -233,6 +235,17 @@ module lpt_risk_gate_props
     end
     if (rec_close) begin
       open[rec_index] = 1'b0;
+    end
+  end
+
+  // orders passed since reset, which number the order IDs
+  logic [CounterW-1:0] order_count_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_count_q <= '0;
+    end else if (order_o.req.valid) begin
+      order_count_q <= order_count_q + 1'b1;
     end
   end
 
@@ -442,6 +455,7 @@ module lpt_risk_gate_props
   assign entry_free_o = order_in_table && !busy_d1[order_index];
   assign record_in_table_o = !resp_rec_o.valid || in_table(rec_entry)
                           || ((resp_rec_o.outcome != RespApplied) && (resp_rec_o.outcome != RespOverfill));
+  assign order_id_counted_o = !order_o.req.valid || (order_o.order_id == {order_count_q, order_o.entry});
 
   // the unit's state equals the model's, which makes the limit inductive
   localparam int unsigned SelControl = 11;
@@ -468,7 +482,9 @@ module lpt_risk_gate_props
                        && (unit_host_release_i == host_release_q)
                        && (!unit_host_release_i || ((unit_host_entry_i == host_entry_q)
                        && (unit_host_match_i == host_match)));
-  assign same_counters_o = (unit_counter_i == entry_counter);
+  // the unit counts an order one cycle before it leaves
+  assign same_counters_o = (unit_counter_i == entry_counter)
+                        && (unit_order_count_i == order_count_q + CounterW'(order_o.req.valid));
   assign same_response_o = (unit_total_valid_i == (rec_fill || rec_close))
                         && (unit_total_fill_i == rec_fill)
                         && (unit_total_overfill_i == (rec_fill && (resp_rec_o.size > rec_remaining)))
@@ -504,6 +520,13 @@ module lpt_risk_gate_props
         unused_clear_o = 1'b0;
       end
     end
+  end
+
+  // every index below is an entry number cut to the table's width, which
+  // stays in the table only for a table of a power of two
+  initial begin
+    assert ((NumEntries >= 2) && (NumEntries == (1 << TableIndexW)))
+    else $fatal(1, "order table size not a power of two");
   end
 
   p_same_totals :
@@ -577,6 +600,10 @@ module lpt_risk_gate_props
   p_entry_free :
   assert property (@(posedge clk) disable iff (!rst_ni) order_o.req.valid |-> entry_free_o)
   else $error("order took a busy order table entry");
+
+  p_order_id_counted :
+  assert property (@(posedge clk) disable iff (!rst_ni) order_o.req.valid |-> order_id_counted_o)
+  else $error("order ID does not number the orders since reset");
 
   p_record_in_table :
   assert property (@(posedge clk) disable iff (!rst_ni) record_in_table_o)

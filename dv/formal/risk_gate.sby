@@ -59,6 +59,7 @@ connect -set u_props.unit_host_release_i u_dut.host_release_q
 connect -set u_props.unit_host_entry_i u_dut.host_release_entry_q
 connect -set u_props.unit_host_match_i u_dut.host_match_q
 connect -set u_props.unit_counter_i u_dut.entry_counter_q
+connect -set u_props.unit_order_count_i u_dut.order_count_q
 connect -set u_props.unit_total_valid_i u_dut.u_resp.total_valid_q
 connect -set u_props.unit_total_fill_i u_dut.u_resp.total_fill_q
 connect -set u_props.unit_total_overfill_i u_dut.u_resp.total_overfill_q
@@ -72,8 +73,8 @@ cd ..
 # unit's state with the checker's run as tasks of their own, because the
 # solver takes each further step several times as long with all of them. The
 # cover shows that the limit task's bound holds an order after a fill.
-checks: chformal -remove lpt_risk_gate_formal/a_limit_kept lpt_risk_gate_formal/a_entry_free lpt_risk_gate_formal/a_same_* lpt_risk_gate_formal/*a_unused_contract lpt_risk_gate_formal/*a_same_entry lpt_risk_gate_formal/a_same_write
-limit: chformal -remove lpt_risk_gate_formal/a_kill_clear lpt_risk_gate_formal/a_halt_clear lpt_risk_gate_formal/a_room lpt_risk_gate_formal/a_qty_nonzero lpt_risk_gate_formal/a_size_kept lpt_risk_gate_formal/a_collar_kept lpt_risk_gate_formal/a_same_* lpt_risk_gate_formal/*a_unused_contract lpt_risk_gate_formal/*a_same_entry lpt_risk_gate_formal/a_same_write
+checks: chformal -remove lpt_risk_gate_formal/a_limit_kept lpt_risk_gate_formal/a_entry_free lpt_risk_gate_formal/a_order_id_counted lpt_risk_gate_formal/a_same_* lpt_risk_gate_formal/*a_unused_contract lpt_risk_gate_formal/*a_same_entry lpt_risk_gate_formal/a_same_write
+limit: chformal -remove lpt_risk_gate_formal/a_order_id_counted lpt_risk_gate_formal/a_kill_clear lpt_risk_gate_formal/a_halt_clear lpt_risk_gate_formal/a_room lpt_risk_gate_formal/a_qty_nonzero lpt_risk_gate_formal/a_size_kept lpt_risk_gate_formal/a_collar_kept lpt_risk_gate_formal/a_same_* lpt_risk_gate_formal/*a_unused_contract lpt_risk_gate_formal/*a_same_entry lpt_risk_gate_formal/a_same_write
 state: chformal -remove lpt_risk_gate_formal/a_kill_clear lpt_risk_gate_formal/a_halt_clear lpt_risk_gate_formal/a_room lpt_risk_gate_formal/a_qty_nonzero lpt_risk_gate_formal/a_size_kept lpt_risk_gate_formal/a_collar_kept lpt_risk_gate_formal/a_limit_kept lpt_risk_gate_formal/a_entry_free
 reach: chformal -assert -remove
 prep -top lpt_risk_gate_formal

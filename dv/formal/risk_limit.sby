@@ -38,6 +38,8 @@ connect -set u_props.unit_write_data_i u_dut.u_regs.write_data_q
 connect -set u_props.unit_write_contract_i u_dut.u_regs.write_contract_q
 connect -set u_props.unit_position_select_i u_dut.u_regs.position_select_q
 connect -set unit_open u_dut.open_q
+connect -set unit_host_release_ok u_dut.host_release_ok
+connect -set unit_port_release u_dut.tx_release
 connect -set u_props.unit_open_i u_dut.open_q
 connect -set u_props.unit_in_tx_i u_dut.in_tx_q
 connect -set u_props.unit_qty_i u_dut.entry_qty_q
@@ -51,6 +53,7 @@ connect -set u_props.unit_host_release_i u_dut.host_release_q
 connect -set u_props.unit_host_entry_i u_dut.host_release_entry_q
 connect -set u_props.unit_host_match_i u_dut.host_match_q
 connect -set u_props.unit_counter_i u_dut.entry_counter_q
+connect -set u_props.unit_order_count_i u_dut.order_count_q
 connect -set u_props.unit_total_valid_i u_dut.u_resp.total_valid_q
 connect -set u_props.unit_total_fill_i u_dut.u_resp.total_fill_q
 connect -set u_props.unit_total_overfill_i u_dut.u_resp.total_overfill_q
