@@ -14,4 +14,15 @@ package lpt_risk_gate_formal_pkg;
     NumRespGroups: 2
   };
 
+  // the same with an order table of four entries
+  localparam cfg_t FourEntryTableCfg = '{
+    NumIndices: ReducedCfg.NumIndices,
+    NumConstituents: ReducedCfg.NumConstituents,
+    NumSlots: ReducedCfg.NumSlots,
+    NumOrderEntries: 4,
+    NumContracts: ReducedCfg.NumContracts,
+    NumRespEntries: 2,
+    NumRespGroups: 2
+  };
+
 endpackage
