@@ -52,8 +52,8 @@ Targets not met
        layout block, so no equivalence proof covers them.
    * - risk limit at the shipped table size
      - The risk limit, the maximum order size and the price collar are proved
-       by induction only on a build of two contracts, a two-entry order table
-       and a response queue of two entries and two frame groups
+       by induction only on builds of two contracts, an order table of two or
+       four entries and a response queue of two entries and two frame groups
        (``risk_limit.sby``). On the 64-entry table of the shipped builds they
        are proved by bounded runs only, to 13 steps for the limit and the
        state comparison and to 20 steps for the request checks, within which
@@ -105,11 +105,17 @@ Verification not complete
        groups and one bit per stored field. With 4 entries and every bit
        free it is checked to 10 steps.
    * - entry rule of the FCS proof
-     - The FCS poisoning induction assumes that no order takes the entry of
-       an order still in the transmitter. The top-level tests assert this
-       rule at the transmitter (``a_entry_free`` of
-       ``lpt_order_tx_state_props``), but the risk gate's proof of its entry
-       rule is bounded.
+     - The FCS poisoning induction assumes what the risk gate guarantees at
+       the transmitter's order input: room in the cycle before, order IDs
+       that count the orders since reset, and no order taking the entry of
+       an order still in the transmitter. The risk gate proves all three by
+       induction (``a_room``, ``a_order_id_counted`` and ``a_entry_free`` in
+       ``risk_limit``) only with order tables of two and four entries. With
+       the 64 entries of the shipped builds they are checked by bounded
+       runs, to 20 steps for ``a_room`` and to 13 steps for the other two.
+       The top-level
+       tests also assert the entry rule at the transmitter (``a_entry_free``
+       of ``lpt_order_tx_state_props``).
    * - gate-level runs
      - ``make gls`` and ``make gls-xstart`` run the netlist of the whole
        reduced build from ``make pnr-synth-top``, which is not laid out, and

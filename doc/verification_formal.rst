@@ -94,7 +94,13 @@ with both starts, ``orders_random``, ``orders_dense``,
 ``trading_risk_limits``, ``review_cr2_kill_bound``,
 ``review_cr5_release_reused_entry``, ``review_dr6_response_queue`` and
 ``review_dr11_allocation``), and so were the 22 runs of ``make
-test-builds``. The other top-level tests were not run with them.
+test-builds``. The other top-level tests were not run with them. With
+``a_order_id_counted`` and the order count in ``a_same_counters`` added, the
+27 rows ``orders_*``, ``trading_*``, ``session_release_*`` and
+``review_cr5_*`` of the test list were run with ``make tb-test`` and passed
+(141 s with two jobs). On a copy of the RTL with the test bug
+``order_id_skips`` below, both rows of ``orders_directed`` failed on
+``p_order_id_counted`` and ``p_same_counters`` of the bound checker.
 
 Results
 -------
@@ -105,160 +111,196 @@ status other than a pass, including an error, a time-out (``FORMAL_TIMEOUT``,
 3,600 s per file) or an unknown result. A bounded proof covers every trace of
 the stated number of cycles from reset and nothing beyond it.
 
-The times are the wall-clock times of each task in one run of
-``make -j3 formal``, which took 14.6 minutes in all, on a machine shared with
-other jobs. The tasks share the three job slots, so a time includes any wait
-for a free slot. The ``risk_gate`` and ``risk_limit`` rows come instead from
-later runs of ``make formal-risk_gate`` and ``make formal-risk_limit`` with
-``SBY="sby -j 1"``, one task at a time, on the same machine under a load of
-about 15 on its 8 cores. ``make formal-risk_gate`` took 25.9 minutes and
-``make formal-risk_limit`` 5.5 and 6.5 minutes in two runs, whose task
-times are given as a range.
+The failing cases were run on copies of proof files in a folder of the build,
+given to the same rules with ``FORMAL_DIR``. A copy of the lookup proof as an
+induction of depth 2 ended undecided (status ``UNKNOWN``), a bounded copy
+with the solver's own time limit of 20 s ended with status ``TIMEOUT``, and a
+copy of ``risk_limit.sby`` run with ``FORMAL_TIMEOUT=5`` was stopped by
+``timeout``. Each run printed a ``FAIL`` line for each of its tasks and make
+failed.
+
+The times are the wall-clock times of each task in one run of ``make -j3
+formal`` on the sources of this document, which passed every task in 17.3
+minutes in all, on a machine shared with other jobs under a load of 10 to 14
+on its 8 cores. The tasks of all files share the three job slots, and every
+task of a file starts with the file, so a time includes any wait for a free
+slot. In that run the files started in the order of their names. Since then
+``risk_gate``, ``risk_limit`` and ``order_tx`` start first.
 
 .. list-table::
    :header-rows: 1
 
-   * - File and task
+   * - Target and task
      - Assertions
+     - Size
      - Engine
      - Kind
      - Time
      - Result
-   * - ``inst_lookup``
+   * - ``formal-inst_lookup``
      - ``a_fixed_latency``
+     - 4,096 slots, as in every build
      - abc pdr
      - unbounded
      - 1 s
      - proved
-   * - ``risk_gate`` ``checks``
+   * - ``formal-risk_gate`` ``checks``
      - ``a_kill_clear``, ``a_halt_clear``, ``a_room``, ``a_qty_nonzero``,
        ``a_size_kept``, ``a_collar_kept``, ``a_record_in_table``
+     - ``ReducedCfg``: 2 contracts, 64 order entries, response queue of 256
+       entries and 32 frame groups
      - smtbmc bitwuzla
      - bounded, 20 steps
-     - 10.7 min
+     - 10.2 min
      - no counterexample
-   * - ``risk_gate`` ``limit``
+   * - ``formal-risk_gate`` ``limit``
      - ``a_limit_kept``, ``a_entry_free``, ``a_record_in_table``
+     - ``ReducedCfg``
      - smtbmc bitwuzla
      - bounded, 13 steps
-     - 4.4 min
+     - 8.3 min
      - no counterexample
-   * - ``risk_gate`` ``state``
-     - ``a_same_*``, ``a_unused_contract``, ``a_record_in_table``
+   * - ``formal-risk_gate`` ``state``
+     - ``a_same_*``, ``a_unused_contract``, ``a_order_id_counted``,
+       ``a_record_in_table``
+     - ``ReducedCfg``
      - smtbmc bitwuzla
      - bounded, 13 steps
-     - 6.0 min
+     - 13.2 min
      - no counterexample
-   * - ``risk_gate`` ``reach``
+   * - ``formal-risk_gate`` ``reach``
      - ``c_order_after_fill`` (cover)
+     - ``ReducedCfg``
      - smtbmc bitwuzla
      - bounded, 13 steps
-     - 4.8 min
+     - 13.8 min
      - reached at step 12
-   * - ``risk_limit`` ``induct``
-     - every assertion of ``risk_gate`` (two entries, two contracts,
-       response queue of two)
+   * - ``formal-risk_limit`` ``induct``
+     - every assertion of the risk gate section
+     - ``SmallTableCfg``: 2 contracts, 2 order entries, response queue of 2
+       entries and 2 frame groups
      - smtbmc bitwuzla
      - k-induction, depth 3
-     - 2.7 to 3.8 min
+     - 2.4 min
      - proved
-   * - ``risk_limit`` ``reach``
-     - ``c_order_filled``, ``c_order_closed``, ``c_table_full``,
-       ``c_entry_reused``, ``c_order_after_fill`` (covers, same build)
+   * - ``formal-risk_limit`` ``induct_four``
+     - every assertion of the risk gate section
+     - ``FourEntryTableCfg``: as ``SmallTableCfg`` with 4 order entries
+     - smtbmc bitwuzla
+     - k-induction, depth 3
+     - 5.4 min
+     - proved
+   * - ``formal-risk_limit`` ``reach``
+     - the eleven covers of the small build
+     - ``SmallTableCfg``
      - smtbmc bitwuzla
      - bounded, 14 steps
-     - 2.7 min
-     - reached at steps 11, 12, 12, 13 and 12
-   * - ``order_tx`` ``proof``
+     - 11.1 min
+     - each reached, at steps 11 to 13
+   * - ``formal-order_tx`` ``proof``
      - ``a_bad_trigger_poisons``, ``a_pending_trigger_poisons``,
        ``a_line_fcs`` and the invariants under Order transmitter
+     - the whole transmitter (a queue of 4 orders, 64 entry numbers, 3
+       receive ports), 2 contracts
      - smtbmc bitwuzla
-     - unbounded, k-induction of 3 steps
-     - 2.8 min
+     - k-induction, depth 3
+     - 5.1 min
      - proved
-   * - ``order_tx`` ``reach``
+   * - ``formal-order_tx`` ``reach``
      - ``c_missing_verdict``, ``c_late_bad_behind_host``,
        ``c_late_good_behind_host`` (covers)
+     - the same
      - smtbmc yices
      - bounded, 30 steps
-     - 1.9 min
+     - 6.2 min
      - reached at steps 14, 25 and 25
-   * - ``order_tx`` ``reach_long``
+   * - ``formal-order_tx`` ``reach_long``
      - ``c_late_bad_behind_long_host`` (cover)
+     - the same
      - smtbmc yices
      - bounded, 56 steps
-     - 4.3 min
+     - 8.3 min
      - reached at step 53
-   * - ``resp_queue`` ``queue``
+   * - ``formal-resp_queue`` ``queue``
      - ``a_no_extra``, ``a_in_order``, ``a_resolved``, ``a_same_verdict``,
-       ``a_progress`` (two entries)
+       ``a_progress``
+     - 2 entries, 2 frame groups, one bit of each stored field
      - abc pdr
      - unbounded
-     - 1.3 min
+     - 2.9 min
      - proved
-   * - ``resp_queue`` ``queue_wide``
-     - the same (four entries)
+   * - ``formal-resp_queue`` ``queue_wide``
+     - the same
+     - 4 entries, 4 frame groups, every bit free
      - abc bmc3
      - bounded, 10 steps
-     - 1.5 min
+     - 3.4 min
      - no counterexample
-   * - ``resp_queue`` ``record``
+   * - ``formal-resp_queue`` ``record``
      - ``a_applied_good``, ``a_record_good``
+     - ``lpt_risk_resp`` of the default build, queue outputs free
      - abc pdr
      - unbounded
-     - 1.5 min
+     - 3.4 min
      - proved
-   * - ``resp_queue`` ``reach``
+   * - ``formal-resp_queue`` ``reach``
      - ``c_out_after_full`` (cover)
+     - 2 entries, 2 frame groups
      - smtbmc bitwuzla
      - bounded, 12 steps
-     - 1.5 min
+     - 3.4 min
      - reached at step 6
-   * - ``resp_reach`` ``mac``
+   * - ``formal-resp_reach`` ``mac``
      - ``a_scoreboard``, ``a_sof_starts``, ``a_start_has_sof``,
        ``a_frame_opens``, ``a_frame_closes``, ``a_same_frame``,
        ``a_whole_beats``, ``a_verdict_in_time``, ``a_no_early_verdict``,
        ``a_body_pending``, ``a_body_open``, ``a_body_open_next``,
        ``a_no_reuse``
+     - the receive MAC as built
      - abc pdr
      - unbounded
-     - 70 s
+     - 3.7 min
      - proved
-   * - ``resp_reach`` ``parser``
+   * - ``formal-resp_reach`` ``parser``
      - ``a_beat_delay``, ``a_payload_late``, ``a_one_payload``,
        ``a_header_beat``
+     - the header parser of port 2, group table free
      - abc pdr
      - unbounded
-     - 19 s
+     - 4.0 min
      - proved
-   * - ``resp_reach`` ``decoder``
+   * - ``formal-resp_reach`` ``decoder``
      - ``a_never_stopped``
+     - ``lpt_feed_resp`` as built
      - abc pdr
      - unbounded
-     - 16 s
+     - 4.3 min
      - proved
-   * - ``resp_reach`` ``decoder_reach``
+   * - ``formal-resp_reach`` ``decoder_reach``
      - ``c_held_again`` (cover)
+     - the same
      - smtbmc yices
      - bounded, 24 steps
-     - 27 s
+     - 4.9 min
      - reached at step 21
-   * - ``resp_reach`` ``session``
+   * - ``formal-resp_reach`` ``session``
      - ``a_one_segment``
+     - ``lpt_tcp_session`` as built
      - abc pdr
      - unbounded
-     - 5 s
+     - 5.0 min
      - proved
-   * - ``resp_reach`` ``session_reach``
+   * - ``formal-resp_reach`` ``session_reach``
      - ``c_second_segment`` (cover)
+     - the same
      - smtbmc yices
      - bounded, 24 steps
-     - 3 s
+     - 5.0 min
      - reached at step 15
 
-The ``resp_reach`` rows come from one run of ``make formal-resp_reach``,
-which ran its six tasks side by side in 71 s on the shared machine. They
-were not part of the ``make -j3 formal`` run above.
+Outside that run, ``make formal-risk_limit`` took 274 s for ``induct``
+(139 s) and ``reach`` side by side, before ``induct_four`` was added, and
+``induct_four`` took 259 s on a copy of the file run alone.
 
 Since the stop of the response stream behind a bad verdict, the ``decoder``
 task assumes that no TCP payload start reaches ``lpt_feed_resp`` in the cycle
@@ -321,9 +363,12 @@ the open quantities and the positions are rebuilt from the ports:
 
 An entry number from outside the unit can lie past a table of fewer than 64
 entries. The checker tests every such number against the table before it
-uses it as an index, and follows it as the unit does: a release or an order
-report of an entry past the table changes nothing, a host release of one is a
-mismatch, and a response to one must never be applied.
+acts on it, and follows it as the unit does: a release or an order report of
+an entry past the table changes nothing (the unit counts it as stray), a host
+release of one is a mismatch, and a response to one must never be applied.
+Every index into the checker's table is the entry number cut to the table's
+width, so it lies in the table for every size that the unit accepts (a power
+of two from 2 to 64), which the checker also asserts at elaboration.
 
 The checker takes the outcome of a response from the record, but computes
 every quantity from its own table. ``a_limit_kept`` asserts that position plus
@@ -357,6 +402,9 @@ at 52 bits, so they are exact.
      - the exposure above is at most ``LIMIT`` of cycle *q* + 1
    * - ``a_entry_free``
      - ``entry`` was free in cycle *q* + 1
+   * - ``a_order_id_counted``
+     - the upper 58 bits of ``order_id`` are the number of orders on
+       ``order_o`` since reset, and the lower 6 bits are ``entry``
 
 A further assertion, ``a_record_in_table``, holds in every cycle: a record
 with outcome 0 or 1 names an entry of the table.
@@ -384,7 +432,8 @@ comparisons are the strengthening invariants of the induction below.
      - remaining quantity, contract and side of every open entry, whose
        contract is one of the build's
    * - ``a_same_counters``
-     - order counter of every entry
+     - order counter of every entry, and the unit's count of passed orders,
+       which runs one ahead while an order is on ``order_o``
    * - ``a_same_pending``
      - the release, order report and host release of the cycle before, with
        their entries and whether the host release matched
@@ -416,23 +465,51 @@ Induction on a small build
 The task ``induct`` of ``risk_limit.sby`` proves every assertion of both
 tables above by k-induction (smtbmc with bitwuzla, ``mode prove``, depth 3)
 on ``SmallTableCfg``. That build has two contracts, an order table of two
-entries and a response queue of two entries and two frame groups, the
-smallest table and queue that the units accept. In it a full table, a fill,
-the close of the filled order and the reuse of its entry all fall within 14
-cycles of reset. The state comparisons are
-asserted in the same task, so the induction step takes them only as they hold
-in the steps before the one it checks, and no assumption names the state of
-the unit or of the checker. The assumptions are those on the inputs above and
-nothing else: ``release_i``, ``sent_i``, host releases and the responses
-leaving the queue may name any of the 64 entry numbers, and the sizes of the
-responses leaving the queue are free.
+entries and a response queue of two entries and two frame groups
+(``NumOrderEntries``, ``NumRespEntries`` and ``NumRespGroups`` of the
+configuration struct), the smallest table and queue that the units accept.
+Every shipped build keeps 64 entries, 256 queue entries and 32 frame groups.
+In the small build a full table, each kind of response, a host release, a
+kill with a purge after it and the reuse of an entry all fall within 14
+cycles of reset. The state comparisons are asserted in the same task, so the
+induction step takes them only as they hold in the steps before the one it
+checks. The task's assumptions are the four below, and none of them names
+the state of the unit or of the checker.
+
+.. list-table:: Assumptions of ``risk_limit``
+   :header-rows: 1
+
+   * - Assumption
+     - Constrains
+   * - ``rst_ni`` low in the first cycle
+     - the reset input
+   * - ``order_req_i.qty`` below 256
+     - the order request input
+   * - ``resp_i.size`` below 256
+     - the response input, before the queue
+   * - a register request is held unchanged until the cycle after its
+       acknowledge on ``reg_rsp_o.ack``
+     - the register bus input, following the unit's acknowledge
+
+``release_i``, ``sent_i``, host releases and the responses leaving the queue
+may name any of the 64 entry numbers, and the contents of the responses
+leaving the queue are free, because the proof script cuts out the queue's
+memory and leaves its read data free in every cycle. That cut widens the
+unit's behaviour and constrains nothing.
 
 With the state equal, the order's checks in the unit at cycle *q* + 1 and the
 checker's at *q* + 2 read the same values, so the depth of 3 covers the
 longest delay in the checker (``MAX_SIZE`` and ``COLLAR`` of cycle *q*).
 
+The task ``induct_four`` proves the same assertions in the same way on
+``FourEntryTableCfg``, which differs from ``SmallTableCfg`` only in its order
+table of four entries. A first run of it, before it joined ``make formal``,
+took 259 s.
+
 The task ``reach`` shows that the assumptions leave the traces of interest
-open. Its covers are reached on the same build within 14 steps.
+open. Its covers are reached on the same build within 14 steps. The host
+release and purge covers read the unit's ``host_release_ok`` and
+``tx_release``, which the proof script connects after flattening.
 
 .. list-table:: Covers of ``reach``
    :header-rows: 1
@@ -443,8 +520,21 @@ open. Its covers are reached on the same build within 14 steps.
    * - ``c_order_filled``
      - a fill applied to an open order (its response record)
      - 11
+   * - ``c_done_applied``, ``c_cancel_applied``, ``c_reject_applied``
+     - a done, a cancel and a reject applied to an open order
+     - 11, 11, 11
    * - ``c_order_closed``
      - a done, cancel or reject applied to the order of the first fill
+     - 12
+   * - ``c_host_release``
+     - a host release by client order ID that frees an open entry
+     - 11
+   * - ``c_kill_open``
+     - a kill pulse on ``kill_o`` while an entry is open
+     - 11
+   * - ``c_purge_after_kill``
+     - after such a kill, a release on ``release_i`` (the transmitter's
+       purge) that frees an open entry
      - 12
    * - ``c_table_full``
      - a refusal whose only failed check is the order table, of a request
@@ -458,7 +548,8 @@ open. Its covers are reached on the same build within 14 steps.
      - an order passed after a fill reached the totals
      - 12
 
-Two earlier attempts on the table of 64 entries did not close. The first
+Two attempts on the table of 64 entries, made before the covers and
+``a_order_id_counted`` were added, did not close. The first
 (depth 3) gave an induction counterexample on the staged release ID, and the
 second, with the invariants for the staged ID, the entry counters, the host
 release match and the early write decode, had not finished the first
@@ -542,6 +633,15 @@ bugs, applied only to the copies.
      - a fill moves the position the wrong way
      - ``risk_limit`` ``induct``
      - ``a_same_totals`` fails at step 12
+   * - ``entry_in_transmitter_reused``
+     - an entry counts as free once it is closed, although its order is
+       still in the transmitter
+     - ``risk_limit`` ``induct``
+     - ``a_entry_free`` fails at step 12
+   * - ``order_id_skips``
+     - the counter in the order ID runs one ahead of the orders passed
+     - ``risk_limit`` ``induct``
+     - ``a_order_id_counted`` fails at step 10
    * - ``limit_off_by_one_64_entries``
      - as ``limit_off_by_one``
      - ``risk_gate`` ``limit``
@@ -555,10 +655,11 @@ bugs, applied only to the copies.
      - ``risk_gate`` ``state``
      - ``a_same_totals`` fails at step 11
 
-All ten copies failed as the table shows in one run of ``make
-formal-planted PLANTED_JOBS=1``, one copy at a time, which took 19.6 minutes.
+All twelve copies failed as the table shows in one run of ``make
+formal-planted``, two copies at a time, which took 14.4 minutes (37 to 267 s
+a copy).
 The step of a result is the cycle after reset in which the assertion first
-fails. The target is not part of ``make ci``, because it would add about 20
+fails. The target is not part of ``make ci``, because it would add about 15
 minutes to the formal step.
 
 A line that is not found exactly once in its file, an error, an undecided run
@@ -593,15 +694,32 @@ its entry (a purge). The two assertions use the verdict state up to the cycle
 before the report, so a trigger still pending then was pending when the FCS
 was decided.
 
-The wrapper assumes what the risk gate guarantees:
+The wrapper assumes what the risk gate guarantees, and the risk gate
+proofs assert each of these on ``order_o``, whose ``sent_i`` and
+``release_i`` are the transmitter's ``report_o`` and ``release_o`` in
+``lpt_top``:
 
-* an order arrives only after ``order_room_o`` was set in the cycle before,
-* the upper 58 bits of the order ID count the orders since reset, and the
-  lower 6 bits are the entry,
-* no order takes the entry of an order still in the transmitter, that is an
-  order that has arrived on ``order_i`` and whose entry has not yet been
-  named by ``report_o`` or ``release_o``,
-* the register bus follows its protocol.
+.. list-table::
+   :header-rows: 1
+
+   * - Assumed at ``order_i``
+     - Asserted on the risk gate
+   * - an order arrives only after ``order_room_o`` was set in the cycle
+       before
+     - ``a_room``
+   * - the upper 58 bits of the order ID count the orders since reset, and
+       the lower 6 bits are the entry
+     - ``a_order_id_counted``
+   * - no order takes the entry of an order still in the transmitter, that is
+       an order that has arrived on ``order_i`` and whose entry has not yet
+       been named by ``report_o`` or ``release_o``
+     - ``a_entry_free``, whose entry stays busy until the cycle after its
+       report or release
+
+These three are proved by induction in ``risk_limit`` on order tables of
+two and four entries only. On the 64-entry table of the shipped builds they are bounded
+(``risk_gate``, 20 steps for ``a_room`` and 13 for the other two). The
+register bus is assumed to follow its protocol in both proofs.
 
 The host can write every register, so lengths, field offsets and enables,
 the session values and the host frame settings take any value that the
@@ -681,10 +799,9 @@ With yices, the induction step of an earlier form of the line check, which
 compared the CRC residue of the whole frame, had not finished after 10
 minutes, so the task uses bitwuzla.
 
-The ``order_tx`` times of the results table come from one run of ``make
-formal-order_tx``, whose three tasks ran side by side in 260 s on the shared
-machine under a load of about 13 on its 8 cores. They are not part of the
-14.6-minute run of ``make -j3 formal`` given there.
+The ``order_tx`` times of the results table come from the run of ``make -j3
+formal`` given there. An earlier run of ``make formal-order_tx`` alone ran
+its three tasks side by side in 260 s.
 
 abc pdr was also run on the wrapper before the line check was added,
 outside ``make formal``. In 15
@@ -1040,8 +1157,8 @@ Limitations
   orders.
 * The risk gate induction holds for two contracts, an order table of two
   entries and a response queue of two entries and two frame groups. A full
-  table, a closed order and the reuse of its entry are reached on that build
-  only.
+  table, the reuse of an entry, each kind of close, a host release and a
+  purge after a kill are reached on that build only.
 * The unbounded response queue proof has two entries, two frame groups and
   one bit of each stored field. Four entries with every bit free are checked
   for 10 steps only.

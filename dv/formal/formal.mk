@@ -1,6 +1,10 @@
 FORMAL_DIR := dv/formal
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_JOBS := $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby)))
+FORMAL_FILES := $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby)))
+# the longest files start first, so that make -j3 ends sooner
+FORMAL_FIRST := risk_gate risk_limit order_tx
+FORMAL_JOBS := $(foreach job,$(FORMAL_FIRST),$(filter $(job),$(FORMAL_FILES))) \
+  $(filter-out $(FORMAL_FIRST),$(FORMAL_FILES))
 FORMAL_TIMEOUT ?= 3600
 SBY ?= sby
 
