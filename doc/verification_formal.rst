@@ -469,9 +469,9 @@ entries and a response queue of two entries and two frame groups
 (``NumOrderEntries``, ``NumRespEntries`` and ``NumRespGroups`` of the
 configuration struct), the smallest table and queue that the units accept.
 Every shipped build keeps 64 entries, 256 queue entries and 32 frame groups.
-In the small build a full table, each kind of response, a host release, a
-kill with a purge after it and the reuse of an entry all fall within 14
-cycles of reset. The state comparisons are asserted in the same task, so the
+In the small build a full table, a fill, a done, a cancel, a reject, a host
+release, a kill with a purge after it and the reuse of an entry all fall
+within 14 cycles of reset. The state comparisons are asserted in the same task, so the
 induction step takes them only as they hold in the steps before the one it
 checks. The task's assumptions are the four below, and none of them names
 the state of the unit or of the checker.
@@ -503,8 +503,7 @@ longest delay in the checker (``MAX_SIZE`` and ``COLLAR`` of cycle *q*).
 
 The task ``induct_four`` proves the same assertions in the same way on
 ``FourEntryTableCfg``, which differs from ``SmallTableCfg`` only in its order
-table of four entries. A first run of it, before it joined ``make formal``,
-took 259 s.
+table of four entries.
 
 The task ``reach`` shows that the assumptions leave the traces of interest
 open. Its covers are reached on the same build within 14 steps. The host
@@ -584,8 +583,11 @@ fills, and no entry is closed and reused. In ``limit``, ``state`` and
 ``reach`` the responses leaving the queue are held to sizes below 256 and to
 entries 0 to 3, and so are ``release_i``, ``sent_i`` and the entry of a host
 release, because at most four orders can pass within the bound and they take
-entries 0 to 3. The 20 steps of ``checks`` hold ten cycles with passed orders
-(steps 10 to 19).
+entries 0 to 3. The bound on the responses is an assumption on the queue's
+head register (``resp_head`` of ``lpt_risk_resp``), which takes the free read
+data of the cut memory, so it names state of the unit. The induction tasks
+of ``risk_limit`` have none of these bounds. The 20 steps of ``checks`` hold
+ten cycles with passed orders (steps 10 to 19).
 
 Deliberate test bugs
 ^^^^^^^^^^^^^^^^^^^^
@@ -717,9 +719,9 @@ proofs assert each of these on ``order_o``, whose ``sent_i`` and
        report or release
 
 These three are proved by induction in ``risk_limit`` on order tables of
-two and four entries only. On the 64-entry table of the shipped builds they are bounded
-(``risk_gate``, 20 steps for ``a_room`` and 13 for the other two). The
-register bus is assumed to follow its protocol in both proofs.
+two and four entries only. On the 64-entry table of the shipped builds they
+are bounded (``risk_gate``, 20 steps for ``a_room`` and 13 for the other
+two). The register bus is assumed to follow its protocol in both proofs.
 
 The host can write every register, so lengths, field offsets and enables,
 the session values and the host frame settings take any value that the
@@ -854,14 +856,14 @@ change that builds but leaves its assertions holding for 24 steps fails it
 (a changed comment, tried once, was reported as not killed). It is not part
 of ``make ci``.
 
-In a run of the target on the shared machine, made while it still wrote
-traces, the five copies of the report
-flag logic failed at step 14 in 31 to 37 s each. The encoder copy was run on
-its own and failed ``a_line_fcs`` at step 14 in 334 s. The whole target has
-not been run since the encoder row was added. The task ``proof`` itself, run
-once by hand on the copy ``missing_verdict_good`` before the line check was
-added (with yices), ended undecided with an induction counterexample to
-``a_decided_poisoned``, so its induction step was not vacuous.
+One run of the whole target, on the sources of this document, took 521 s
+on the shared machine and killed all six copies, each at step 14: the five
+copies of the report flag logic failed ``a_bad_trigger_poisons`` in 42 to
+53 s each, and the encoder copy failed ``a_line_fcs`` in 286 s. The task
+``proof`` itself, run once by hand on the copy ``missing_verdict_good``
+before the line check was added (with yices), ended undecided with an
+induction counterexample to ``a_decided_poisoned``, so its induction step was
+not vacuous.
 
 .. list-table:: Deliberate test bugs
    :header-rows: 1
@@ -1155,10 +1157,10 @@ Limitations
 * The risk gate proofs on the 64-entry table are bounded, and their depths
   are those of the results table. There they reach only the first three
   orders.
-* The risk gate induction holds for two contracts, an order table of two
-  entries and a response queue of two entries and two frame groups. A full
-  table, the reuse of an entry, each kind of close, a host release and a
-  purge after a kill are reached on that build only.
+* The risk gate induction holds for two contracts, an order table of two or
+  four entries and a response queue of two entries and two frame groups. A
+  full table, the reuse of an entry, each kind of close, a host release and a
+  purge after a kill are reached on the two-entry build only.
 * The unbounded response queue proof has two entries, two frame groups and
   one bit of each stored field. Four entries with every bit free are checked
   for 10 steps only.
