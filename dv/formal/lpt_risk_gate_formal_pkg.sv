@@ -14,12 +14,12 @@ package lpt_risk_gate_formal_pkg;
     NumRespGroups: 2
   };
 
-  // the same with an order table of four entries
-  localparam cfg_t FourEntryTableCfg = '{
+  // the same with the shipped order table of 64 entries
+  localparam cfg_t FullTableCfg = '{
     NumIndices: ReducedCfg.NumIndices,
     NumConstituents: ReducedCfg.NumConstituents,
     NumSlots: ReducedCfg.NumSlots,
-    NumOrderEntries: 4,
+    NumOrderEntries: ReducedCfg.NumOrderEntries,
     NumContracts: ReducedCfg.NumContracts,
     NumRespEntries: 2,
     NumRespGroups: 2

@@ -1,13 +1,13 @@
 [tasks]
 induct
-induct_four
+induct_full_table
 reach
 
 [options]
 induct: mode prove
 induct: depth 3
-induct_four: mode prove
-induct_four: depth 3
+induct_full_table: mode prove
+induct_full_table: depth 3
 reach: mode cover
 reach: depth 14
 
@@ -17,9 +17,9 @@ smtbmc bitwuzla
 [script]
 induct: read_slang --ignore-assertions -G Cfg=lpt_risk_gate_formal_pkg::SmallTableCfg lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_ram_1r1w.sv lpt_resp_queue.sv lpt_risk_regs.sv lpt_risk_resp.sv lpt_risk_events.sv lpt_risk_gate.sv lpt_risk_gate_props.sv --top lpt_risk_gate --top lpt_risk_gate_props
 reach: read_slang --ignore-assertions -G Cfg=lpt_risk_gate_formal_pkg::SmallTableCfg lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_ram_1r1w.sv lpt_resp_queue.sv lpt_risk_regs.sv lpt_risk_resp.sv lpt_risk_events.sv lpt_risk_gate.sv lpt_risk_gate_props.sv --top lpt_risk_gate --top lpt_risk_gate_props
-induct_four: read_slang --ignore-assertions -G Cfg=lpt_risk_gate_formal_pkg::FourEntryTableCfg lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_ram_1r1w.sv lpt_resp_queue.sv lpt_risk_regs.sv lpt_risk_resp.sv lpt_risk_events.sv lpt_risk_gate.sv lpt_risk_gate_props.sv --top lpt_risk_gate --top lpt_risk_gate_props
+induct_full_table: read_slang --ignore-assertions -G Cfg=lpt_risk_gate_formal_pkg::FullTableCfg lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_ram_1r1w.sv lpt_resp_queue.sv lpt_risk_regs.sv lpt_risk_resp.sv lpt_risk_events.sv lpt_risk_gate.sv lpt_risk_gate_props.sv --top lpt_risk_gate --top lpt_risk_gate_props
 induct: read_slang -G Cfg=lpt_risk_gate_formal_pkg::SmallTableCfg lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_risk_gate_formal.sv --top lpt_risk_gate_formal
-induct_four: read_slang -G Cfg=lpt_risk_gate_formal_pkg::FourEntryTableCfg lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_risk_gate_formal.sv --top lpt_risk_gate_formal
+induct_full_table: read_slang -G Cfg=lpt_risk_gate_formal_pkg::FullTableCfg lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_risk_gate_formal.sv --top lpt_risk_gate_formal
 reach: read_slang -G Cfg=lpt_risk_gate_formal_pkg::SmallTableCfg -G TableCovers=1 lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_risk_gate_formal.sv --top lpt_risk_gate_formal
 hierarchy -top lpt_risk_gate_formal
 # the response contents are free at the ports anyway, so the queue's memory
