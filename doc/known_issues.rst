@@ -50,18 +50,20 @@ Targets not met
    * - logic outside the blocks
      - The reset synchronizer and the few gates of ``lpt_top`` lie in no
        layout block, so no equivalence proof covers them.
-   * - risk limit at the shipped table size
+   * - risk limit at the shipped queue size
      - The risk limit, the maximum order size and the price collar are proved
-       by induction only on builds of two contracts, an order table of two or
-       four entries and a response queue of two entries and two frame groups
-       (``risk_limit.sby``). On the 64-entry table of the shipped builds they
+       by induction only on builds of two contracts and a response queue of
+       two entries and two frame groups, with an order table of two entries
+       and of the shipped 64 entries (``risk_limit.sby``). With the response
+       queue of 256 entries and 32 frame groups of the shipped builds they
        are proved by bounded runs only, to 13 steps for the limit and the
        state comparison and to 20 steps for the request checks, within which
        the table never fills and no entry is reused. Two induction attempts
-       on the 64-entry table did not close: the first gave a counterexample
-       on the staged release ID, and the second had not finished its first
-       induction step after 40 minutes. Every risk gate proof holds order
-       quantities below 256, and none covers the token bucket.
+       with that queue and the 64-entry table did not close: the first gave
+       a counterexample on the staged release ID, and the second had not
+       finished its first induction step after 40 minutes. Every risk gate
+       proof holds order quantities below 256, and none covers the token
+       bucket.
 
 Verification not complete
 -------------------------
@@ -110,9 +112,11 @@ Verification not complete
        that count the orders since reset, and no order taking the entry of
        an order still in the transmitter. The risk gate proves all three by
        induction (``a_room``, ``a_order_id_counted`` and ``a_entry_free`` in
-       ``risk_limit``) only with order tables of two and four entries. With
-       the 64 entries of the shipped builds they are checked by bounded
-       runs, to 20 steps for ``a_room`` and to 13 steps for the other two.
+       ``risk_limit``) only with a response queue of two entries and two
+       frame groups, on order tables of two and 64 entries. With the queue
+       of 256 entries and 32 frame groups of the shipped builds they are
+       checked by bounded runs, to 20 steps for ``a_room`` and to 13 steps
+       for the other two.
        The top-level
        tests also assert the entry rule at the transmitter (``a_entry_free``
        of ``lpt_order_tx_state_props``).

@@ -98,7 +98,8 @@ test-builds``. The other top-level tests were not run with them. With
 ``a_order_id_counted`` and the order count in ``a_same_counters`` added, the
 27 rows ``orders_*``, ``trading_*``, ``session_release_*`` and
 ``review_cr5_*`` of the test list were run with ``make tb-test`` and passed
-(141 s with two jobs). On a copy of the RTL with the test bug
+(141 s with two jobs), and so did the 22 runs of ``make test-builds``
+(199 s). On a copy of the RTL with the test bug
 ``order_id_skips`` below, both rows of ``orders_directed`` failed on
 ``p_order_id_counted`` and ``p_same_counters`` of the bound checker.
 
@@ -501,9 +502,13 @@ With the state equal, the order's checks in the unit at cycle *q* + 1 and the
 checker's at *q* + 2 read the same values, so the depth of 3 covers the
 longest delay in the checker (``MAX_SIZE`` and ``COLLAR`` of cycle *q*).
 
-The task ``induct_four`` proves the same assertions in the same way on
-``FourEntryTableCfg``, which differs from ``SmallTableCfg`` only in its order
-table of four entries.
+The task ``induct_full_table`` proves the same assertions in the same way on
+``FullTableCfg``, which differs from ``SmallTableCfg`` only in its order
+table of 64 entries, the size of every shipped build. Its response queue
+keeps two entries and two frame groups. On copies of the file outside ``make
+formal``, each run alone on the shared machine, the same induction also
+closed with tables of 4 entries in 259 s, 8 entries in 199 s and 16 entries in
+171 s.
 
 The task ``reach`` shows that the assumptions leave the traces of interest
 open. Its covers are reached on the same build within 14 steps. The host
@@ -547,7 +552,8 @@ release and purge covers read the unit's ``host_release_ok`` and
      - an order passed after a fill reached the totals
      - 12
 
-Two attempts on the table of 64 entries, made before the covers and
+Two attempts on the table of 64 entries, made while the proof still had the
+response queue of 256 entries and 32 frame groups, and before the covers and
 ``a_order_id_counted`` were added, did not close. The first
 (depth 3) gave an induction counterexample on the staged release ID, and the
 second, with the invariants for the staged ID, the entry counters, the host
@@ -719,9 +725,11 @@ proofs assert each of these on ``order_o``, whose ``sent_i`` and
        report or release
 
 These three are proved by induction in ``risk_limit`` on order tables of
-two and four entries only. On the 64-entry table of the shipped builds they
-are bounded (``risk_gate``, 20 steps for ``a_room`` and 13 for the other
-two). The register bus is assumed to follow its protocol in both proofs.
+two and 64 entries, with a response queue of two entries and two frame
+groups. With the queue of 256 entries and 32 frame groups of the shipped
+builds they are bounded (``risk_gate``, 20 steps for ``a_room`` and 13 for
+the other two). The register bus is assumed to follow its protocol in both
+proofs.
 
 The host can write every register, so lengths, field offsets and enables,
 the session values and the host frame settings take any value that the
@@ -1158,7 +1166,7 @@ Limitations
   are those of the results table. There they reach only the first three
   orders.
 * The risk gate induction holds for two contracts, an order table of two or
-  four entries and a response queue of two entries and two frame groups. A
+  64 entries and a response queue of two entries and two frame groups. A
   full table, the reuse of an entry, each kind of close, a host release and a
   purge after a kill are reached on the two-entry build only.
 * The unbounded response queue proof has two entries, two frame groups and
