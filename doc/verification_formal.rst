@@ -9,13 +9,14 @@ stops the decoder's response stream or puts a session segment behind one that
 awaits its verdict. Each is proved on one unit, with the unit's ports driven
 freely except for the assumptions listed under each unit. The last property
 is split across four units, and every assumption of one of them is an
-assertion proved on another. The risk gate and the order transmitter are built with ``ReducedCfg``
-(two contracts), the response queue with two or four entries through its
-parameters, and the lookup has the same size in every build. The risk gate's
-order table has 64 entries in ``risk_gate.sby``. Its induction proof in
-``risk_limit.sby`` uses ``SmallTableCfg``, which is ``ReducedCfg`` with an
-order table of two entries and a response queue of two entries and two frame
-groups.
+assertion proved on another. The risk gate and the order transmitter are
+built with ``ReducedCfg`` (two contracts), the response queue with two or
+four entries through its parameters, and the lookup has the same size in
+every build. The risk gate has the shipped order table of 64 entries and
+response queue of 256 entries in ``risk_gate.sby``. Its induction proofs in
+``risk_limit.sby`` use ``SmallTableCfg`` and ``FullTableCfg``, which are
+``ReducedCfg`` with an order table of two and of 64 entries and a response
+queue of two entries and two frame groups.
 
 Yosys reads the design through ``read_slang``. Its proofs take immediate
 assertions and clocked assertions of one expression only, and it refuses the
@@ -460,8 +461,8 @@ carry any contents, and the bound on ``resp_i.size`` does not reach it.
 
 The token bucket (check 9) is not modelled, so no assertion covers it.
 
-Induction on a small build
-^^^^^^^^^^^^^^^^^^^^^^^^^^
+Induction with a small response queue
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The task ``induct`` of ``risk_limit.sby`` proves every assertion of both
 tables above by k-induction (smtbmc with bitwuzla, ``mode prove``, depth 3)
@@ -508,7 +509,10 @@ table of 64 entries, the size of every shipped build. Its response queue
 keeps two entries and two frame groups. On copies of the file outside ``make
 formal``, each run alone on the shared machine, the same induction also
 closed with tables of 4 entries in 259 s, 8 entries in 199 s and 16 entries in
-171 s.
+171 s. A copy of ``reach`` on ``FullTableCfg`` with a depth of 12 reached
+every cover that the small build reaches by step 11 (the fill, done, cancel,
+reject, host release and kill covers), so with 64 entries the assumptions
+still leave orders, responses, host releases and kills possible.
 
 The task ``reach`` shows that the assumptions leave the traces of interest
 open. Its covers are reached on the same build within 14 steps. The host
@@ -565,10 +569,10 @@ the open total in turn instead of summing the removed quantities first as the
 unit does, had not finished the induction step after 6 minutes and was
 stopped. Whether that change alone made the difference was not tested.
 
-Bounded tasks on the 64-entry table
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Bounded tasks on the shipped build
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The tasks of ``risk_gate.sby`` check the order table of the shipped builds
+The tasks of ``risk_gate.sby`` check the risk gate of the shipped builds
 (``ReducedCfg``, 64 entries, response queue of 256 entries and 32 frame
 groups) by bounded runs. The order table model feeds only ``a_limit_kept``,
 ``a_entry_free`` and ``a_record_in_table``, which run as a task of their own
@@ -650,6 +654,10 @@ bugs, applied only to the copies.
      - the counter in the order ID runs one ahead of the orders passed
      - ``risk_limit`` ``induct``
      - ``a_order_id_counted`` fails at step 10
+   * - ``limit_off_by_one_full_table``
+     - as ``limit_off_by_one``
+     - ``risk_limit`` ``induct_full_table``
+     - ``a_limit_kept`` fails at step 8
    * - ``limit_off_by_one_64_entries``
      - as ``limit_off_by_one``
      - ``risk_gate`` ``limit``
@@ -663,9 +671,10 @@ bugs, applied only to the copies.
      - ``risk_gate`` ``state``
      - ``a_same_totals`` fails at step 11
 
-All twelve copies failed as the table shows in one run of ``make
+The first twelve copies failed as the table shows in one run of ``make
 formal-planted``, two copies at a time, which took 14.4 minutes (37 to 267 s
-a copy).
+a copy). The row ``limit_off_by_one_full_table`` was added later and run
+alone with the same script (``--only``), failing as shown in 123 s.
 The step of a result is the cycle after reset in which the assertion first
 fails. The target is not part of ``make ci``, because it would add about 15
 minutes to the formal step.
@@ -1162,9 +1171,9 @@ Verilator. The test plan's cover points are not collected by this target.
 Limitations
 -----------
 
-* The risk gate proofs on the 64-entry table are bounded, and their depths
-  are those of the results table. There they reach only the first three
-  orders.
+* The risk gate proofs with the response queue of the shipped builds (256
+  entries, 32 frame groups) are bounded, and their depths are those of the
+  results table. There they reach only the first three orders.
 * The risk gate induction holds for two contracts, an order table of two or
   64 entries and a response queue of two entries and two frame groups. A
   full table, the reuse of an entry, each kind of close, a host release and a
