@@ -122,12 +122,14 @@ copy of ``risk_limit.sby`` run with ``FORMAL_TIMEOUT=5`` was stopped by
 failed.
 
 The times are the wall-clock times of each task in one run of ``make -j3
-formal`` on the sources of this document, which passed every task in 17.3
-minutes in all, on a machine shared with other jobs under a load of 10 to 14
-on its 8 cores. The tasks of all files share the three job slots, and every
-task of a file starts with the file, so a time includes any wait for a free
-slot. In that run the files started in the order of their names. Since then
-``risk_gate``, ``risk_limit`` and ``order_tx`` start first.
+formal`` on the sources of this document, which passed every task in 14.5
+minutes (870 s) in all, on a machine shared with other jobs under a load of
+about 8 to 10 on its 8 cores. The tasks of all files share the three job
+slots, and every task of a file starts with the file, so a time includes any
+wait for a free slot. ``risk_gate``, ``risk_limit`` and ``order_tx`` start
+first. An earlier run, in which the files started in the order of their
+names and ``risk_limit`` had a four-entry task in place of
+``induct_full_table``, took 17.3 minutes under a load of 10 to 14.
 
 .. list-table::
    :header-rows: 1
@@ -144,7 +146,7 @@ slot. In that run the files started in the order of their names. Since then
      - 4,096 slots, as in every build
      - abc pdr
      - unbounded
-     - 1 s
+     - under 1 s
      - proved
    * - ``formal-risk_gate`` ``checks``
      - ``a_kill_clear``, ``a_halt_clear``, ``a_room``, ``a_qty_nonzero``,
@@ -153,14 +155,14 @@ slot. In that run the files started in the order of their names. Since then
        entries and 32 frame groups
      - smtbmc bitwuzla
      - bounded, 20 steps
-     - 10.2 min
+     - 9.2 min
      - no counterexample
    * - ``formal-risk_gate`` ``limit``
      - ``a_limit_kept``, ``a_entry_free``, ``a_record_in_table``
      - ``ReducedCfg``
      - smtbmc bitwuzla
      - bounded, 13 steps
-     - 8.3 min
+     - 10.2 min
      - no counterexample
    * - ``formal-risk_gate`` ``state``
      - ``a_same_*``, ``a_unused_contract``, ``a_order_id_counted``,
@@ -168,14 +170,14 @@ slot. In that run the files started in the order of their names. Since then
      - ``ReducedCfg``
      - smtbmc bitwuzla
      - bounded, 13 steps
-     - 13.2 min
+     - 13.6 min
      - no counterexample
    * - ``formal-risk_gate`` ``reach``
      - ``c_order_after_fill`` (cover)
      - ``ReducedCfg``
      - smtbmc bitwuzla
      - bounded, 13 steps
-     - 13.8 min
+     - 13.6 min
      - reached at step 12
    * - ``formal-risk_limit`` ``induct``
      - every assertion of the risk gate section
@@ -183,21 +185,21 @@ slot. In that run the files started in the order of their names. Since then
        entries and 2 frame groups
      - smtbmc bitwuzla
      - k-induction, depth 3
-     - 2.4 min
+     - 4.7 min
      - proved
-   * - ``formal-risk_limit`` ``induct_four``
+   * - ``formal-risk_limit`` ``induct_full_table``
      - every assertion of the risk gate section
-     - ``FourEntryTableCfg``: as ``SmallTableCfg`` with 4 order entries
+     - ``FullTableCfg``: as ``SmallTableCfg`` with 64 order entries
      - smtbmc bitwuzla
      - k-induction, depth 3
-     - 5.4 min
+     - 11.0 min
      - proved
    * - ``formal-risk_limit`` ``reach``
      - the eleven covers of the small build
      - ``SmallTableCfg``
      - smtbmc bitwuzla
      - bounded, 14 steps
-     - 11.1 min
+     - 13.2 min
      - each reached, at steps 11 to 13
    * - ``formal-order_tx`` ``proof``
      - ``a_bad_trigger_poisons``, ``a_pending_trigger_poisons``,
@@ -206,7 +208,7 @@ slot. In that run the files started in the order of their names. Since then
        receive ports), 2 contracts
      - smtbmc bitwuzla
      - k-induction, depth 3
-     - 5.1 min
+     - 4.4 min
      - proved
    * - ``formal-order_tx`` ``reach``
      - ``c_missing_verdict``, ``c_late_bad_behind_host``,
@@ -214,14 +216,14 @@ slot. In that run the files started in the order of their names. Since then
      - the same
      - smtbmc yices
      - bounded, 30 steps
-     - 6.2 min
+     - 5.3 min
      - reached at steps 14, 25 and 25
    * - ``formal-order_tx`` ``reach_long``
      - ``c_late_bad_behind_long_host`` (cover)
      - the same
      - smtbmc yices
      - bounded, 56 steps
-     - 8.3 min
+     - 7.8 min
      - reached at step 53
    * - ``formal-resp_queue`` ``queue``
      - ``a_no_extra``, ``a_in_order``, ``a_resolved``, ``a_same_verdict``,
@@ -229,28 +231,28 @@ slot. In that run the files started in the order of their names. Since then
      - 2 entries, 2 frame groups, one bit of each stored field
      - abc pdr
      - unbounded
-     - 2.9 min
+     - 68 s
      - proved
    * - ``formal-resp_queue`` ``queue_wide``
      - the same
      - 4 entries, 4 frame groups, every bit free
      - abc bmc3
      - bounded, 10 steps
-     - 3.4 min
+     - 40 s
      - no counterexample
    * - ``formal-resp_queue`` ``record``
      - ``a_applied_good``, ``a_record_good``
      - ``lpt_risk_resp`` of the default build, queue outputs free
      - abc pdr
      - unbounded
-     - 3.4 min
+     - 49 s
      - proved
    * - ``formal-resp_queue`` ``reach``
      - ``c_out_after_full`` (cover)
      - 2 entries, 2 frame groups
      - smtbmc bitwuzla
      - bounded, 12 steps
-     - 3.4 min
+     - 58 s
      - reached at step 6
    * - ``formal-resp_reach`` ``mac``
      - ``a_scoreboard``, ``a_sof_starts``, ``a_start_has_sof``,
@@ -261,7 +263,7 @@ slot. In that run the files started in the order of their names. Since then
      - the receive MAC as built
      - abc pdr
      - unbounded
-     - 3.7 min
+     - 39 s
      - proved
    * - ``formal-resp_reach`` ``parser``
      - ``a_beat_delay``, ``a_payload_late``, ``a_one_payload``,
@@ -269,40 +271,41 @@ slot. In that run the files started in the order of their names. Since then
      - the header parser of port 2, group table free
      - abc pdr
      - unbounded
-     - 4.0 min
+     - 26 s
      - proved
    * - ``formal-resp_reach`` ``decoder``
      - ``a_never_stopped``
      - ``lpt_feed_resp`` as built
      - abc pdr
      - unbounded
-     - 4.3 min
+     - 34 s
      - proved
    * - ``formal-resp_reach`` ``decoder_reach``
      - ``c_held_again`` (cover)
      - the same
      - smtbmc yices
      - bounded, 24 steps
-     - 4.9 min
+     - 55 s
      - reached at step 21
    * - ``formal-resp_reach`` ``session``
      - ``a_one_segment``
      - ``lpt_tcp_session`` as built
      - abc pdr
      - unbounded
-     - 5.0 min
+     - 40 s
      - proved
    * - ``formal-resp_reach`` ``session_reach``
      - ``c_second_segment`` (cover)
      - the same
      - smtbmc yices
      - bounded, 24 steps
-     - 5.0 min
+     - 41 s
      - reached at step 15
 
 Outside that run, ``make formal-risk_limit`` took 274 s for ``induct``
-(139 s) and ``reach`` side by side, before ``induct_four`` was added, and
-``induct_four`` took 259 s on a copy of the file run alone.
+(139 s) and ``reach`` side by side, before ``induct_full_table`` was added,
+and ``induct_full_table`` took 369 s as a single task on a copy of the
+file.
 
 Since the stop of the response stream behind a bad verdict, the ``decoder``
 task assumes that no TCP payload start reaches ``lpt_feed_resp`` in the cycle
@@ -507,8 +510,8 @@ The task ``induct_full_table`` proves the same assertions in the same way on
 ``FullTableCfg``, which differs from ``SmallTableCfg`` only in its order
 table of 64 entries, the size of every shipped build. Its response queue
 keeps two entries and two frame groups. On copies of the file outside ``make
-formal``, each run alone on the shared machine, the same induction also
-closed with tables of 4 entries in 259 s, 8 entries in 199 s and 16 entries in
+formal``, each run as a single task on the shared machine, the same induction
+also closed with tables of 4 entries in 259 s, 8 entries in 199 s and 16 entries in
 171 s. A copy of ``reach`` on ``FullTableCfg`` with a depth of 12 reached
 every cover that the small build reaches by step 11 (the fill, done, cancel,
 reject, host release and kill covers), so with 64 entries the assumptions
