@@ -3,7 +3,8 @@ Known issues
 
 Each entry is a feature not built yet, a target not met or not measured, or a
 weakness found by a test, a probe or by reasoning. No test of ``make ci``
-fails at present.
+fails at present, apart from the rows that the test list marks ``known``,
+which are listed here and do not fail the run.
 
 Targets not met
 ---------------
@@ -27,7 +28,7 @@ Targets not met
      - Four blocks are laid out whole past the 40,000-cell size of a
        layout, each of them one unit: the index estimator (107,057 cells
        after synthesis), the port 2 feed decoder (47,624), the basis filter
-       (43,426) and the risk gate (41,483).
+       (43,426) and the risk gate (41,385).
    * - register-file abstracts
      - The layout reads copies of the platform's ``fakeregfile`` abstracts
        whose M4 obstruction covers the whole macro, as in the fakeram
@@ -37,16 +38,6 @@ Targets not met
        the macros placed off the die edge and their pins facing a clear
        channel. A real register file's abstract must be checked for the
        same slot.
-   * - routed netlist equivalence
-     - ``make pnr-eq`` fails on the risk gate block (``risk_gate``), whose
-       routed netlist gives no answer within its 1,200 s budget. About
-       16,000 compare points stay open, among them the pins of the response
-       queue's register files and the next state of the order table. Its
-       synthesized netlist gave no answer either, after 1,200 s and 2,400 s
-       on one thread, after a synthesis that leaves out the rewrites hardest
-       to prove (1,500 s) and in a proof from reset (900 s). A run on two
-       threads was stopped after 1,800 s without an answer. Every other
-       block is proved, see the layout document.
    * - logic outside the blocks
      - The reset synchronizer and the few gates of ``lpt_top`` lie in no
        layout block, so no equivalence proof covers them.
@@ -116,10 +107,8 @@ Verification not complete
        frame groups, on order tables of two and 64 entries. With the queue
        of 256 entries and 32 frame groups of the shipped builds they are
        checked by bounded runs, to 20 steps for ``a_room`` and to 13 steps
-       for the other two.
-       The top-level
-       tests also assert the entry rule at the transmitter (``a_entry_free``
-       of ``lpt_order_tx_state_props``).
+       for the other two. The top-level tests also assert the entry rule at
+       the transmitter (``a_entry_free`` of ``lpt_order_tx_state_props``).
    * - gate-level runs
      - ``make gls`` and ``make gls-xstart`` run the netlist of the whole
        reduced build from ``make pnr-synth-top``, which is not laid out, and
@@ -138,9 +127,9 @@ Verification not complete
        took 22 minutes, and the other twelve layouts, run earlier two at a
        time, took from 2 to 18 minutes each.
    * - stopped response stream
-     - ``review_cr8_stopped_responses`` and ``session_lost_unfollowed`` reach
-       a stream stopped by a missing verdict only by forcing the port 2
-       verdict broadcast in the testbench. The proofs of ``resp_reach`` show
+     - ``review_cr8_stopped_responses``, ``session_lost_unfollowed`` and
+       ``session_held_window`` reach a stream stopped by a missing verdict
+       only by forcing the port 2 verdict broadcast in the testbench. The proofs of ``resp_reach`` show
        that no port traffic or host write reaches it. They cover the MAC, the
        port 2 parser, ``lpt_feed_resp`` and ``lpt_tcp_session`` each on its
        own, and the wiring that joins them in ``lpt_top`` and
@@ -161,8 +150,8 @@ Verification not complete
        ``MAX_FRAME_LENGTH`` of port 2 raised to 9,000, because the segment
        ahead of the cut frames must carry at least 255 shortest responses.
        Whether the loss can be reached at the reset limit of 1,522 bytes
-       (at most 132 shortest responses in a segment) is neither shown nor
-       proved.
+       (at most 134 shortest responses in a segment) is neither shown nor
+       proved. The review of the change argues that it cannot.
    * - unmarked lost-response halt event
      - The loss of an unmarked lost-response halt event to another session
        event in its cycle is argued out of reach of the ports in the test
@@ -173,24 +162,33 @@ Verification not complete
        next segment's decision cycle and a bad verdict event in the cycle of
        a response ``EvMalformed`` only by taking a ``done`` off the verdict
        broadcast and putting it back later. Both cases are out of reach of
-       the ports. A held capture's bad verdict after the next segment's first
-       payload beat, and the stop of the stream at a capture while another is
-       held, are not reached even so, because a pointer write that lets the
-       session go of the held segment gives its capture a bad verdict at
-       once. The malformed event is checked against a bad verdict event only,
-       not against a gap event, which cannot share its cycle.
+       the ports. The malformed event is checked against a bad verdict event
+       only, not against a gap event, which cannot share its cycle.
+   * - held verdict after the next segment's start
+     - A held capture's verdict after the next segment's first payload beat,
+       in the four cycles from that segment's ending beat to its capture, or
+       after the capture (a stop at a capture while another is held), cannot
+       arise from any output of the MAC, and ``make model-test`` checks these
+       rules, and a held verdict in the cycle of a capture whose own verdict
+       is known, which no top-level test reaches. ``session_held_window``, ``session_held_reuse_window`` and
+       ``session_held_findings`` reach them only with a bad ``done`` forced
+       onto the broadcast before the held segment's own ``done`` (see early
+       forced verdict), which the model does not take. It reports the frame
+       ID as not held and then a segment decided while the previous one awaits
+       its verdict, so the three tests fail and are marked ``known`` in the
+       test list. Their own checks pass on the design: the stream stops
+       exactly for a verdict before the ending beat or after the capture (a
+       reusing ``start`` from 1 to 5 cycles after the ending beat included),
+       and the findings of the beats up to *v* - 1 beside a held bad verdict
+       in *v* are reported and none after. With a finding before such a stop
+       the design sends one lost-response pulse of cause 5 and none of
+       cause 7, which the specification does not settle.
    * - findings beside a held bad verdict
-     - The model reports the findings of the beats at *v* - 2 and *v* - 1 of a
-       segment dropped by a held capture's bad verdict in cycle *v*, and none
-       of the beat at *v*. No test places a malformed response in those
-       beats.
-   * - held verdict before a capture
-     - The model takes a held capture's verdict that reaches the broadcast
-       in the four cycles from the next segment's ending beat to its capture
-       as missing and stops the stream, because it decides the stop at the
-       ending beat. Only the start of a frame that reuses the ID of a frame
-       whose ``done`` was taken off gives such a verdict, and no test does
-       this.
+     - No top-level test compares with the model the rule that a restore
+       in *v* keeps the findings of the beats at *v* - 2 and *v* - 1, because
+       only the forced stimulus above places a payload beat there. The same
+       rule for a ``RESP_RESET``, which the ports reach, is compared by
+       ``session_reset_finding``.
    * - alert order sweep
      - ``session_full_mismatch`` puts a release mismatch in the cycle of the
        queue-full alert in one round of 40 on seeds 1 to 3. A change in the
@@ -238,9 +236,9 @@ Verification not complete
    * - mutant draw
      - Some RTL files were not yet committed when the first table was drawn,
        so that draw can be repeated only from the sources of that time. The
-       control and data split of the draw is by pattern, not by a parser. No
-       session, response or host frame line had changed since the previous
-       draw, so the last draw holds filter and estimator lines only.
+       control and data split of the draw is by pattern, not by a parser.
+       Rows m60 and m62 were pointed back at the lines they were drawn on
+       after ``--follow`` took a nearer line of the same text.
    * - further transmitter draw
      - The seven survivors of an earlier blind draw were not recorded. Of the
        new draw of 60 transmitter faults, ``x19`` did not build and left the
@@ -250,7 +248,7 @@ Verification not complete
        and the rule is a lemma proved on that unit. These proofs cover the
        default build only (``make mutants-tx-extra``). The checks that the
        wrapper proofs and lemmas can fail (rule removed, assertion inverted)
-       were run by hand on copies and are not part of any target.
+       were run once on copies outside any target.
    * - parser split equivalence
      - The split of the header parser was proved equal to the earlier RTL
        (``make eq-rtl``) for ports 0 and 2 with registers matched freely,
@@ -301,6 +299,13 @@ Weaknesses
        the next segment is captured, the stream would stop until
        ``RESP_RESET``. The proofs of ``resp_reach`` show that port traffic
        and host writes cannot cause this.
+   * - risk gate equivalence
+     - The proof of the risk gate block needs its synthesis to keep the
+       position limit sum (``excess`` of ``lpt_risk_gate``) as one net, which
+       ``syn/pnr/blocks/lpt_blk_risk_gate.sdc`` names. If the sum is renamed
+       or rewritten, the constraint names no net, synthesis only warns, and
+       ``make pnr-eq`` can give no answer on the block again. With the
+       constraint the routed netlist took 445 s of its 1,200 s budget.
    * - timing margin
      - ``make synth`` meets 2.560 ns by 71 ps, by the synthesis estimate of
        the layout. The latest path runs inside a multiplier of the index
@@ -367,6 +372,16 @@ Weaknesses
        the verdict. That bound is argued in the feed decoder section, not
        proved, and the ``resp_reach`` decoder proof assumes it. The stop is
        reached only by tests that move a ``done`` on the broadcast.
+   * - early forced verdict
+     - A ``done`` forced onto the port 2 broadcast alone, before the frame's
+       own ``done``, lets the session take a segment's verdict while the
+       decoder, whose scoreboard the force does not reach, holds the
+       segment's capture. The next segment is then admitted, and a bad
+       verdict of the held capture between that segment's last three beats
+       and its capture drops its responses without a stop or a halt. No port
+       input gives this, because every ``done`` of the MAC reaches the
+       broadcast and the scoreboard together, and neither the design nor the
+       model is meant for this stimulus.
    * - trimmed and dropped segments in the proofs
      - The ``resp_reach`` wrapper of ``lpt_feed_resp`` ties the segment header
        and the session's drop input to zero, so the decoder proofs cover no

@@ -22,6 +22,7 @@ typedef struct {
   int64_t a;
   int offset;
   uint32_t data;
+  int strobe;
 } swrite_t;
 
 /* counters that the model predicts, by id: the eight segment record kinds, then the response, decoder and
@@ -229,26 +230,41 @@ static void verdict_edge(int64_t v)
 
 static void resp_segment_dropped(int64_t x, int64_t frame);
 
+/* the bytes of data whose strobes are set, over old */
+static uint32_t strobe_merge(uint32_t old, uint32_t data, int strobe)
+{
+  uint32_t mask = 0;
+  for (int i = 0; i < 4; i++)
+    if (strobe >> i & 1)
+      mask |= 0xFFu << (8 * i);
+  return (old & ~mask) | (data & mask);
+}
+
 /* a write at the edge that ends a */
 static void write_edge(const swrite_t *w)
 {
   uint32_t d = w->data;
   if (w->offset == REG(SESSION_CONTROL)) {
-    S.enable = (int)FIELD(SESSION_CONTROL, ENABLE, d);
-    if (FIELD(SESSION_CONTROL, HALT_CLEAR, d)) {
-      S.halted = 0;
-      history_set(&S.halt_history, w->a + 1, 0);
+    /* both control bits lie in byte 0 */
+    if (w->strobe & 1) {
+      S.enable = (int)FIELD(SESSION_CONTROL, ENABLE, d);
+      if (FIELD(SESSION_CONTROL, HALT_CLEAR, d)) {
+        S.halted = 0;
+        history_set(&S.halt_history, w->a + 1, 0);
+      }
     }
   } else if (w->offset == REG(SESSION_LOCAL_IP)) {
-    S.local_ip = d;
+    S.local_ip = strobe_merge(S.local_ip, d, w->strobe);
   } else if (w->offset == REG(SESSION_REMOTE_IP)) {
-    S.remote_ip = d;
+    S.remote_ip = strobe_merge(S.remote_ip, d, w->strobe);
   } else if (w->offset == REG(SESSION_PORTS)) {
+    d = strobe_merge((uint32_t)S.local_port | (uint32_t)S.remote_port << 16, d, w->strobe);
     S.local_port = (int)FIELD(SESSION_PORTS, LOCAL, d);
     S.remote_port = (int)FIELD(SESSION_PORTS, REMOTE, d);
   } else if (w->offset == REG(SESSION_RCV_PTR)) {
     /* taken only while halted or disabled in the ack cycle, and the followed segment is forgotten */
     if (S.halted || !S.enable) {
+      d = strobe_merge(S.committed, d, w->strobe);
       S.committed = S.speculative = d;
       history_set(&S.ptr_history, w->a + 1, d);
       if (S.seg.active && admitted_kind(S.seg.kind))
@@ -257,6 +273,9 @@ static void write_edge(const swrite_t *w)
     }
   }
 }
+
+static void findings_flush(void);
+static int findings_busy;
 
 static int verdict_known(int64_t *v)
 {
@@ -268,6 +287,14 @@ static int verdict_known(int64_t *v)
   if (s->v < 0) {
     if (!front_holder_verdict(FUT_PORT, s->frame, s->d + 1, &at, &good))
       return 0;
+    /* a pointer write acknowledged by the verdict cycle drops the segment, and such a write has reached the model
+       once it has every input of cycle at - 3 */
+    if (M->given < at - 2)
+      return 0;
+    /* a lost mark of a finding still held back goes first */
+    if (findings_busy)
+      return 0;
+    findings_flush();
     /* a pointer write that may drop the segment by then goes first */
     for (int i = 0; i < S.writes_len; i++)
       if (S.writes[i].offset == REG(SESSION_RCV_PTR) && S.writes[i].a <= at)
@@ -316,7 +343,7 @@ static void session_to(int64_t x)
   }
 }
 
-void session_host_write(int64_t h, int offset, uint32_t data)
+void session_host_write(int64_t h, int offset, uint32_t data, int strobe)
 {
   int64_t a = h + CSR_REQ + 1;
   if (S.writes_len == MAX_SWRITES) {
@@ -325,13 +352,14 @@ void session_host_write(int64_t h, int offset, uint32_t data)
   }
   if (offset == REG(SESSION_COUNTER_CLEAR)) {
     /* a clear at the edge that ends a wins over a count at that edge */
-    if (FIELD(SESSION_COUNTER_CLEAR, CLEAR, data) && C.clears < MAX_CLEARS)
+    if ((strobe & 1) && FIELD(SESSION_COUNTER_CLEAR, CLEAR, data) && C.clears < MAX_CLEARS)
       C.clear_from[C.clears++] = a + 1;
     return;
   }
   S.writes[S.writes_len].a = a;
   S.writes[S.writes_len].offset = offset;
   S.writes[S.writes_len].data = data;
+  S.writes[S.writes_len].strobe = strobe;
   S.writes_len++;
 }
 
@@ -481,6 +509,8 @@ typedef struct {
   int need;
   int stopped;
   int stopped_partial;
+  int matched;
+  template_t tmpl;
   uint8_t bytes[65536];
 } rstream_t;
 
@@ -502,12 +532,39 @@ typedef struct {
   int value;
 } rchange_t;
 
-/* a response capture of cycle c, no longer held from cycle `end` on (-1 while it stands) */
+/* a response capture of cycle c, no longer held from cycle `end` on (-1 while it stands), and the cycle of the
+   bad verdict it applied (-1 for none) */
 typedef struct {
   int64_t frame;
   int64_t c;
   int64_t end;
+  int64_t bad_v;
 } rcapture_t;
+
+/* a response of the beat at n, put in the queue only once every input that can still drop it is known */
+typedef struct {
+  int64_t n;
+  int64_t frame;
+  int fid;
+  int kind;
+  uint64_t order_id;
+  int32_t price;
+  uint32_t size;
+  uint32_t leaves;
+  int held;
+} rlater_t;
+
+/* a finding of the response stream in the beat at n */
+typedef struct {
+  int64_t n;
+  int64_t frame;
+  int fid;
+  int cause;
+} rfinding_t;
+
+#define LATER_RING 64
+#define FINDING_RING 16
+#define RESET_RING 64
 
 typedef struct {
   int64_t c;
@@ -527,13 +584,22 @@ static struct {
   rstream_t live;
   rstream_t committed;
   rstream_t held;
-  rstream_t waiting;
-  int waiting_capture;
-  int64_t waiting_frame;
-  int64_t waiting_cycle;
+  int settle;
+  int64_t settle_frame;
+  int settle_fid;
+  int64_t settle_e;
+  int64_t settle_drop;
+  rlater_t later[LATER_RING];
+  int later_head;
+  int later_len;
+  rfinding_t findings[FINDING_RING];
+  int findings_head;
+  int findings_len;
   int64_t beat;
   int beat_partial;
-  int64_t reset_at;
+  int64_t resets[RESET_RING];
+  int resets_len;
+  int64_t reset_applied;
   int capture;
   int64_t capture_frame;
   int64_t capture_cycle;
@@ -578,7 +644,7 @@ void resp_reset(void)
 {
   free(R.changes);
   memset(&R, 0, sizeof R);
-  R.reset_at = -1;
+  R.reset_applied = -1;
   R.beat = -1;
   R.stopped_from = -1;
   R.open_frame = -1;
@@ -588,8 +654,6 @@ void resp_reset(void)
   R.full_clear_a = -1;
   R.lost_cycle = -1;
 }
-
-static void resp_waiting_resolve(int force);
 
 static void state_change(int64_t from, int bits, int value)
 {
@@ -635,8 +699,7 @@ void resp_host_write(int64_t a, int offset, uint32_t data)
 {
   (void)data;
   if (offset == REG(DECODER_RESP_RESET)) {
-    resp_waiting_resolve(1);
-    R.reset_at = a;
+    R.resets[R.resets_len++ % RESET_RING] = a;
     state_change(a + 1, STATE_PARTIAL | STATE_MALFORMED | STATE_STOPPED, 0);
     for (int i = 0; i < CAPTURE_RING; i++)
       if (R.captures[i].end < 0 && R.captures[i].c <= a)
@@ -644,6 +707,50 @@ void resp_host_write(int64_t a, int offset, uint32_t data)
   }
   else if (offset == REG(RISK_STATUS) && FIELD(RISK_STATUS, QUEUE_FULL, data))
     R.full_clear_a = a;
+}
+
+/* a RESP_RESET acknowledged in a cycle from lo to hi */
+static int reset_within(int64_t lo, int64_t hi)
+{
+  for (int i = R.resets_len > RESET_RING ? R.resets_len - RESET_RING : 0; i < R.resets_len; i++)
+    if (R.resets[i % RESET_RING] >= lo && R.resets[i % RESET_RING] <= hi)
+      return 1;
+  return 0;
+}
+
+/* the first RESP_RESET not yet applied, or INT64_MAX */
+static int64_t reset_next(void)
+{
+  int64_t a = INT64_MAX;
+  for (int i = R.resets_len > RESET_RING ? R.resets_len - RESET_RING : 0; i < R.resets_len; i++)
+    if (R.resets[i % RESET_RING] > R.reset_applied && R.resets[i % RESET_RING] < a)
+      a = R.resets[i % RESET_RING];
+  return a;
+}
+
+/* RESP_RESET acknowledged in cycle a drops both copies of the stream, any held capture and a stop at the edge that
+   ends a, and the next byte taken starts a message, also inside a segment */
+static void resp_reset_apply(int64_t x)
+{
+  int64_t a = -1;
+  for (int i = R.resets_len > RESET_RING ? R.resets_len - RESET_RING : 0; i < R.resets_len; i++)
+    if (R.resets[i % RESET_RING] > R.reset_applied && R.resets[i % RESET_RING] < x &&
+        R.resets[i % RESET_RING] > a)
+      a = R.resets[i % RESET_RING];
+  if (a < 0)
+    return;
+  R.reset_applied = a;
+  R.partial = 0;
+  R.malformed = 0;
+  memset(&R.live, 0, sizeof R.live);
+  memset(&R.committed, 0, sizeof R.committed);
+  R.capture = 0;
+  R.restore_pending = 0;
+  R.open_dropped = 0;
+  R.stopped_from = -1;
+  for (int i = 0; i < CAPTURE_RING; i++)
+    if (R.captures[i].end < 0 && R.captures[i].c <= a)
+      R.captures[i].end = a + 1;
 }
 
 static void full_set(int64_t from, int value)
@@ -771,23 +878,25 @@ static int resp_capture_resolve(int64_t x)
 {
   int64_t at;
   int good;
+  rcapture_t *k;
   if (!R.capture)
     return 1;
-  if (R.waiting_capture)
-    return 0;
   if (!held_verdict(&at, &good) || at > x)
     return 0;
+  if (at < R.capture_cycle)
+    at = R.capture_cycle;
+  if (reset_next() <= at)
+    return 0;
   R.capture = 0;
-  {
-    rcapture_t *k = &R.captures[(R.captures_len - 1) % CAPTURE_RING];
-    if (k->end < 0)
-      k->end = (at > R.capture_cycle ? at : R.capture_cycle) + 1;
-  }
+  k = &R.captures[(R.captures_len - 1) % CAPTURE_RING];
+  if (k->end < 0)
+    k->end = at + 1;
   if (good) {
     memcpy(&R.committed, &R.held, sizeof R.held);
   } else {
+    k->bad_v = at;
     memcpy(&R.live, &R.committed, sizeof R.live);
-    stream_replaced(at > R.capture_cycle ? at : R.capture_cycle);
+    stream_replaced(at);
   }
   return 1;
 }
@@ -807,36 +916,8 @@ static void capture_hold(int64_t frame, int64_t c, const rstream_t *state)
   R.captures[R.captures_len % CAPTURE_RING].frame = frame;
   R.captures[R.captures_len % CAPTURE_RING].c = c;
   R.captures[R.captures_len % CAPTURE_RING].end = -1;
+  R.captures[R.captures_len % CAPTURE_RING].bad_v = -1;
   R.captures_len++;
-}
-
-/* a capture made while another is held takes the held one's place unless its own verdict is known in its cycle.
-   That verdict can reach the model after the segment's ending beat, so the choice waits until the model has passed
-   the capture cycle, or until `force`. A stopped stream decodes nothing meanwhile. */
-static void resp_waiting_resolve(int force)
-{
-  int64_t at;
-  int good;
-  int64_t c = R.waiting_cycle;
-  if (!R.waiting_capture)
-    return;
-  if (!front_holder_verdict(FUT_PORT, R.waiting_frame, c, &at, &good)) {
-    if (M->input_cycle < c && !force)
-      return;
-    at = c + 1;
-  }
-  R.waiting_capture = 0;
-  if (at <= c) {
-    if (good) {
-      memcpy(&R.committed, &R.waiting, sizeof R.waiting);
-    } else {
-      memcpy(&R.live, &R.committed, sizeof R.live);
-      stream_replaced(c);
-    }
-    return;
-  }
-  R.captures[(R.captures_len - 1) % CAPTURE_RING].end = c + 1;
-  capture_hold(R.waiting_frame, c, &R.waiting);
 }
 
 /* an admitted segment whose payload beats start in cycle first_cycle, decoded from byte pay_start on */
@@ -853,23 +934,15 @@ void session_payload_open(int64_t frame, int pay_start, int last_pay, int64_t fi
   R.open_drop = -1;
 }
 
+static void resp_settle(void);
+
 /* the segment's first byte at the decoder input in cycle n */
 static void payload_first(int64_t n)
 {
-  /* RESP_RESET drops both copies of the stream, any held capture and a stop */
-  if (R.reset_at >= 0 && R.reset_at < n) {
-    R.partial = 0;
-    R.malformed = 0;
-    memset(&R.live, 0, sizeof R.live);
-    memset(&R.committed, 0, sizeof R.committed);
-    R.capture = 0;
-    R.restore_pending = 0;
-    R.stopped_from = -1;
-    R.reset_at = -1;
-  }
-
-  /* a verdict still missing here is looked for again when this segment is captured */
-  resp_waiting_resolve(1);
+  /* the capture of the segment before is settled, and RESP_RESET drops both copies of the stream, any held
+     capture and a stop */
+  resp_settle();
+  resp_reset_apply(n);
 }
 
 /* a bad verdict of the held capture restores the live stream at the edge that ends its cycle */
@@ -890,7 +963,7 @@ static void stop_behind_verdict(int fid)
   if (R.open_stopped)
     return;
   R.open_stopped = 1;
-  if (R.reset_at == s || resp_stopped(s))
+  if (reset_within(s, s) || resp_stopped(s))
     return;
   model_note("response stream stopped in cycle %lld behind the bad verdict of cycle %lld", (long long)s,
              (long long)R.restore_cycle);
@@ -909,7 +982,7 @@ static int held_verdict_beat(int64_t n, int fid)
 {
   int64_t at;
   int good;
-  if (R.capture && !R.waiting_capture && held_verdict(&at, &good)) {
+  if (R.capture && held_verdict(&at, &good) && (at > R.capture_cycle ? at : R.capture_cycle) < reset_next()) {
     int64_t v = at > R.capture_cycle ? at : R.capture_cycle;
     if (good && v <= n) {
       resp_capture_resolve(v);
@@ -917,6 +990,7 @@ static int held_verdict_beat(int64_t n, int fid)
       rcapture_t *k = &R.captures[(R.captures_len - 1) % CAPTURE_RING];
       if (k->end < 0)
         k->end = v + 1;
+      k->bad_v = v;
       R.capture = 0;
       R.restore_pending = 1;
       R.restore_cycle = v;
@@ -931,6 +1005,51 @@ static int held_verdict_beat(int64_t n, int fid)
     return n < R.restore_cycle ? 1 : 2;
   stop_behind_verdict(fid);
   return 2;
+}
+
+static void finding_report(const rfinding_t *f)
+{
+  session_lost(f->n + 1, f->fid, f->cause);
+  count(PORT_MALFORMED, f->n + 2);
+  front_verdict_flag_late(FUT_PORT, f->frame, f->n + 2);
+  front_decoder_event(FUT_PORT, f->n + 2, EV_MALFORMED, (uint64_t)(f->fid & 0xF) << 4 | (uint64_t)f->cause << 24);
+}
+
+/* A RESP_RESET acknowledged in cycle n keeps the beat at n from being checked, and its write can reach the model
+   after the blocks of cycle n - 2, which give that beat. A finding is therefore reported only once the model has
+   every input of cycle n - 2, and dropped when such a reset came. */
+static void findings_flush(void)
+{
+  if (findings_busy)
+    return;
+  findings_busy = 1;
+  while (R.findings_len && M->given > R.findings[R.findings_head].n - 2) {
+    rfinding_t f = R.findings[R.findings_head];
+    R.findings_head = (R.findings_head + 1) % FINDING_RING;
+    R.findings_len--;
+    if (reset_within(f.n, f.n))
+      model_note("finding of the beat of cycle %lld dropped by RESP_RESET", (long long)f.n);
+    else
+      finding_report(&f);
+  }
+  findings_busy = 0;
+}
+
+static void resp_finding(int64_t n, int64_t frame, int fid, int cause)
+{
+  if (R.findings_len == FINDING_RING) {
+    model_error("too many findings waiting for their inputs");
+    return;
+  }
+  {
+    rfinding_t *f = &R.findings[(R.findings_head + R.findings_len) % FINDING_RING];
+    f->n = n;
+    f->frame = frame;
+    f->fid = fid;
+    f->cause = cause;
+  }
+  R.findings_len++;
+  findings_flush();
 }
 
 /* the open segment's bytes up to last_byte, decoded into responses as their beats arrive */
@@ -951,15 +1070,19 @@ static void resp_decode(int64_t frame, int last_byte)
     payload_first(pt->beat_cycle[first / 8]);
   }
 
-  /* nothing of a stopped stream is decoded until RESP_RESET */
-  if (resp_stopped(pt->beat_cycle[R.open_start / 8]))
-    return;
-
   for (int x = first; x <= last; x++) {
     int64_t n = pt->beat_cycle[x / 8];
     if (n != R.beat || x == first) {
       session_to(n);
+      resp_reset_apply(n);
       held = R.open_drop >= 0 && n >= R.open_drop ? 2 : held_verdict_beat(n, fid);
+
+      /* nothing of a stopped stream is decoded until RESP_RESET, which drops the beats of its cycle and the two
+         before, whose findings still stand */
+      if (resp_stopped(n) || reset_within(n, n))
+        held = 2;
+      else if (!held && reset_within(n + 1, n + 2))
+        held = 1;
       if (n != R.beat) {
         R.beat = n;
         R.beat_partial = s->have > 0;
@@ -975,23 +1098,21 @@ static void resp_decode(int64_t frame, int last_byte)
       int length = (int)rd_field(s->bytes, 0, 2);
       if (length < 8) {
         s->stopped = 1;
-        session_lost(n + 1, fid, 5);
-        count(PORT_MALFORMED, n + 2);
-        front_verdict_flag(FUT_PORT, frame, n + 2);
-        front_decoder_event(FUT_PORT, n + 2, EV_MALFORMED, (uint64_t)(fid & 0xF) << 4 | 5ull << 24);
+        resp_finding(n, frame, fid, 5);
       } else {
         s->need = length;
       }
     } else if (s->have == 3) {
+      /* the template in force at the type byte decodes the whole message */
       int type = s->bytes[2];
+      s->matched = 0;
       for (int i = 0; i < NUM_TEMPLATES; i++) {
         if (pt->type_valid[i] && pt->tmpl[i].valid && pt->type_value[i] == type) {
+          s->matched = 1;
+          s->tmpl = pt->tmpl[i];
           if (s->need < pt->tmpl[i].extent) {
             s->stopped = 1;
-            session_lost(n + 1, fid, 6);
-            count(PORT_MALFORMED, n + 2);
-            front_verdict_flag(FUT_PORT, frame, n + 2);
-            front_decoder_event(FUT_PORT, n + 2, EV_MALFORMED, (uint64_t)(fid & 0xF) << 4 | 6ull << 24);
+            resp_finding(n, frame, fid, 6);
           }
           break;
         }
@@ -1002,20 +1123,26 @@ static void resp_decode(int64_t frame, int last_byte)
       break;
     }
     if (s->have >= 3 && s->have == s->need) {
-      int type = s->bytes[2];
-      for (int i = 0; i < NUM_TEMPLATES; i++) {
-        template_t *t = &pt->tmpl[i];
-        if (!(pt->type_valid[i] && t->valid && pt->type_value[i] == type))
-          continue;
-        if (t->kind >= KIND_ACCEPTED && t->kind <= KIND_REJECT && !held) {
-          uint64_t value[NUM_FIELDS];
-          for (int k = 0; k < NUM_FIELDS; k++)
-            value[k] = t->enable[k] ? rd_field(s->bytes, t->offset[k], width[k]) : 0;
-          count(CNT_RESP_SENT, n + 4);
-          resp_capture(n + 3, frame, fid, t->kind, value[FLD_ORDER_ID], (int32_t)(uint32_t)value[FLD_PRICE],
-                       (uint32_t)value[FLD_SIZE], (uint32_t)value[FLD_LEAVES]);
+      const template_t *t = &s->tmpl;
+      if (s->matched && t->kind >= KIND_ACCEPTED && t->kind <= KIND_REJECT && !held) {
+        rlater_t *r = &R.later[(R.later_head + R.later_len) % LATER_RING];
+        uint64_t value[NUM_FIELDS];
+        for (int k = 0; k < NUM_FIELDS; k++)
+          value[k] = t->enable[k] ? rd_field(s->bytes, t->offset[k], width[k]) : 0;
+        if (R.later_len == LATER_RING) {
+          model_error("too many responses waiting for their inputs");
+        } else {
+          r->n = n;
+          r->frame = frame;
+          r->fid = fid;
+          r->kind = t->kind;
+          r->order_id = value[FLD_ORDER_ID];
+          r->price = (int32_t)(uint32_t)value[FLD_PRICE];
+          r->size = (uint32_t)value[FLD_SIZE];
+          r->leaves = (uint32_t)value[FLD_LEAVES];
+          r->held = R.capture ? R.captures_len - 1 : -1;
+          R.later_len++;
         }
-        break;
       }
       s->have = 0;
       s->need = 0;
@@ -1038,24 +1165,16 @@ static void resp_segment_dropped(int64_t x, int64_t frame)
   model_note("segment of frame %lld dropped by the session in cycle %lld", (long long)frame, (long long)x);
   if (frame == R.open_frame)
     R.open_drop = x;
+  else if (R.settle && frame == R.settle_frame)
+    R.settle_drop = x;
   else if (R.capture && frame == R.capture_frame)
     R.capture_drop = x;
-}
-
-/* the capture of a segment dropped by the session applies a bad verdict in its own cycle */
-static void segment_drop_capture(int64_t c)
-{
-  model_note("capture of cycle %lld of a dropped segment applied as bad", (long long)c);
-  memcpy(&R.live, &R.committed, sizeof R.live);
-  stream_replaced(c);
-  R.open_drop = -1;
 }
 
 void session_payload_end(int64_t frame, int last_byte, int ending_beat)
 {
   port_t *pt = &M->port[FUT_PORT];
   int fid;
-  int64_t capture;
   if (frame != R.open_frame)
     return;
   resp_decode(frame, last_byte);
@@ -1069,17 +1188,56 @@ void session_payload_end(int64_t frame, int last_byte, int ending_beat)
 
   /* an ending beat after the bad verdict, with none of the segment's bytes decoded after it */
   held_verdict_beat(pt->beat_cycle[ending_beat], fid);
-  capture = pt->beat_cycle[ending_beat] + 4;
-  resp_waiting_resolve(1);
-  restore_apply();
+  R.settle = 1;
+  R.settle_frame = frame;
+  R.settle_fid = fid;
+  R.settle_e = pt->beat_cycle[ending_beat];
+  R.settle_drop = R.open_drop;
+  R.open_drop = -1;
+}
 
-  /* a capture still held when this one is made, with no verdict on the broadcast in its cycle, stops the stream.
-     Every response of this segment has left by then, and its frame ID goes to the session in the next cycle. */
-  if (R.capture && !resp_capture_resolve(capture)) {
-    if (R.reset_at >= 0 && R.reset_at <= capture) {
-      R.capture = 0;
-      return;
-    }
+/* The capture in cycle c of the segment whose ending beat was at e is decided with the broadcast of c, so the model
+   settles it only once it has every input of the cycles up to c - 2. A verdict of the held capture up to c is
+   applied in its own cycle, a drop by the session up to c makes the capture bad, and a held capture whose verdict
+   is still missing in c stops the stream. In c itself a good verdict of this capture commits its own stream state
+   over the held capture's, and either bad verdict restores the committed copy that results. */
+static void resp_settle(void)
+{
+  int64_t at;
+  int good;
+  int64_t frame = R.settle_frame;
+  int fid = R.settle_fid;
+  int64_t capture = R.settle_e + 4;
+  int held, held_known = 0, held_good = 0, own_known, own_good;
+  if (!R.settle)
+    return;
+  session_to(capture);
+  R.settle = 0;
+  resp_reset_apply(R.settle_e);
+  held_verdict_beat(R.settle_e, fid);
+  restore_apply();
+  resp_capture_resolve(capture - 1);
+
+  /* RESP_RESET drops the captures of ending beats from its cycle back to three cycles before, and one in its own
+     cycle is cleared with the rest */
+  if (reset_within(R.settle_e, capture)) {
+    resp_reset_apply(capture + 1);
+    return;
+  }
+
+  held = R.capture;
+  if (held && held_verdict(&at, &good) && at <= capture) {
+    held_known = 1;
+    held_good = good;
+  }
+  own_known = R.settle_drop >= 0 || (front_holder_verdict(FUT_PORT, frame, capture, &at, &good) && at <= capture);
+  own_good = R.settle_drop < 0 && own_known && good;
+  if (R.settle_drop >= 0)
+    model_note("capture of cycle %lld of a dropped segment applied as bad", (long long)capture);
+
+  /* a capture still held here, with no verdict on the broadcast in its cycle, stops the stream. Every response
+     of this segment has left by then, and its frame ID goes to the session in the next cycle. */
+  if (held && !held_known) {
     if (!resp_stopped(capture)) {
       model_note("response stream stopped in cycle %lld, capture of frame %lld still held", (long long)capture,
                  (long long)R.capture_frame);
@@ -1087,21 +1245,59 @@ void session_payload_end(int64_t frame, int last_byte, int ending_beat)
       state_change(capture + 1, STATE_STOPPED, STATE_STOPPED);
       session_lost(capture + 1, fid, 7);
     }
-    if (R.open_drop >= 0) {
-      segment_drop_capture(capture);
-      return;
+  }
+
+  if (held_known) {
+    rcapture_t *k = &R.captures[(R.captures_len - 1) % CAPTURE_RING];
+    if (k->end < 0)
+      k->end = capture + 1;
+    if (held_good)
+      memcpy(&R.committed, &R.held, sizeof R.held);
+    else
+      k->bad_v = capture;
+    R.capture = 0;
+  }
+  if (own_known && own_good)
+    memcpy(&R.committed, &R.live, sizeof R.live);
+  if ((held_known && !held_good) || (own_known && !own_good)) {
+    memcpy(&R.live, &R.committed, sizeof R.live);
+    stream_replaced(capture);
+  }
+
+  /* a capture whose verdict is not known in its cycle takes the held one's place */
+  if (!own_known) {
+    if (R.capture)
+      R.captures[(R.captures_len - 1) % CAPTURE_RING].end = capture + 1;
+    capture_hold(frame, capture, &R.live);
+  }
+}
+
+/* responses whose beat lies in the three cycles that end with a bad verdict of the capture held at the beat are
+   dropped, the others go to the queue */
+static void resp_flush(int64_t n)
+{
+  while (R.later_len) {
+    rlater_t *r = &R.later[R.later_head];
+    int64_t v = -1;
+    if (r->n + 1 > n)
+      break;
+    if (r->held >= 0 && r->held > R.captures_len - CAPTURE_RING) {
+      const rcapture_t *k = &R.captures[r->held % CAPTURE_RING];
+      int64_t at;
+      int good;
+      v = k->bad_v;
+      if (v < 0 && R.capture && r->held == R.captures_len - 1 && held_verdict(&at, &good) && !good)
+        v = at > R.capture_cycle ? at : R.capture_cycle;
     }
-    R.waiting_capture = 1;
-    R.waiting_frame = frame;
-    R.waiting_cycle = capture;
-    memcpy(&R.waiting, &R.live, sizeof R.live);
-    return;
+    R.later_head = (R.later_head + 1) % LATER_RING;
+    R.later_len--;
+    if ((v >= 0 && v - 2 <= r->n && r->n <= v) || reset_within(r->n, r->n + 2)) {
+      model_note("response of the beat of cycle %lld dropped by a restore", (long long)r->n);
+      continue;
+    }
+    count(CNT_RESP_SENT, r->n + 4);
+    resp_capture(r->n + 3, r->frame, r->fid, r->kind, r->order_id, r->price, r->size, r->leaves);
   }
-  if (R.open_drop >= 0) {
-    segment_drop_capture(capture);
-    return;
-  }
-  capture_hold(frame, capture, &R.live);
 }
 
 /* RESP_STATE as a read in cycle x returns it */
@@ -1111,12 +1307,12 @@ static int resp_state(int64_t x)
   int good;
   int value = 0;
   int64_t best[4] = {INT64_MIN, INT64_MIN, INT64_MIN, INT64_MIN};
-  resp_waiting_resolve(0);
   if (R.restore_pending && R.restore_cycle < x)
     restore_apply();
   session_to(x);
-  if (R.capture && !R.waiting_capture && held_verdict(&at, &good) && at < x)
+  if (R.capture && held_verdict(&at, &good) && at < x)
     resp_capture_resolve(at);
+  resp_reset_apply(x);
 
   for (int i = 0; i < R.changes_len; i++) {
     const rchange_t *e = &R.changes[i];
@@ -1144,10 +1340,16 @@ static int resp_state(int64_t x)
   return value;
 }
 
-void resp_progress(void)
+/* the port 2 front end has stepped cycle n: responses of beats up to n - 1 and the capture of cycle n + 1 are
+   settled */
+void resp_progress(int64_t n)
 {
   int64_t v;
+  findings_flush();
   verdict_known(&v);
+  if (R.settle && R.settle_e + 3 <= n)
+    resp_settle();
+  resp_flush(n);
   resp_resolve();
 }
 

@@ -1722,6 +1722,7 @@ static int replay(const char *path)
     case 'B': ok = fscanf(in, "%lld %d %d %llx", &a, &x, &y, &u) == 4; if (ok) lpt_model_rx_block(a, x, y, (long long)u); break;
     case 'P': ok = fscanf(in, "%lld %d %d %llx", &a, &x, &y, &u) == 4; if (ok) lpt_model_rx_block_plain(a, x, y, (long long)u); break;
     case 'W': ok = fscanf(in, "%lld %x %x", &a, (unsigned *)&x, (unsigned *)&y) == 3; if (ok) lpt_model_host_write(a, x, y); break;
+    case 'S': ok = fscanf(in, "%lld %x %x %x", &a, (unsigned *)&x, (unsigned *)&y, (unsigned *)&z) == 4; if (ok) lpt_model_host_write_strobe(a, x, y, z); break;
     case 'T': ok = fscanf(in, "%lld %d", &a, &x) == 2; if (ok) lpt_model_axis_tready(a, x); break;
     case 'O': ok = fscanf(in, "%lld", &a) == 1; if (ok) orders += lpt_model_next_order(a, frame, &x, &b2, &y, &z); break;
     case 'Q': ok = fscanf(in, "%lld", &a) == 1; if (ok) records += lpt_model_next_report(a, beats, &x, &b2); break;
@@ -2323,6 +2324,323 @@ static void test_held_verdict_edge(void)
   }
 }
 
+/* A pointer write whose drop reaches the decoder from the cycle after a segment's ending beat to its capture makes
+   that capture bad, although the frame's verdict is good and comes only in the capture cycle. A write acknowledged
+   in the verdict cycle itself still drops the segment in the session, with no verdict record, while the capture
+   has already committed. The segment holds a fill and nine bytes of the next, and the session is disabled after
+   its admission. */
+static void test_capture_drop(void)
+{
+  uint8_t pay[24];
+  uint64_t ids[4];
+  long long beats[16], cyc;
+  frame_t f;
+  put_message(pay, 12, 0x30, 0x500);
+  put_message(pay + 12, 12, 0x30, 0x501);
+  static const int offsets[3] = {1, 4, 5};
+  for (int i = 0; i < 3; i++) {
+    int offset = offsets[i];
+    int count, records = 0, kind = -1;
+    int64_t decision, ending;
+    session_setup(0);
+    take_responses(ids, 4);
+    tcp_frame(&f, 0, 0x18, pay, 21, 0);
+    decision = byte_block_cycle(2, 48) + 3;
+    ending = byte_block_cycle(2, 54 + 20) + 4;
+    queue_frame(2, &f);
+    run((int)(decision - 2 - now));
+    lpt_model_host_write(now, A(SESSION, 0, CONTROL), 0);
+
+    /* the write is acknowledged in ending + offset - 1 and drop_i follows in ending + offset */
+    run((int)(ending + offset - 1 - 3 - now));
+    lpt_model_host_write(now, A(SESSION, 0, RCV_PTR), 21);
+    run(100);
+    while (lpt_model_next_record(now, 0x04, beats, &count, &cyc)) {
+      kind = (int)(beats[0] >> 8 & 7);
+      records++;
+    }
+    EXPECT(records == 1 && kind == 0, "drop %d after the ending beat: classified, no verdict record (%d records)",
+           offset, records);
+    EXPECT(session_recv_ptr(now) == 21, "drop %d after the ending beat: pointer written", offset);
+    EXPECT(take_responses(ids, 4) == 1 && ids[0] == 0x500, "drop %d after the ending beat: the fill leaves", offset);
+    EXPECT(lpt_model_resp_state(now) == (offset <= 4 ? 0 : 1),
+           "drop %d after the ending beat: partial fill dropped only by a drop up to the capture (state %d)", offset,
+           lpt_model_resp_state(now));
+    EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+  }
+}
+
+/* A, with a bad tcp checksum, loses its done, and the done comes back in the capture cycle of B, which follows A at
+   once and has a bad tcp checksum too. The held capture is resolved in that cycle, so the stream does not stop and returns to the state
+   before A. B can only follow A this way by being classified while the session still waits for A, against the
+   session's rule of one segment at a time, so the model reports that once. */
+static void test_held_before_capture(void)
+{
+  uint8_t pay[24];
+  frame_t f;
+  int id;
+  int64_t capture;
+  put_message(pay, 12, 0x30, 0x600);
+  put_message(pay + 12, 12, 0x30, 0x601);
+  session_setup(0);
+  id = M->port[2].next_id;
+  lpt_model_drop_done(2, id);
+  tcp_frame(&f, 0, 0x18, pay, 17, 1);
+  queue_frame(2, &f);
+  tcp_frame(&f, 17, 0x18, pay + 17, 7, 1);
+  capture = byte_block_cycle(2, 54 + 6) + 4 + 4;
+  queue_frame(2, &f);
+  run((int)(capture - 5 - now));
+  lpt_model_late_done(2, id, capture);
+  run(150);
+  EXPECT(!(lpt_model_resp_state(now) & 8), "no stop with the held verdict in the capture cycle (state %d)",
+         lpt_model_resp_state(now));
+  EXPECT(lpt_model_resp_state(now) == 0, "stream back before A (state %d)", lpt_model_resp_state(now));
+  EXPECT(lpt_model_errors() == 1 && strstr(lpt_model_last_error(), "awaits its verdict"),
+         "one model error, for the session rule (%d: %s)", lpt_model_errors(), lpt_model_last_error());
+}
+
+/* RESP_RESET acknowledged in cycle a inside a segment: the responses of the beats at a - 2 to a are dropped, a finding
+   in the beat at a - 1 is still reported, and the next beat is decoded from a message boundary */
+static void test_reset_in_segment(void)
+{
+  enum { RESPONSES = 12 };
+  uint8_t pay[64];
+  uint64_t ids[8];
+  long long beats[16], cyc, responses, malformed;
+  frame_t f;
+  int kinds[2], count, n, found = 0;
+  int64_t a, finding;
+
+  /* fills end in beats 8, 9 and 11, six bytes of a fill start in beat 11, and a fresh fill starts with beat 12;
+     the reset is acknowledged with beat 11 */
+  memset(pay, 0, sizeof pay);
+  put_message(pay, 12, 0x30, 0x700);
+  put_message(pay + 12, 12, 0x30, 0x701);
+  put_message(pay + 24, 12, 0x30, 0x702);
+  put_message(pay + 36, 12, 0x30, 0x7FF);
+  put_message(pay + 42, 12, 0x30, 0x703);
+  session_setup(0);
+  take_responses(ids, 8);
+  tcp_frame(&f, 0, 0x18, pay, 54, 0);
+  a = byte_block_cycle(2, 88) + 4;
+  queue_frame(2, &f);
+  run((int)(a - 2 - now));
+  lpt_model_host_write(now, A(DECODER, 2, RESP_RESET), 1);
+  run(100);
+  n = 0;
+  while (n < 2 && lpt_model_next_record(now, 0x04, beats, &count, &cyc))
+    kinds[n++] = (int)(beats[0] >> 8 & 7);
+  EXPECT(n == 2 && kinds[1] == 7, "segment with a reset inside committed");
+  n = take_responses(ids, 8);
+  EXPECT(n == 2 && ids[0] == 0x700 && ids[1] == 0x703, "responses of beats 8 and 12 only (%d, %llx, %llx)", n,
+         (unsigned long long)ids[0], (unsigned long long)ids[1]);
+  EXPECT(lpt_model_resp_state(now) == 0, "message boundary after the segment (state %d)", lpt_model_resp_state(now));
+
+  /* a fill ends in beat 8, the next in beat 9, and a message of length 4 has byte 1 in beat 9, the beat before the
+     reset: no response leaves, and the finding is reported with MALFORMED up to the reset */
+  memset(pay, 0, sizeof pay);
+  put_message(pay, 12, 0x30, 0x710);
+  put_message(pay + 12, 12, 0x30, 0x711);
+  le(pay + 24, 4, 2);
+  pay[26] = 0x30;
+  responses = lpt_model_session_counter(now, RESPONSES);
+  malformed = lpt_model_session_counter(now, PORT_MALFORMED);
+  tcp_frame(&f, 54, 0x18, pay, 28, 0);
+  a = byte_block_cycle(2, 80) + 4;
+  finding = a;
+  queue_frame(2, &f);
+  run((int)(a - 2 - now));
+  lpt_model_host_write(now, A(DECODER, 2, RESP_RESET), 1);
+  run(100);
+  EXPECT(take_responses(ids, 8) == 0 && lpt_model_session_counter(now, RESPONSES) == responses,
+         "no response of the beats before the reset");
+  while (find_event(EV_MALFORMED, beats, &cyc))
+    found += cyc == finding + 1 && ((beats[2] >> 24) & 0xF) == 5;
+  EXPECT(found == 1, "the finding of the beat before the reset is logged (%d)", found);
+  EXPECT(lpt_model_session_counter(now, PORT_MALFORMED) == malformed + 1, "and counted");
+  EXPECT(lpt_model_resp_state(finding) == 5 && lpt_model_resp_state(finding + 1) == 0,
+         "MALFORMED with PARTIAL kept up to the reset (%d, %d)", lpt_model_resp_state(finding),
+         lpt_model_resp_state(finding + 1));
+  EXPECT(session_halted(now), "the lost responses halt the session");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+
+  /* the same message of length 4 with byte 1 in the beat of the reset's acknowledge, whose write is given after the
+     blocks of its handshake cycle as the testbench gives it: that beat is not checked, and the next one starts a
+     message of length 48 */
+  host(A(SESSION, 0, CONTROL), 3u);
+  run(10);
+  take_responses(ids, 8);
+  malformed = lpt_model_session_counter(now, PORT_MALFORMED);
+  tcp_frame(&f, 54, 0x18, pay, 28, 0);
+  a = byte_block_cycle(2, 72) + 4;
+  queue_frame(2, &f);
+  run((int)(a - 2 - now + 1));
+  lpt_model_host_write(now - 1, A(DECODER, 2, RESP_RESET), 1);
+  run(100);
+  EXPECT(lpt_model_session_counter(now, PORT_MALFORMED) == malformed && !session_halted(now),
+         "no finding in the beat of the reset");
+  EXPECT(take_responses(ids, 8) == 0 && lpt_model_resp_state(now) == 1,
+         "no response, and a partial message after the reset (state %d)", lpt_model_resp_state(now));
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* A template load acknowledged in the first payload beat of a segment waits for an idle decoder cycle, which a bubble
+   after the beat holding a fill's type byte gives. That fill is decoded with the template of its type byte, order
+   ID at byte 4, and the next fill with the loaded one, order ID at byte 3. */
+static void test_template_in_segment(void)
+{
+  uint8_t pay[24];
+  uint64_t ids[4];
+  frame_t f;
+  int first, n;
+  int64_t a;
+  put_message(pay, 12, 0x30, 0x900);
+  put_message(pay + 12, 12, 0x30, 0x901);
+  session_setup(0);
+  take_responses(ids, 4);
+  host(A(DECODER, 2, TMPL_ORDER_ID), 3u | 1u << 31);
+  run(10);
+  tcp_frame(&f, 0, 0x18, pay, 24, 0);
+  first = stream_len[2];
+  a = byte_block_cycle(2, 48) + 4;
+  queue_frame(2, &f);
+  stream[2][first + 1 + 56 / 8].gap_after = 2;
+  run((int)(a - 2 - now));
+  lpt_model_host_write(now, A(DECODER, 2, TMPL_CMD), 1u);
+  run(100);
+  n = take_responses(ids, 4);
+  EXPECT(n == 2 && ids[0] == 0x900 && ids[1] == 0x090100,
+         "template of the type byte for each fill (%d, %llx, %llx)", n, (unsigned long long)ids[0],
+         (unsigned long long)ids[1]);
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* byte strobes: the session's pointer and control take only the strobed bytes, and the decoder takes RESP_RESET
+   whole */
+static void test_write_strobes(void)
+{
+  uint8_t pay[12];
+  int kinds[2];
+  int64_t at;
+  put_message(pay, 12, 0x30, 0xA00);
+  session_setup(0);
+  host(A(SESSION, 0, CONTROL), 0u);
+  host(A(SESSION, 0, RCV_PTR), 0x11223344u);
+  lpt_model_host_write_strobe(now, A(SESSION, 0, RCV_PTR), (int)0xAABBCCDDu, 0x5);
+  now += 6;
+  run(10);
+  EXPECT(session_recv_ptr(now) == 0x11BB33DDu, "pointer bytes 0 and 2 written (%x)", session_recv_ptr(now));
+  host(A(SESSION, 0, RCV_PTR), 0u);
+  lpt_model_host_write_strobe(now, A(SESSION, 0, CONTROL), 1, 0x2);
+  now += 6;
+  run(10);
+  EXPECT(session_payload(0, 0x18, pay, 7, 0, kinds, &at) == 0 && session_recv_ptr(now) == 0,
+         "enable without byte 0 not taken, segment dropped by the parser");
+  lpt_model_host_write_strobe(now, A(SESSION, 0, CONTROL), 1, 0x1);
+  now += 6;
+  run(10);
+  EXPECT(session_payload(0, 0x18, pay, 7, 0, kinds, &at) == 2 && session_recv_ptr(now) == 7 &&
+             lpt_model_resp_state(now) == 1,
+         "enable in byte 0 taken, segment with a partial fill committed");
+  lpt_model_host_write_strobe(now, A(DECODER, 2, RESP_RESET), 1, 0x2);
+  now += 6;
+  run(10);
+  EXPECT(lpt_model_resp_state(now) == 0, "RESP_RESET taken whole (state %d)", lpt_model_resp_state(now));
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* A futures packet of port 2 loses its done, so its capture is held, and the next packet's capture applies it as bad:
+   EvBadVerdict of the held capture, the channel's fault and CNT_BAD_VERDICTS, and the restore of the channel's
+   speculative copy wins over the next packet's write, so a third packet in sequence finds a gap. */
+static void test_packet_displaced(void)
+{
+  long long beats[16], cyc;
+  long long bad_verdicts, gaps;
+  uint64_t seq;
+  frame_t f;
+  int id, held = 0;
+  setup_engine();
+  run(50);
+  bad_verdicts = lpt_model_session_counter(now, PORT_BAD_VERDICTS);
+  gaps = lpt_model_session_counter(now, PORT_GAPS);
+  id = M->port[2].next_id;
+  seq = M->port[2].chan[0].committed;
+  lpt_model_drop_done(2, id);
+  fut_packet(&f, seq, 1, 1, 0, 0);
+  queue_frame(2, &f);
+  fut_packet(&f, seq + 1, 1, 1, 0, 0);
+  queue_frame(2, &f);
+  run(80);
+  fut_packet(&f, seq + 2, 1, 1, 0, 0);
+  queue_frame(2, &f);
+  run(80);
+  while (find_event(EV_BAD_VERDICT, beats, &cyc))
+    held += ((beats[2] >> 4) & 0xF) == id;
+  EXPECT(held == 1, "bad verdict event of the held packet (%d)", held);
+  EXPECT(lpt_model_session_counter(now, PORT_BAD_VERDICTS) == bad_verdicts + 1, "one bad verdict counted");
+  EXPECT(lpt_model_session_counter(now, PORT_GAPS) == gaps + 1, "the third packet finds a gap");
+  EXPECT(lpt_model_fault(now, 2, 0), "channel fault set");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* A segment cut by the maximum frame length loses its done. Its verdict is three cycles after the ending beat, so its
+   capture reads the frame's own bad verdict in the scoreboard, which the removal from the broadcast does not
+   reach, and is never held. */
+static void test_scoreboard_capture(void)
+{
+  uint8_t pay[40];
+  frame_t f;
+  int held = 0;
+  int64_t start;
+  memset(pay, 0, sizeof pay);
+  put_message(pay, 12, 0x30, 0xB00);
+  session_setup(0);
+  host(A(MAC, 2, MAX_FRAME_LENGTH), 80u);
+  run(10);
+  lpt_model_drop_done(2, M->port[2].next_id);
+  start = now;
+  tcp_frame(&f, 0, 0x18, pay, 40, 0);
+  queue_frame(2, &f);
+  run(100);
+  for (int64_t x = start; x <= now; x++)
+    held |= lpt_model_resp_state(x) & 2;
+  EXPECT(!held && !(lpt_model_resp_state(now) & 8), "capture of the cut segment never held (state %d)",
+         lpt_model_resp_state(now));
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* A segment loses its done, and fifteen futures packets later the next frame reuses its ID: the session takes that
+   start as the segment's bad verdict, with a dropped record and the pointer kept, so the venue's copy is in order
+   and committed */
+static void test_session_reuse(void)
+{
+  uint8_t pay[12];
+  long long beats[16], cyc;
+  frame_t f;
+  uint64_t seq;
+  int kinds[2], count, n = 0;
+  int64_t at;
+  put_message(pay, 12, 0x30, 0xC00);
+  session_setup(0);
+  lpt_model_drop_done(2, M->port[2].next_id);
+  EXPECT(session_payload(0, 0x18, pay, 12, 0, kinds, &at) == 1 && kinds[0] == 0, "segment without a verdict");
+  seq = M->port[2].chan[0].committed;
+  for (int k = 0; k < 16; k++) {
+    fut_packet(&f, seq + (uint64_t)k, 1, 1, 0, 0);
+    queue_frame(2, &f);
+  }
+  run(400);
+  while (n < 2 && lpt_model_next_record(now, 0x04, beats, &count, &cyc))
+    kinds[n++] = (int)(beats[0] >> 8 & 7);
+  EXPECT(n == 1 && kinds[0] == 6, "dropped at the start that reuses the ID (%d records)", n);
+  EXPECT(session_recv_ptr(now) == 0 && !session_halted(now), "pointer kept, no halt");
+  EXPECT(session_payload(0, 0x18, pay, 12, 0, kinds, &at) == 2 && kinds[0] == 0 && kinds[1] == 7 &&
+             session_recv_ptr(now) == 12,
+         "the copy in order and committed");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
 /* an EvMalformed of the response stream and a bad verdict event in one cycle: the first is sent and the other
    counted in CNT_EVENT_DROPS, and a gap event wins over the first */
 static void test_event_order(void)
@@ -2379,6 +2697,14 @@ int main(int argc, char **argv)
   test_session_trim();
   test_held_verdict();
   test_held_verdict_edge();
+  test_capture_drop();
+  test_held_before_capture();
+  test_reset_in_segment();
+  test_template_in_segment();
+  test_write_strobes();
+  test_packet_displaced();
+  test_scoreboard_capture();
+  test_session_reuse();
   test_event_order();
   test_port_counters();
   failures += kal_selftest();

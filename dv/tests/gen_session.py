@@ -823,6 +823,248 @@ def malformed_event(path):
     w.write()
 
 
+# TR-1: segments that start 1 byte, 100 bytes and one whole fill ahead of the pointer, each followed by its
+# in-order segment; the 100-byte case comes while the stream is inside a message, and the whole-message case is
+# sent once more with a bad fcs
+def tr1_ahead(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    o0 = order_id(0, 0)
+    a = st.add(fill(o0, 1, 4))
+    st.send("first", 0, a)
+
+    b = st.add(fill(o0, 1, 3))
+    st.send("ahead1", a + 1, b, advance=False)
+    st.send("in1", a, b)
+
+    c = st.add(fill(o0, 1, 2) + b"".join(accepted(o0) for _ in range(4)) + fill(o0, 1, 1))
+    st.send("part", b, b + 10)
+    st.send("ahead100", b + 110, c, advance=False)
+    st.send("in100", b + 10, c)
+
+    d = st.add(fill(o0, 1, 0))
+    e = st.add(accepted(o0) + done(o0))
+    st.send("ahead_bad", d, e, bad_fcs=True, advance=False)
+    st.send("ahead_msg", d, e, advance=False)
+    st.send("in_msg", c, e)
+    w.write()
+
+
+# an 8-byte message that produces no response, a type miss or one of the futures port's filler type
+def no_response(k):
+    return struct.pack("<HB", 8, 0x7F if k % 2 else 0x58) + bytes(5)
+
+
+# TR-6: a full segment that completes a response begun in the segment before and carries as many shortest
+# responses as its payload holds, at 1,460 bytes and at the 1,464 bytes that a 1,522-byte frame holds; then a
+# full segment of 8-byte messages that produce no response
+TR6_PAYLOAD = 1460
+TR6_FRAME_LIMIT = 1522
+
+
+def tr6_full_segment(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    o0, o1 = order_id(0, 0), order_id(1, 0)
+    short = response("accepted_short", o0)
+    start = st.add(response("fill_short", o0, size=2) + short[:10])
+    st.send("head", 0, start)
+    body = short[10:] + b"".join(short for _ in range((TR6_PAYLOAD - 1) // len(short)))
+    closing = response("done_short", o0)
+    cut = st.add(body + closing[:TR6_PAYLOAD - len(body)])
+    if cut - start != TR6_PAYLOAD:
+        raise ValueError("full segment of %d bytes" % (cut - start))
+    st.send("full", start, cut)
+    end = st.add(closing[TR6_PAYLOAD - len(body):])
+    st.send("tail", cut, end)
+
+    # the largest payload of a frame at the reset frame limit, with no vlan tag and no options
+    largest = TR6_FRAME_LIMIT - 14 - 20 - 20 - 4
+    short = response("accepted_short", o1)
+    start = st.add(short[:10])
+    st.send("head2", end, start)
+    cut = st.add(short[10:] + b"".join(short for _ in range((largest - 1) // len(short))))
+    if cut - start != largest:
+        raise ValueError("largest segment of %d bytes" % (cut - start))
+    st.send("full2", start, cut)
+    frame_line = [line for line in w.lines if line.endswith(" full2")][0]
+    if int(frame_line.split()[2]) != TR6_FRAME_LIMIT:
+        raise ValueError("largest segment in a frame of %s bytes" % frame_line.split()[2])
+    end = st.add(response("fill_short", o1, size=CLIP) + response("done_short", o1))
+    st.send("tail2", cut, end)
+
+    # 183 messages of 8 bytes complete in one full payload, the first begun in the segment before
+    first = no_response(0)
+    start = st.add(first[:7])
+    st.send("head3", end, start)
+    count = 1 + (TR6_PAYLOAD - 1) // 8
+    runs = first[7:] + b"".join(no_response(k) for k in range(1, count))
+    o2 = order_id(2, 0)
+    after = response("fill_short", o2, size=CLIP) + response("done_short", o2)
+    cut = st.add(runs + after[:TR6_PAYLOAD - len(runs)])
+    if cut - start != TR6_PAYLOAD:
+        raise ValueError("full segment of %d bytes" % (cut - start))
+    st.send("full3", start, cut)
+    end = st.add(after[TR6_PAYLOAD - len(runs):])
+    st.send("tail3", cut, end)
+    w.write()
+
+
+
+# orders behind segments that cross the receive pointer, for the acknowledgment check of the capture: one in order,
+# one trimmed by 7 bytes, a bad copy and a good one trimmed by 30, and a duplicate then a segment trimmed by 100
+def trim_ack(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    ends = [0]
+    for k in range(4):
+        oid = order_id(k, 0)
+        ends.append(st.add(fill(oid, CLIP, 0) + done(oid)))
+    st.send("r0", 0, ends[1])
+    st.send("r1", ends[1] - 7, ends[2])
+    st.send("r2_bad", ends[2] - 30, ends[3], bad_fcs=True, advance=False)
+    st.send("r2", ends[2] - 30, ends[3])
+    st.send("r3_dup", ends[3] - 40, ends[3] - 4)
+    st.send("r3", ends[3] - 100, ends[4])
+    w.write()
+
+
+# Rounds of a segment whose done is taken off after the session has been let go of it, and its good copy. Each
+# round has its own stretch of the stream, and the test moves the pointer there. The copy of the window test
+# carries 143 bytes (4 accepted responses, a short one, and the order's fill and done), so its own done trails its
+# ending beat by 5 cycles and leaves the swept cycles free.
+HELD_WINDOW_OFFSETS = [-8, -3, -2, -1, 0, 1, 2, 3, 4, 6]
+# rounds of the reuse window test whose copy has no short response, 132 bytes, so that its last payload byte is in
+# its Terminate block
+HELD_REUSE_SHORT = [False, True, True, True, True]
+
+
+def held_window(path, shorts):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    for k, short in enumerate(shorts):
+        oid = order_id(k, 0)
+        start = len(st.data)
+        body = b"".join(response("accepted", oid) for _ in range(4))
+        if short:
+            body += response("accepted_short", oid)
+        end = st.add(body + fill(oid, CLIP, 0) + done(oid))
+        st.send("h%d" % k, start, end, bad_fcs=True, advance=False)
+        st.send("n%d" % k, start, end)
+    w.write()
+
+
+# Rounds as above. The held segment carries 7 accepted responses, and the next one, at the same sequence number, a
+# response of length 6 after 5 accepted responses, with 60 bytes behind it, so that the stream is open across the
+# held capture's verdict
+HELD_FINDING_BEATS = [-3, -2, -1, 0, 1]
+
+
+def held_findings(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    short = bytearray(done(order_id(0, 0)))
+    short[0] = 6
+    for k in range(len(HELD_FINDING_BEATS)):
+        start = len(st.data)
+        held = b"".join(response("accepted", order_id(0, 0)) for _ in range(7))
+        w.segment("h%d" % k, held, seq=RECV_START + start, bad_fcs=True, advance=False)
+        body = b"".join(response("accepted", order_id(0, 0)) for _ in range(5))
+        end = st.add(body + bytes(short[:6]) + bytes(60))
+        st.send("n%d" % k, start, end)
+    w.write()
+
+
+# a fill whose done is taken off, so that only the frame that reuses its frame ID resolves it, then its good copy
+def held_reuse(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    o0 = order_id(0, 0)
+    a = st.add(fill(o0, 2, 3) + done(o0))
+    st.send("held", 0, a, bad_fcs=True, advance=False)
+    st.send("copy", 0, a)
+    w.write()
+
+
+# Rounds of 8 accepted responses, the round's fill and done and the first 5 bytes of one more accepted response, each
+# dropped by a RCV_PTR write with the session disabled at a sweep of cycles around its capture. The next round starts
+# after the cut message, where the test moves the pointer.
+DROP_ROUNDS = 10
+
+
+def drop_capture(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    for k in range(DROP_ROUNDS):
+        oid = order_id(k, 0)
+        start = len(st.data)
+        body = b"".join(response("accepted", oid) for _ in range(8)) + fill(oid, CLIP, 0) + done(oid)
+        end = st.add(body + response("accepted", oid)[:5])
+        st.send("s%d" % k, start, end)
+    w.write()
+
+
+# Rounds of a 10-byte type miss and 12 accepted responses, so that every accepted response starts in lane 0 of a
+# beat, with a RESP_RESET acknowledged at a sweep of beats inside the segment
+RESET_ROUNDS = 8
+RESET_FINDING_ROUNDS = 3
+TYPE_MISS = 0x7A
+
+
+def reset_in_segment(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    miss = bytearray(10)
+    struct.pack_into("<HB", miss, 0, 10, TYPE_MISS)
+    for k in range(RESET_ROUNDS):
+        start = len(st.data)
+        end = st.add(bytes(miss) + b"".join(response("accepted", order_id(0, 0)) for _ in range(12)))
+        st.send("r%d" % k, start, end)
+    # then rounds whose message of length 4 after two accepted responses has byte 1 in lane 1 of frame beat 14
+    short = bytearray(4)
+    short[0] = 4
+    for k in range(RESET_FINDING_ROUNDS):
+        start = len(st.data)
+        body = bytes(miss) + b"".join(response("accepted", order_id(0, 0)) for _ in range(2))
+        end = st.add(body + bytes(short) + bytes(30))
+        st.send("m%d" % k, start, end)
+    w.write()
+
+
+# a fill and the head of a done, sent while the session is disabled and again once a strobed write enables it, and
+# the next fill and done after the host has moved the pointer past the rest of the cut done
+def write_strobes(path):
+    w = SessionWriter(path)
+    w.templates()
+    st = Stream(w)
+    o0 = order_id(0, 0)
+    a = st.add(fill(o0, 2, 3))
+    b = st.add(done(o0))
+    st.send("part", 0, a + 5)
+    c = st.add(fill(o0, 3, 0) + done(o0))
+    st.send("next", b, c)
+    w.write()
+
+
+# two rounds of two fills and a done of the round's order, during which the fill template moves its size field onto
+# the leaves field; the first round has a bubble between the fills, the second none
+def template_bubble(path):
+    w = SessionWriter(path)
+    w.templates()
+    for k in range(2):
+        oid = order_id(k, 0)
+        w.segment("t%d" % k, fill(oid, 1, 4) + fill(oid, 1, 3) + done(oid))
+    w.write()
+
+
 def main():
     out = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(__file__).parent / "cases"
     out.mkdir(parents=True, exist_ok=True)
@@ -834,6 +1076,8 @@ def main():
     rst_fin(out / "session_rst_fin.txt")
     bad_frames(out / "session_bad_frames.txt")
     dr6_queue(out / "session_dr6.txt")
+    tr1_ahead(out / "session_tr1.txt")
+    tr6_full_segment(out / "session_tr6.txt")
     full_queue(out / "session_full_queue.txt")
     split(out / "session_split.txt")
     same_cycle(out / "session_same_cycle.txt")
@@ -860,6 +1104,15 @@ def main():
     held_verdict_edge(out / "session_held_verdict_edge.txt")
     malformed_event(out / "session_malformed_event.txt")
     pointer_write(out / "session_pointer_write.txt")
+    trim_ack(out / "session_trim_ack.txt")
+    held_window(out / "session_held_window.txt", [True] * len(HELD_WINDOW_OFFSETS))
+    held_window(out / "session_held_reuse_window.txt", HELD_REUSE_SHORT)
+    held_findings(out / "session_held_findings.txt")
+    held_reuse(out / "session_held_reuse.txt")
+    drop_capture(out / "session_drop_capture.txt")
+    reset_in_segment(out / "session_reset_in_segment.txt")
+    write_strobes(out / "session_write_strobes.txt")
+    template_bubble(out / "session_template_bubble.txt")
 
 
 if __name__ == "__main__":
