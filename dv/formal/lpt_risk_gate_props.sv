@@ -522,8 +522,8 @@ module lpt_risk_gate_props
     end
   end
 
-  // every index below is an entry number cut to the table's width, which
-  // stays in the table only for a table of a power of two
+  // every index into the model's table is an entry number cut to the
+  // table's width, which lies in the table only for a power of two
   initial begin
     assert ((NumEntries >= 2) && (NumEntries == (1 << TableIndexW)))
     else $fatal(1, "order table size not a power of two");
