@@ -674,12 +674,11 @@ bugs, applied only to the copies.
      - ``risk_gate`` ``state``
      - ``a_same_totals`` fails at step 11
 
-The first twelve copies failed as the table shows in one run of ``make
-formal-planted``, two copies at a time, which took 14.4 minutes (37 to 267 s
-a copy). The row ``limit_off_by_one_full_table`` was added later and run
-alone with the same script (``--only``), failing as shown in 123 s.
+All thirteen copies failed as the table shows in one run of ``make
+formal-planted``, two copies at a time, which took 12.1 minutes (11 to 275 s
+a copy).
 The step of a result is the cycle after reset in which the assertion first
-fails. The target is not part of ``make ci``, because it would add about 15
+fails. The target is not part of ``make ci``, because it would add about 12
 minutes to the formal step.
 
 A line that is not found exactly once in its file, an error, an undecided run
