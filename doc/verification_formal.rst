@@ -100,7 +100,8 @@ test-builds``. The other top-level tests were not run with them. With
 27 rows ``orders_*``, ``trading_*``, ``session_release_*`` and
 ``review_cr5_*`` of the test list were run with ``make tb-test`` and passed
 (141 s with two jobs), and so did the 22 runs of ``make test-builds``
-(199 s). On a copy of the RTL with the test bug
+(199 s). The 27 rows passed again after the last session changes of the
+design (130 s). On a copy of the RTL with the test bug
 ``order_id_skips`` below, both rows of ``orders_directed`` failed on
 ``p_order_id_counted`` and ``p_same_counters`` of the bound checker.
 
@@ -305,7 +306,9 @@ names and ``risk_limit`` had a four-entry task in place of
 Outside that run, ``make formal-risk_limit`` took 274 s for ``induct``
 (139 s) and ``reach`` side by side, before ``induct_full_table`` was added,
 and ``induct_full_table`` took 369 s as a single task on a copy of the
-file.
+file. After a later change of ``lpt_tcp_session``, the only source of these
+proofs that changed since that run, ``make -j2 formal-resp_reach`` passed its
+six tasks again in 61 s.
 
 Since the stop of the response stream behind a bad verdict, the ``decoder``
 task assumes that no TCP payload start reaches ``lpt_feed_resp`` in the cycle
