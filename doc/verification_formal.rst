@@ -9,13 +9,14 @@ stops the decoder's response stream or puts a session segment behind one that
 awaits its verdict. Each is proved on one unit, with the unit's ports driven
 freely except for the assumptions listed under each unit. The last property
 is split across four units, and every assumption of one of them is an
-assertion proved on another. The risk gate and the order transmitter are built with ``ReducedCfg``
-(two contracts), the response queue with two or four entries through its
-parameters, and the lookup has the same size in every build. The risk gate's
-order table has 64 entries in ``risk_gate.sby``. Its induction proof in
-``risk_limit.sby`` uses ``SmallTableCfg``, which is ``ReducedCfg`` with an
-order table of two entries and a response queue of two entries and two frame
-groups.
+assertion proved on another. The risk gate and the order transmitter are
+built with ``ReducedCfg`` (two contracts), the response queue with two or
+four entries through its parameters, and the lookup has the same size in
+every build. The risk gate has the shipped order table of 64 entries and
+response queue of 256 entries in ``risk_gate.sby``. Its induction proofs in
+``risk_limit.sby`` use ``SmallTableCfg`` and ``FullTableCfg``, which are
+``ReducedCfg`` with an order table of two and of 64 entries and a response
+queue of two entries and two frame groups.
 
 Yosys reads the design through ``read_slang``. Its proofs take immediate
 assertions and clocked assertions of one expression only, and it refuses the
@@ -94,7 +95,15 @@ with both starts, ``orders_random``, ``orders_dense``,
 ``trading_risk_limits``, ``review_cr2_kill_bound``,
 ``review_cr5_release_reused_entry``, ``review_dr6_response_queue`` and
 ``review_dr11_allocation``), and so were the 22 runs of ``make
-test-builds``. The other top-level tests were not run with them.
+test-builds``. The other top-level tests were not run with them. With
+``a_order_id_counted`` and the order count in ``a_same_counters`` added, the
+27 rows ``orders_*``, ``trading_*``, ``session_release_*`` and
+``review_cr5_*`` of the test list were run with ``make tb-test`` and passed
+(141 s with two jobs), and so did the 22 runs of ``make test-builds``
+(199 s). The 27 rows passed again after the last session changes of the
+design (130 s). On a copy of the RTL with the test bug
+``order_id_skips`` below, both rows of ``orders_directed`` failed on
+``p_order_id_counted`` and ``p_same_counters`` of the bound checker.
 
 Results
 -------
@@ -105,160 +114,201 @@ status other than a pass, including an error, a time-out (``FORMAL_TIMEOUT``,
 3,600 s per file) or an unknown result. A bounded proof covers every trace of
 the stated number of cycles from reset and nothing beyond it.
 
-The times are the wall-clock times of each task in one run of
-``make -j3 formal``, which took 14.6 minutes in all, on a machine shared with
-other jobs. The tasks share the three job slots, so a time includes any wait
-for a free slot. The ``risk_gate`` and ``risk_limit`` rows come instead from
-later runs of ``make formal-risk_gate`` and ``make formal-risk_limit`` with
-``SBY="sby -j 1"``, one task at a time, on the same machine under a load of
-about 15 on its 8 cores. ``make formal-risk_gate`` took 25.9 minutes and
-``make formal-risk_limit`` 5.5 and 6.5 minutes in two runs, whose task
-times are given as a range.
+The failing cases were run on copies of proof files in a folder of the build,
+given to the same rules with ``FORMAL_DIR``. A copy of the lookup proof as an
+induction of depth 2 ended undecided (status ``UNKNOWN``), a bounded copy
+with the solver's own time limit of 20 s ended with status ``TIMEOUT``, and a
+copy of ``risk_limit.sby`` run with ``FORMAL_TIMEOUT=5`` was stopped by
+``timeout``. Each run printed a ``FAIL`` line for each of its tasks and make
+failed.
+
+The times are the wall-clock times of each task in one run of ``make -j3
+formal`` on the sources of this document, which passed every task in 14.5
+minutes (870 s) in all, on a machine shared with other jobs under a load of
+about 8 to 10 on its 8 cores. The tasks of all files share the three job
+slots, and every task of a file starts with the file, so a time includes any
+wait for a free slot. ``risk_gate``, ``risk_limit`` and ``order_tx`` start
+first. An earlier run, in which the files started in the order of their
+names and ``risk_limit`` had a four-entry task in place of
+``induct_full_table``, took 17.3 minutes under a load of 10 to 14.
 
 .. list-table::
    :header-rows: 1
 
-   * - File and task
+   * - Target and task
      - Assertions
+     - Size
      - Engine
      - Kind
      - Time
      - Result
-   * - ``inst_lookup``
+   * - ``formal-inst_lookup``
      - ``a_fixed_latency``
+     - 4,096 slots, as in every build
      - abc pdr
      - unbounded
-     - 1 s
+     - under 1 s
      - proved
-   * - ``risk_gate`` ``checks``
+   * - ``formal-risk_gate`` ``checks``
      - ``a_kill_clear``, ``a_halt_clear``, ``a_room``, ``a_qty_nonzero``,
        ``a_size_kept``, ``a_collar_kept``, ``a_record_in_table``
+     - ``ReducedCfg``: 2 contracts, 64 order entries, response queue of 256
+       entries and 32 frame groups
      - smtbmc bitwuzla
      - bounded, 20 steps
-     - 10.7 min
+     - 9.2 min
      - no counterexample
-   * - ``risk_gate`` ``limit``
+   * - ``formal-risk_gate`` ``limit``
      - ``a_limit_kept``, ``a_entry_free``, ``a_record_in_table``
+     - ``ReducedCfg``
      - smtbmc bitwuzla
      - bounded, 13 steps
-     - 4.4 min
+     - 10.2 min
      - no counterexample
-   * - ``risk_gate`` ``state``
-     - ``a_same_*``, ``a_unused_contract``, ``a_record_in_table``
+   * - ``formal-risk_gate`` ``state``
+     - ``a_same_*``, ``a_unused_contract``, ``a_order_id_counted``,
+       ``a_record_in_table``
+     - ``ReducedCfg``
      - smtbmc bitwuzla
      - bounded, 13 steps
-     - 6.0 min
+     - 13.6 min
      - no counterexample
-   * - ``risk_gate`` ``reach``
+   * - ``formal-risk_gate`` ``reach``
      - ``c_order_after_fill`` (cover)
+     - ``ReducedCfg``
      - smtbmc bitwuzla
      - bounded, 13 steps
-     - 4.8 min
+     - 13.6 min
      - reached at step 12
-   * - ``risk_limit`` ``induct``
-     - every assertion of ``risk_gate`` (two entries, two contracts,
-       response queue of two)
+   * - ``formal-risk_limit`` ``induct``
+     - every assertion of the risk gate section
+     - ``SmallTableCfg``: 2 contracts, 2 order entries, response queue of 2
+       entries and 2 frame groups
      - smtbmc bitwuzla
      - k-induction, depth 3
-     - 2.7 to 3.8 min
+     - 4.7 min
      - proved
-   * - ``risk_limit`` ``reach``
-     - ``c_order_filled``, ``c_order_closed``, ``c_table_full``,
-       ``c_entry_reused``, ``c_order_after_fill`` (covers, same build)
+   * - ``formal-risk_limit`` ``induct_full_table``
+     - every assertion of the risk gate section
+     - ``FullTableCfg``: as ``SmallTableCfg`` with 64 order entries
+     - smtbmc bitwuzla
+     - k-induction, depth 3
+     - 11.0 min
+     - proved
+   * - ``formal-risk_limit`` ``reach``
+     - the eleven covers of the small build
+     - ``SmallTableCfg``
      - smtbmc bitwuzla
      - bounded, 14 steps
-     - 2.7 min
-     - reached at steps 11, 12, 12, 13 and 12
-   * - ``order_tx`` ``proof``
+     - 13.2 min
+     - each reached, at steps 11 to 13
+   * - ``formal-order_tx`` ``proof``
      - ``a_bad_trigger_poisons``, ``a_pending_trigger_poisons``,
        ``a_line_fcs`` and the invariants under Order transmitter
+     - the whole transmitter (a queue of 4 orders, 64 entry numbers, 3
+       receive ports), 2 contracts
      - smtbmc bitwuzla
-     - unbounded, k-induction of 3 steps
-     - 2.8 min
+     - k-induction, depth 3
+     - 4.4 min
      - proved
-   * - ``order_tx`` ``reach``
+   * - ``formal-order_tx`` ``reach``
      - ``c_missing_verdict``, ``c_late_bad_behind_host``,
        ``c_late_good_behind_host`` (covers)
+     - the same
      - smtbmc yices
      - bounded, 30 steps
-     - 1.9 min
+     - 5.3 min
      - reached at steps 14, 25 and 25
-   * - ``order_tx`` ``reach_long``
+   * - ``formal-order_tx`` ``reach_long``
      - ``c_late_bad_behind_long_host`` (cover)
+     - the same
      - smtbmc yices
      - bounded, 56 steps
-     - 4.3 min
+     - 7.8 min
      - reached at step 53
-   * - ``resp_queue`` ``queue``
+   * - ``formal-resp_queue`` ``queue``
      - ``a_no_extra``, ``a_in_order``, ``a_resolved``, ``a_same_verdict``,
-       ``a_progress`` (two entries)
+       ``a_progress``
+     - 2 entries, 2 frame groups, one bit of each stored field
      - abc pdr
      - unbounded
-     - 1.3 min
+     - 68 s
      - proved
-   * - ``resp_queue`` ``queue_wide``
-     - the same (four entries)
+   * - ``formal-resp_queue`` ``queue_wide``
+     - the same
+     - 4 entries, 4 frame groups, every bit free
      - abc bmc3
      - bounded, 10 steps
-     - 1.5 min
+     - 40 s
      - no counterexample
-   * - ``resp_queue`` ``record``
+   * - ``formal-resp_queue`` ``record``
      - ``a_applied_good``, ``a_record_good``
+     - ``lpt_risk_resp`` of the default build, queue outputs free
      - abc pdr
      - unbounded
-     - 1.5 min
+     - 49 s
      - proved
-   * - ``resp_queue`` ``reach``
+   * - ``formal-resp_queue`` ``reach``
      - ``c_out_after_full`` (cover)
+     - 2 entries, 2 frame groups
      - smtbmc bitwuzla
      - bounded, 12 steps
-     - 1.5 min
+     - 58 s
      - reached at step 6
-   * - ``resp_reach`` ``mac``
+   * - ``formal-resp_reach`` ``mac``
      - ``a_scoreboard``, ``a_sof_starts``, ``a_start_has_sof``,
        ``a_frame_opens``, ``a_frame_closes``, ``a_same_frame``,
        ``a_whole_beats``, ``a_verdict_in_time``, ``a_no_early_verdict``,
        ``a_body_pending``, ``a_body_open``, ``a_body_open_next``,
        ``a_no_reuse``
+     - the receive MAC as built
      - abc pdr
      - unbounded
-     - 70 s
+     - 39 s
      - proved
-   * - ``resp_reach`` ``parser``
+   * - ``formal-resp_reach`` ``parser``
      - ``a_beat_delay``, ``a_payload_late``, ``a_one_payload``,
        ``a_header_beat``
+     - the header parser of port 2, group table free
      - abc pdr
      - unbounded
-     - 19 s
+     - 26 s
      - proved
-   * - ``resp_reach`` ``decoder``
+   * - ``formal-resp_reach`` ``decoder``
      - ``a_never_stopped``
+     - ``lpt_feed_resp`` as built
      - abc pdr
      - unbounded
-     - 16 s
+     - 34 s
      - proved
-   * - ``resp_reach`` ``decoder_reach``
+   * - ``formal-resp_reach`` ``decoder_reach``
      - ``c_held_again`` (cover)
+     - the same
      - smtbmc yices
      - bounded, 24 steps
-     - 27 s
+     - 55 s
      - reached at step 21
-   * - ``resp_reach`` ``session``
+   * - ``formal-resp_reach`` ``session``
      - ``a_one_segment``
+     - ``lpt_tcp_session`` as built
      - abc pdr
      - unbounded
-     - 5 s
+     - 40 s
      - proved
-   * - ``resp_reach`` ``session_reach``
+   * - ``formal-resp_reach`` ``session_reach``
      - ``c_second_segment`` (cover)
+     - the same
      - smtbmc yices
      - bounded, 24 steps
-     - 3 s
+     - 41 s
      - reached at step 15
 
-The ``resp_reach`` rows come from one run of ``make formal-resp_reach``,
-which ran its six tasks side by side in 71 s on the shared machine. They
-were not part of the ``make -j3 formal`` run above.
+Outside that run, ``make formal-risk_limit`` took 274 s for ``induct``
+(139 s) and ``reach`` side by side, before ``induct_full_table`` was added,
+and ``induct_full_table`` took 369 s as a single task on a copy of the
+file. After a later change of ``lpt_tcp_session``, the only source of these
+proofs that changed since that run, ``make -j2 formal-resp_reach`` passed its
+six tasks again in 61 s.
 
 Since the stop of the response stream behind a bad verdict, the ``decoder``
 task assumes that no TCP payload start reaches ``lpt_feed_resp`` in the cycle
@@ -321,9 +371,12 @@ the open quantities and the positions are rebuilt from the ports:
 
 An entry number from outside the unit can lie past a table of fewer than 64
 entries. The checker tests every such number against the table before it
-uses it as an index, and follows it as the unit does: a release or an order
-report of an entry past the table changes nothing, a host release of one is a
-mismatch, and a response to one must never be applied.
+acts on it, and follows it as the unit does: a release or an order report of
+an entry past the table changes nothing (the unit counts it as stray), a host
+release of one is a mismatch, and a response to one must never be applied.
+Every index into the checker's table is the entry number cut to the table's
+width, so it lies in the table for every size that the unit accepts (a power
+of two from 2 to 64), which the checker also asserts at elaboration.
 
 The checker takes the outcome of a response from the record, but computes
 every quantity from its own table. ``a_limit_kept`` asserts that position plus
@@ -357,6 +410,9 @@ at 52 bits, so they are exact.
      - the exposure above is at most ``LIMIT`` of cycle *q* + 1
    * - ``a_entry_free``
      - ``entry`` was free in cycle *q* + 1
+   * - ``a_order_id_counted``
+     - the upper 58 bits of ``order_id`` are the number of orders on
+       ``order_o`` since reset, and the lower 6 bits are ``entry``
 
 A further assertion, ``a_record_in_table``, holds in every cycle: a record
 with outcome 0 or 1 names an entry of the table.
@@ -384,7 +440,8 @@ comparisons are the strengthening invariants of the induction below.
      - remaining quantity, contract and side of every open entry, whose
        contract is one of the build's
    * - ``a_same_counters``
-     - order counter of every entry
+     - order counter of every entry, and the unit's count of passed orders,
+       which runs one ahead while an order is on ``order_o``
    * - ``a_same_pending``
      - the release, order report and host release of the cycle before, with
        their entries and whether the host release matched
@@ -410,29 +467,63 @@ carry any contents, and the bound on ``resp_i.size`` does not reach it.
 
 The token bucket (check 9) is not modelled, so no assertion covers it.
 
-Induction on a small build
-^^^^^^^^^^^^^^^^^^^^^^^^^^
+Induction with a small response queue
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The task ``induct`` of ``risk_limit.sby`` proves every assertion of both
 tables above by k-induction (smtbmc with bitwuzla, ``mode prove``, depth 3)
 on ``SmallTableCfg``. That build has two contracts, an order table of two
-entries and a response queue of two entries and two frame groups, the
-smallest table and queue that the units accept. In it a full table, a fill,
-the close of the filled order and the reuse of its entry all fall within 14
-cycles of reset. The state comparisons are
-asserted in the same task, so the induction step takes them only as they hold
-in the steps before the one it checks, and no assumption names the state of
-the unit or of the checker. The assumptions are those on the inputs above and
-nothing else: ``release_i``, ``sent_i``, host releases and the responses
-leaving the queue may name any of the 64 entry numbers, and the sizes of the
-responses leaving the queue are free.
+entries and a response queue of two entries and two frame groups
+(``NumOrderEntries``, ``NumRespEntries`` and ``NumRespGroups`` of the
+configuration struct), the smallest table and queue that the units accept.
+Every shipped build keeps 64 entries, 256 queue entries and 32 frame groups.
+In the small build a full table, a fill, a done, a cancel, a reject, a host
+release, a kill with a purge after it and the reuse of an entry all fall
+within 14 cycles of reset. The state comparisons are asserted in the same task, so the
+induction step takes them only as they hold in the steps before the one it
+checks. The task's assumptions are the four below, and none of them names
+the state of the unit or of the checker.
+
+.. list-table:: Assumptions of ``risk_limit``
+   :header-rows: 1
+
+   * - Assumption
+     - Constrains
+   * - ``rst_ni`` low in the first cycle
+     - the reset input
+   * - ``order_req_i.qty`` below 256
+     - the order request input
+   * - ``resp_i.size`` below 256
+     - the response input, before the queue
+   * - a register request is held unchanged until the cycle after its
+       acknowledge on ``reg_rsp_o.ack``
+     - the register bus input, following the unit's acknowledge
+
+``release_i``, ``sent_i``, host releases and the responses leaving the queue
+may name any of the 64 entry numbers, and the contents of the responses
+leaving the queue are free, because the proof script cuts out the queue's
+memory and leaves its read data free in every cycle. That cut widens the
+unit's behaviour and constrains nothing.
 
 With the state equal, the order's checks in the unit at cycle *q* + 1 and the
 checker's at *q* + 2 read the same values, so the depth of 3 covers the
 longest delay in the checker (``MAX_SIZE`` and ``COLLAR`` of cycle *q*).
 
+The task ``induct_full_table`` proves the same assertions in the same way on
+``FullTableCfg``, which differs from ``SmallTableCfg`` only in its order
+table of 64 entries, the size of every shipped build. Its response queue
+keeps two entries and two frame groups. On copies of the file outside ``make
+formal``, each run as a single task on the shared machine, the same induction
+also closed with tables of 4 entries in 259 s, 8 entries in 199 s and 16 entries in
+171 s. A copy of ``reach`` on ``FullTableCfg`` with a depth of 12 reached
+every cover that the small build reaches by step 11 (the fill, done, cancel,
+reject, host release and kill covers), so with 64 entries the assumptions
+still leave orders, responses, host releases and kills possible.
+
 The task ``reach`` shows that the assumptions leave the traces of interest
-open. Its covers are reached on the same build within 14 steps.
+open. Its covers are reached on the same build within 14 steps. The host
+release and purge covers read the unit's ``host_release_ok`` and
+``tx_release``, which the proof script connects after flattening.
 
 .. list-table:: Covers of ``reach``
    :header-rows: 1
@@ -443,8 +534,21 @@ open. Its covers are reached on the same build within 14 steps.
    * - ``c_order_filled``
      - a fill applied to an open order (its response record)
      - 11
+   * - ``c_done_applied``, ``c_cancel_applied``, ``c_reject_applied``
+     - a done, a cancel and a reject applied to an open order
+     - 11, 11, 11
    * - ``c_order_closed``
      - a done, cancel or reject applied to the order of the first fill
+     - 12
+   * - ``c_host_release``
+     - a host release by client order ID that frees an open entry
+     - 11
+   * - ``c_kill_open``
+     - a kill pulse on ``kill_o`` while an entry is open
+     - 11
+   * - ``c_purge_after_kill``
+     - after such a kill, a release on ``release_i`` (the transmitter's
+       purge) that frees an open entry
      - 12
    * - ``c_table_full``
      - a refusal whose only failed check is the order table, of a request
@@ -458,7 +562,9 @@ open. Its covers are reached on the same build within 14 steps.
      - an order passed after a fill reached the totals
      - 12
 
-Two earlier attempts on the table of 64 entries did not close. The first
+Two attempts on the table of 64 entries, made while the proof still had the
+response queue of 256 entries and 32 frame groups, and before the covers and
+``a_order_id_counted`` were added, did not close. The first
 (depth 3) gave an induction counterexample on the staged release ID, and the
 second, with the invariants for the staged ID, the entry counters, the host
 release match and the early write decode, had not finished the first
@@ -469,10 +575,10 @@ the open total in turn instead of summing the removed quantities first as the
 unit does, had not finished the induction step after 6 minutes and was
 stopped. Whether that change alone made the difference was not tested.
 
-Bounded tasks on the 64-entry table
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Bounded tasks on the shipped build
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The tasks of ``risk_gate.sby`` check the order table of the shipped builds
+The tasks of ``risk_gate.sby`` check the risk gate of the shipped builds
 (``ReducedCfg``, 64 entries, response queue of 256 entries and 32 frame
 groups) by bounded runs. The order table model feeds only ``a_limit_kept``,
 ``a_entry_free`` and ``a_record_in_table``, which run as a task of their own
@@ -493,8 +599,11 @@ fills, and no entry is closed and reused. In ``limit``, ``state`` and
 ``reach`` the responses leaving the queue are held to sizes below 256 and to
 entries 0 to 3, and so are ``release_i``, ``sent_i`` and the entry of a host
 release, because at most four orders can pass within the bound and they take
-entries 0 to 3. The 20 steps of ``checks`` hold ten cycles with passed orders
-(steps 10 to 19).
+entries 0 to 3. The bound on the responses is an assumption on the queue's
+head register (``resp_head`` of ``lpt_risk_resp``), which takes the free read
+data of the cut memory, so it names state of the unit. The induction tasks
+of ``risk_limit`` have none of these bounds. The 20 steps of ``checks`` hold
+ten cycles with passed orders (steps 10 to 19).
 
 Deliberate test bugs
 ^^^^^^^^^^^^^^^^^^^^
@@ -542,6 +651,19 @@ bugs, applied only to the copies.
      - a fill moves the position the wrong way
      - ``risk_limit`` ``induct``
      - ``a_same_totals`` fails at step 12
+   * - ``entry_in_transmitter_reused``
+     - an entry counts as free once it is closed, although its order is
+       still in the transmitter
+     - ``risk_limit`` ``induct``
+     - ``a_entry_free`` fails at step 12
+   * - ``order_id_skips``
+     - the counter in the order ID runs one ahead of the orders passed
+     - ``risk_limit`` ``induct``
+     - ``a_order_id_counted`` fails at step 10
+   * - ``limit_off_by_one_full_table``
+     - as ``limit_off_by_one``
+     - ``risk_limit`` ``induct_full_table``
+     - ``a_limit_kept`` fails at step 8
    * - ``limit_off_by_one_64_entries``
      - as ``limit_off_by_one``
      - ``risk_gate`` ``limit``
@@ -555,10 +677,11 @@ bugs, applied only to the copies.
      - ``risk_gate`` ``state``
      - ``a_same_totals`` fails at step 11
 
-All ten copies failed as the table shows in one run of ``make
-formal-planted PLANTED_JOBS=1``, one copy at a time, which took 19.6 minutes.
+All thirteen copies failed as the table shows in one run of ``make
+formal-planted``, two copies at a time, which took 12.1 minutes (11 to 275 s
+a copy).
 The step of a result is the cycle after reset in which the assertion first
-fails. The target is not part of ``make ci``, because it would add about 20
+fails. The target is not part of ``make ci``, because it would add about 12
 minutes to the formal step.
 
 A line that is not found exactly once in its file, an error, an undecided run
@@ -593,15 +716,34 @@ its entry (a purge). The two assertions use the verdict state up to the cycle
 before the report, so a trigger still pending then was pending when the FCS
 was decided.
 
-The wrapper assumes what the risk gate guarantees:
+The wrapper assumes what the risk gate guarantees, and the risk gate
+proofs assert each of these on ``order_o``, whose ``sent_i`` and
+``release_i`` are the transmitter's ``report_o`` and ``release_o`` in
+``lpt_top``:
 
-* an order arrives only after ``order_room_o`` was set in the cycle before,
-* the upper 58 bits of the order ID count the orders since reset, and the
-  lower 6 bits are the entry,
-* no order takes the entry of an order still in the transmitter, that is an
-  order that has arrived on ``order_i`` and whose entry has not yet been
-  named by ``report_o`` or ``release_o``,
-* the register bus follows its protocol.
+.. list-table::
+   :header-rows: 1
+
+   * - Assumed at ``order_i``
+     - Asserted on the risk gate
+   * - an order arrives only after ``order_room_o`` was set in the cycle
+       before
+     - ``a_room``
+   * - the upper 58 bits of the order ID count the orders since reset, and
+       the lower 6 bits are the entry
+     - ``a_order_id_counted``
+   * - no order takes the entry of an order still in the transmitter, that is
+       an order that has arrived on ``order_i`` and whose entry has not yet
+       been named by ``report_o`` or ``release_o``
+     - ``a_entry_free``, whose entry stays busy until the cycle after its
+       report or release
+
+These three are proved by induction in ``risk_limit`` on order tables of
+two and 64 entries, with a response queue of two entries and two frame
+groups. With the queue of 256 entries and 32 frame groups of the shipped
+builds they are bounded (``risk_gate``, 20 steps for ``a_room`` and 13 for
+the other two). The register bus is assumed to follow its protocol in both
+proofs.
 
 The host can write every register, so lengths, field offsets and enables,
 the session values and the host frame settings take any value that the
@@ -681,10 +823,9 @@ With yices, the induction step of an earlier form of the line check, which
 compared the CRC residue of the whole frame, had not finished after 10
 minutes, so the task uses bitwuzla.
 
-The ``order_tx`` times of the results table come from one run of ``make
-formal-order_tx``, whose three tasks ran side by side in 260 s on the shared
-machine under a load of about 13 on its 8 cores. They are not part of the
-14.6-minute run of ``make -j3 formal`` given there.
+The ``order_tx`` times of the results table come from the run of ``make -j3
+formal`` given there. An earlier run of ``make formal-order_tx`` alone ran
+its three tasks side by side in 260 s.
 
 abc pdr was also run on the wrapper before the line check was added,
 outside ``make formal``. In 15
@@ -737,14 +878,14 @@ change that builds but leaves its assertions holding for 24 steps fails it
 (a changed comment, tried once, was reported as not killed). It is not part
 of ``make ci``.
 
-In a run of the target on the shared machine, made while it still wrote
-traces, the five copies of the report
-flag logic failed at step 14 in 31 to 37 s each. The encoder copy was run on
-its own and failed ``a_line_fcs`` at step 14 in 334 s. The whole target has
-not been run since the encoder row was added. The task ``proof`` itself, run
-once by hand on the copy ``missing_verdict_good`` before the line check was
-added (with yices), ended undecided with an induction counterexample to
-``a_decided_poisoned``, so its induction step was not vacuous.
+One run of the whole target, on the sources of this document, took 521 s
+on the shared machine and killed all six copies, each at step 14: the five
+copies of the report flag logic failed ``a_bad_trigger_poisons`` in 42 to
+53 s each, and the encoder copy failed ``a_line_fcs`` in 286 s. The task
+``proof`` itself, run once by hand on the copy ``missing_verdict_good``
+before the line check was added (with yices), ended undecided with an
+induction counterexample to ``a_decided_poisoned``, so its induction step was
+not vacuous.
 
 .. list-table:: Deliberate test bugs
    :header-rows: 1
@@ -1035,13 +1176,13 @@ Verilator. The test plan's cover points are not collected by this target.
 Limitations
 -----------
 
-* The risk gate proofs on the 64-entry table are bounded, and their depths
-  are those of the results table. There they reach only the first three
-  orders.
-* The risk gate induction holds for two contracts, an order table of two
-  entries and a response queue of two entries and two frame groups. A full
-  table, a closed order and the reuse of its entry are reached on that build
-  only.
+* The risk gate proofs with the response queue of the shipped builds (256
+  entries, 32 frame groups) are bounded, and their depths are those of the
+  results table. There they reach only the first three orders.
+* The risk gate induction holds for two contracts, an order table of two or
+  64 entries and a response queue of two entries and two frame groups. A
+  full table, the reuse of an entry, each kind of close, a host release and a
+  purge after a kill are reached on the two-entry build only.
 * The unbounded response queue proof has two entries, two frame groups and
   one bit of each stored field. Four entries with every bit free are checked
   for 10 steps only.
