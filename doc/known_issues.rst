@@ -41,18 +41,20 @@ Targets not met
    * - logic outside the blocks
      - The reset synchronizer and the few gates of ``lpt_top`` lie in no
        layout block, so no equivalence proof covers them.
-   * - risk limit at the shipped table size
+   * - risk limit at the shipped queue size
      - The risk limit, the maximum order size and the price collar are proved
-       by induction only on a build of two contracts, a two-entry order table
-       and a response queue of two entries and two frame groups
-       (``risk_limit.sby``). On the 64-entry table of the shipped builds they
+       by induction only on builds of two contracts and a response queue of
+       two entries and two frame groups, with an order table of two entries
+       and of the shipped 64 entries (``risk_limit.sby``). With the response
+       queue of 256 entries and 32 frame groups of the shipped builds they
        are proved by bounded runs only, to 13 steps for the limit and the
        state comparison and to 20 steps for the request checks, within which
        the table never fills and no entry is reused. Two induction attempts
-       on the 64-entry table did not close: the first gave a counterexample
-       on the staged release ID, and the second had not finished its first
-       induction step after 40 minutes. Every risk gate proof holds order
-       quantities below 256, and none covers the token bucket.
+       with that queue and the 64-entry table did not close: the first gave
+       a counterexample on the staged release ID, and the second had not
+       finished its first induction step after 40 minutes. Every risk gate
+       proof holds order quantities below 256, and none covers the token
+       bucket.
 
 Verification not complete
 -------------------------
@@ -96,11 +98,17 @@ Verification not complete
        groups and one bit per stored field. With 4 entries and every bit
        free it is checked to 10 steps.
    * - entry rule of the FCS proof
-     - The FCS poisoning induction assumes that no order takes the entry of
-       an order still in the transmitter. The top-level tests assert this
-       rule at the transmitter (``a_entry_free`` of
-       ``lpt_order_tx_state_props``), but the risk gate's proof of its entry
-       rule is bounded.
+     - The FCS poisoning induction assumes what the risk gate guarantees at
+       the transmitter's order input: room in the cycle before, order IDs
+       that count the orders since reset, and no order taking the entry of
+       an order still in the transmitter. The risk gate proves all three by
+       induction (``a_room``, ``a_order_id_counted`` and ``a_entry_free`` in
+       ``risk_limit``) only with a response queue of two entries and two
+       frame groups, on order tables of two and 64 entries. With the queue
+       of 256 entries and 32 frame groups of the shipped builds they are
+       checked by bounded runs, to 20 steps for ``a_room`` and to 13 steps
+       for the other two. The top-level tests also assert the entry rule at
+       the transmitter (``a_entry_free`` of ``lpt_order_tx_state_props``).
    * - gate-level runs
      - ``make gls`` and ``make gls-xstart`` run the netlist of the whole
        reduced build from ``make pnr-synth-top``, which is not laid out, and
@@ -292,7 +300,10 @@ Weaknesses
        ``syn/pnr/blocks/lpt_blk_risk_gate.sdc`` names. If the sum is renamed
        or rewritten, the constraint names no net, synthesis only warns, and
        ``make pnr-eq`` can give no answer on the block again. With the
-       constraint the routed netlist took 445 s of its 1,200 s budget.
+       constraint the routed netlist took 445 s of its 1,200 s budget. A
+       fault planted by hand on one bit of that sum in a copy of the routed
+       netlist gave no answer in 600 s instead of a counterexample, so such
+       a fault fails the block without showing where.
    * - timing margin
      - ``make synth`` meets 2.560 ns by 39 ps, by the synthesis estimate of
        the layout. The latest path runs through the index estimator's

@@ -227,17 +227,17 @@ timing as usual.
 Results
 -------
 
-Every block routes with no DRC violation and no unrouted net, and meets
-setup and hold at both corners (``make pnr``). The figures of 17 blocks come
-from one ``make pnr`` of all 19 blocks with its defaults, at commit
-``a662660``. Two blocks were laid out again alone after that run. The RTL of
+Every block routes with no DRC violation and no unrouted net, and meets setup
+and hold at both corners (``make pnr``). The figures of 17 blocks come from
+one ``make pnr`` of all 19 blocks with its defaults, at commit ``a662660``.
+Two blocks were laid out again alone after that run. The RTL of
 ``tcp_session`` changed (a start of the followed frame ID taken as a bad
 verdict), so its row comes from ``make pnr PNR_BLOCKS=tcp_session`` at commit
 ``e501674``. The ``risk_gate`` row comes from a layout of that block alone
-after its synthesis constraint was added (``make pnr-synth-risk_gate``,
-``make pnr-layout-risk_gate`` and ``make pnr-check PNR_BLOCKS=risk_gate``).
-The cell counts after synthesis of both blocks above come from the same runs.
-The equivalence column is the result of ``make pnr-eq`` on these layouts.
+after its synthesis constraint was added, by ``make pnr PNR_BLOCKS=risk_gate``
+at commit ``b5bc30c``. The cell counts after synthesis of both blocks above
+come from the same runs. The equivalence column is the result of ``make
+pnr-eq`` on these layouts.
 
 .. list-table::
    :header-rows: 1
@@ -569,9 +569,12 @@ synthesis constraint. The other 18 blocks ran two at a time beside it and had
 all ended after about 620 s. The row of ``tcp_session`` comes from ``make
 pnr-eq PNR_BLOCKS=tcp_session`` on its later layout. The risk gate's routed
 netlist, from its layout with the constraint, is proved by ``make pnr-eq
-PNR_BLOCKS=risk_gate`` in 446 s of wall time, and its synthesized netlist by
-``make pnr-eq PNR_BLOCKS=risk_gate PNR_EQ_NETLIST=synth`` in 420 s. The two
+PNR_BLOCKS=risk_gate`` in 352 s of wall time, and its synthesized netlist by
+``make pnr-eq PNR_BLOCKS=risk_gate PNR_EQ_NETLIST=synth`` in 267 s. The two
 ran side by side, each on one thread within the default budget of 1,200 s.
+Earlier calls of the same two checks, on a layout of the risk gate with the
+same figures, took 446 s and 420 s, and a further routed check beside one
+other check took 202 s.
 
 For the other 18 blocks the synthesized column comes from one ``make pnr-eq
 PNR_EQ_NETLIST=synth`` over all 19 blocks, two at a time, which took 1,333 s
@@ -614,8 +617,8 @@ are the checker's own.
      - 1,041
      - 876
      - none
-     - proved, 417 s
-     - proved, 445 s
+     - proved, 265 s
+     - proved, 350 s
    * - ``feed_decoder_0``
      - 310
      - 0
@@ -759,7 +762,12 @@ the table above.
 
 A copy of the synthesized ``tcp_session`` netlist with one AND2 changed to an
 OR2 was reported as not equivalent in 30 s, which shows that the check can
-fail. It was run by hand and is not part of a target.
+fail. It was run by hand and is not part of a target. Two copies of the
+routed risk gate netlist were also run by hand, each with one inverter
+changed to a buffer and a budget of 600 s. With the change before
+``halt_o`` the check reported a difference in 288 s. With the change on one
+bit of the position limit sum it gave no answer in 593 s, so the block
+fails, but no counterexample was found.
 
 The reset synchronizer and the few gates of ``lpt_top`` lie in no block, so
 no equivalence proof covers them.

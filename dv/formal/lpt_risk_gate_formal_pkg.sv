@@ -14,4 +14,15 @@ package lpt_risk_gate_formal_pkg;
     NumRespGroups: 2
   };
 
+  // the same with the shipped order table of 64 entries
+  localparam cfg_t FullTableCfg = '{
+    NumIndices: ReducedCfg.NumIndices,
+    NumConstituents: ReducedCfg.NumConstituents,
+    NumSlots: ReducedCfg.NumSlots,
+    NumOrderEntries: ReducedCfg.NumOrderEntries,
+    NumContracts: ReducedCfg.NumContracts,
+    NumRespEntries: 2,
+    NumRespGroups: 2
+  };
+
 endpackage

@@ -1,10 +1,13 @@
 [tasks]
 induct
+induct_full_table
 reach
 
 [options]
 induct: mode prove
 induct: depth 3
+induct_full_table: mode prove
+induct_full_table: depth 3
 reach: mode cover
 reach: depth 14
 
@@ -12,8 +15,11 @@ reach: depth 14
 smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions -G Cfg=lpt_risk_gate_formal_pkg::SmallTableCfg lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_ram_1r1w.sv lpt_resp_queue.sv lpt_risk_regs.sv lpt_risk_resp.sv lpt_risk_events.sv lpt_risk_gate.sv lpt_risk_gate_props.sv --top lpt_risk_gate --top lpt_risk_gate_props
+induct: read_slang --ignore-assertions -G Cfg=lpt_risk_gate_formal_pkg::SmallTableCfg lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_ram_1r1w.sv lpt_resp_queue.sv lpt_risk_regs.sv lpt_risk_resp.sv lpt_risk_events.sv lpt_risk_gate.sv lpt_risk_gate_props.sv --top lpt_risk_gate --top lpt_risk_gate_props
+reach: read_slang --ignore-assertions -G Cfg=lpt_risk_gate_formal_pkg::SmallTableCfg lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_ram_1r1w.sv lpt_resp_queue.sv lpt_risk_regs.sv lpt_risk_resp.sv lpt_risk_events.sv lpt_risk_gate.sv lpt_risk_gate_props.sv --top lpt_risk_gate --top lpt_risk_gate_props
+induct_full_table: read_slang --ignore-assertions -G Cfg=lpt_risk_gate_formal_pkg::FullTableCfg lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_ram_1r1w.sv lpt_resp_queue.sv lpt_risk_regs.sv lpt_risk_resp.sv lpt_risk_events.sv lpt_risk_gate.sv lpt_risk_gate_props.sv --top lpt_risk_gate --top lpt_risk_gate_props
 induct: read_slang -G Cfg=lpt_risk_gate_formal_pkg::SmallTableCfg lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_risk_gate_formal.sv --top lpt_risk_gate_formal
+induct_full_table: read_slang -G Cfg=lpt_risk_gate_formal_pkg::FullTableCfg lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_risk_gate_formal.sv --top lpt_risk_gate_formal
 reach: read_slang -G Cfg=lpt_risk_gate_formal_pkg::SmallTableCfg -G TableCovers=1 lpt_pkg.sv lpt_risk_gate_formal_pkg.sv lpt_risk_gate_formal.sv --top lpt_risk_gate_formal
 hierarchy -top lpt_risk_gate_formal
 # the response contents are free at the ports anyway, so the queue's memory
@@ -38,6 +44,8 @@ connect -set u_props.unit_write_data_i u_dut.u_regs.write_data_q
 connect -set u_props.unit_write_contract_i u_dut.u_regs.write_contract_q
 connect -set u_props.unit_position_select_i u_dut.u_regs.position_select_q
 connect -set unit_open u_dut.open_q
+connect -set unit_host_release_ok u_dut.host_release_ok
+connect -set unit_port_release u_dut.tx_release
 connect -set u_props.unit_open_i u_dut.open_q
 connect -set u_props.unit_in_tx_i u_dut.in_tx_q
 connect -set u_props.unit_qty_i u_dut.entry_qty_q
@@ -51,6 +59,7 @@ connect -set u_props.unit_host_release_i u_dut.host_release_q
 connect -set u_props.unit_host_entry_i u_dut.host_release_entry_q
 connect -set u_props.unit_host_match_i u_dut.host_match_q
 connect -set u_props.unit_counter_i u_dut.entry_counter_q
+connect -set u_props.unit_order_count_i u_dut.order_count_q
 connect -set u_props.unit_total_valid_i u_dut.u_resp.total_valid_q
 connect -set u_props.unit_total_fill_i u_dut.u_resp.total_fill_q
 connect -set u_props.unit_total_overfill_i u_dut.u_resp.total_overfill_q
