@@ -2,20 +2,20 @@ COV_BUILD := $(BUILD)/coverage
 COV_MIN ?= 90
 COV_JOBS ?= 3
 COV_BUILD_JOBS ?= 4
+COV_TB_BUILD_JOBS ?= 2
 COV_EXCLUSIONS ?= dv/coverage_exclusions.txt
 VERILATOR_COVERAGE ?= verilator_coverage
 
 # Every register starts from a random value that depends on the run's seed
 # (+verilator+rand+reset+2), so that no test relies on an initial value.
 COV_VERILATOR_FLAGS := --binary --timing --assert --no-stop-fail --coverage-line --coverage-user -Wno-fatal -Wno-lint \
-  -Wno-style --x-initial unique --x-assign unique -j $(COV_BUILD_JOBS)
+  -Wno-style --x-initial unique --x-assign unique
 COV_RANDOM_START = +verilator+seed+$(1) +verilator+rand+reset+2 +verilator+error+limit+100000
 
 # A failed assertion or $error does not stop a run, so that every report of a
 # run is in its log, and any report fails the run.
 
 COV_TB_DIR := $(COV_BUILD)/tb
-COV_TB := $(COV_TB_DIR)/obj/Vtb
 COV_TB_SOURCES := $(shell grep -h -E '^(rtl|dv)/' rtl/lpt.f dv/tb.f) $(wildcard dv/tb/*.svh) $(wildcard rtl/macros/*.sv)
 
 COV_IE_DIR := $(COV_BUILD)/index_est
@@ -27,11 +27,17 @@ COV_KALMAN_SEEDS ?= $(shell seq 1 12)
 COV_DATA = $(COV_TB_DIR)/merged.dat $(COV_BUILD)/feed_decoder.dat $(COV_IE_DIR)/merged.dat \
   $(COV_BUILD)/order_tx/verilator/coverage.dat $(COV_KALMAN_DIR)/merged.dat
 
-.PHONY: coverage coverage-tb coverage-feed-decoder coverage-index-est coverage-order-tx coverage-kalman \
-  coverage-report
+.PHONY: coverage coverage-tb coverage-tb-images coverage-units coverage-feed-decoder coverage-index-est \
+  coverage-order-tx coverage-kalman coverage-report
 
-coverage: coverage-tb coverage-feed-decoder coverage-index-est coverage-order-tx coverage-kalman
-	@$(MAKE) --no-print-directory coverage-report
+# The images of the top-level testbench are built first. Their runs then share
+# the machine with the unit testbenches, whose builds leave cores idle.
+coverage:
+	@$(MAKE) --no-print-directory coverage-tb-images
+	$(MAKE) --no-print-directory -j2 coverage-tb coverage-units
+	$(MAKE) --no-print-directory coverage-report
+
+coverage-units: coverage-feed-decoder coverage-index-est coverage-order-tx coverage-kalman
 
 # $(call cov_run_list,commands file,status file): each line of the commands file is one run, COV_JOBS at a time
 define cov_run_list
@@ -48,31 +54,53 @@ echo "$(notdir $(patsubst %/,%,$(dir $(1)))): $$passed passed, $$failed failed";
 [ -z "$$failures" ]
 endef
 
-# Top-level testbench with the C model, one build for every test it runs. The
-# tests are inlined into one coroutine, which the C++ compiler finishes only
-# without optimization and only for the tests that dv/tb/tb_coverage.svh
-# dispatches (TB_COVERAGE).
-COV_TB_TESTS = $(shell grep -o '"[a-z0-9_]*"' dv/tb/tb_coverage.svh | tr -d '"')
+# Top-level testbench with the C model. Its tests are inlined into one
+# coroutine, which the C++ compiler finishes only without optimization, and
+# whose compile time and memory grow with the tests it holds. The tests are
+# therefore split into the parts of dv/tb/tb_coverage.svh, each built once as
+# an image of its own, side by side, and every run uses the image of its part.
+COV_TB_PARTS := 1 2
+COV_TB_IMAGES := $(foreach part,$(COV_TB_PARTS),$(COV_TB_DIR)/part$(part)/obj/Vtb)
+cov_tb_part_tests = $(shell awk '/^`(ifdef|elsif) TB_COVERAGE_PART_$(1)$$/ { on = 1; next } /^`/ { on = 0 } on' \
+  dv/tb/tb_coverage.svh | grep -o '^ *"[a-z0-9_]*"' | tr -d ' "')
 
-$(COV_TB): $(COV_TB_SOURCES) $(MODEL_LIB)
+$(COV_TB_DIR)/part%/obj/Vtb: $(COV_TB_SOURCES) $(MODEL_LIB)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(COV_VERILATOR_FLAGS) --top-module tb -Mdir $(@D) -o Vtb --MAKEFLAGS OPT_FAST=-O0 \
+	start=$$(date +%s)
+	$(VERILATOR) $(COV_VERILATOR_FLAGS) -j $(COV_TB_BUILD_JOBS) --top-module tb -Mdir $(@D) -o Vtb --MAKEFLAGS OPT_FAST=-O0 \
 	  rtl/lint/verilator.vlt -f rtl/lpt.f $(wildcard rtl/macros/*.sv) -f dv/tb.f +define+TB_MODEL +define+TB_COVERAGE \
-	  -LDFLAGS "$(abspath $(MODEL_LIB)) -Wl,-rpath,$(abspath $(dir $(MODEL_LIB)))" > $(COV_TB_DIR)/build.log 2>&1 \
-	  || { tail -n 40 $(COV_TB_DIR)/build.log; exit 1; }
+	  +define+TB_COVERAGE_PART_$* -LDFLAGS "$(abspath $(MODEL_LIB)) -Wl,-rpath,$(abspath $(dir $(MODEL_LIB)))" \
+	  > $(COV_TB_DIR)/part$*/build.log 2>&1 || { tail -n 40 $(COV_TB_DIR)/part$*/build.log; exit 1; }
+	echo "coverage: part $* built in $$(( $$(date +%s) - start )) s"
 
-coverage-tb: $(COV_TB)
+# A test belongs to at most one part, and every test a part names must have a
+# row in the list, so that a renamed test cannot drop out unnoticed.
+coverage-tb-images: $(MODEL_LIB)
+	@mkdir -p $(COV_TB_DIR)
+	rm -f $(COV_TB_DIR)/parts.txt
+	$(foreach part,$(COV_TB_PARTS),for name in $(call cov_tb_part_tests,$(part)); do echo "$$name $(part)"; done >> $(COV_TB_DIR)/parts.txt;)
+	grep -v '^#' $(TB_TESTS) | awk '{ print $$1 }' | sort -u > $(COV_TB_DIR)/listed.txt
+	twice=$$(awk '{ print $$1 }' $(COV_TB_DIR)/parts.txt | sort | uniq -d)
+	[ -z "$$twice" ] || { echo "coverage: in more than one part:" $$twice; exit 1; }
+	unlisted=$$(awk '{ print $$1 }' $(COV_TB_DIR)/parts.txt | sort | comm -23 - $(COV_TB_DIR)/listed.txt)
+	[ -z "$$unlisted" ] || { echo "coverage: in a part but not in $(TB_TESTS):" $$unlisted; exit 1; }
+	left=$$(awk '{ print $$1 }' $(COV_TB_DIR)/parts.txt | sort | comm -13 - $(COV_TB_DIR)/listed.txt)
+	echo "coverage: $$(echo $$left | wc -w) tests of the list in no part:" $$left
+	$(MAKE) --no-print-directory -j$(words $(COV_TB_PARTS)) $(COV_TB_IMAGES)
+
+coverage-tb: coverage-tb-images
 	@rm -f $(COV_TB_DIR)/*.dat $(COV_TB_DIR)/commands.txt
-	@grep -v '^#' $(TB_TESTS) | while read -r name seed cycles start; do \
-	  echo " $(COV_TB_TESTS) " | grep -q " $$name " || continue; \
-	  run=$$name.$$seed; \
-	  echo "$(COV_TB) +test=$$name +seed=$$seed +cycles=$$cycles +pcap=$(COV_TB_DIR)/$$run.pcap \
+	grep -v '^#' $(TB_TESTS) | while read -r name seed cycles start; do
+	  part=$$(awk -v name=$$name '$$1 == name { print $$2 }' $(COV_TB_DIR)/parts.txt)
+	  [ -n "$$part" ] || continue
+	  run=$$name.$$seed
+	  echo "$(COV_TB_DIR)/part$$part/obj/Vtb +test=$$name +seed=$$seed +cycles=$$cycles +pcap=$(COV_TB_DIR)/$$run.pcap \
 	    $(call COV_RANDOM_START,$$seed) +verilator+coverage+file+$(COV_TB_DIR)/$$run.dat \
 	    > $(COV_TB_DIR)/$$run.log 2>&1; echo \$$? $$run $(COV_TB_DIR)/$$run.log >> $(COV_TB_DIR)/status.txt" \
-	    >> $(COV_TB_DIR)/commands.txt; \
+	    >> $(COV_TB_DIR)/commands.txt
 	done
-	@$(call cov_run_list,$(COV_TB_DIR)/commands.txt,$(COV_TB_DIR)/status.txt)
-	@$(VERILATOR_COVERAGE) --write $(COV_TB_DIR)/merged.dat $(COV_TB_DIR)/*.*.dat > $(COV_TB_DIR)/merge.log 2>&1
+	$(call cov_run_list,$(COV_TB_DIR)/commands.txt,$(COV_TB_DIR)/status.txt)
+	$(VERILATOR_COVERAGE) --write $(COV_TB_DIR)/merged.dat $(COV_TB_DIR)/*.*.dat > $(COV_TB_DIR)/merge.log 2>&1
 
 # The decoder testbench already runs in Verilator with line coverage, which
 # also counts each arm of an if or case. It runs in a folder of its own so
@@ -90,7 +118,7 @@ coverage-feed-decoder:
 # Its tests make one coroutine of 280,000 lines, compiled without optimization.
 $(COV_IE_SIM): $(shell grep -E '^(rtl|dv)/' $(INDEX_EST_FILES)) $(INDEX_EST_C) $(wildcard dv/index_est/*.svh)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(COV_VERILATOR_FLAGS) --top-module tb -Mdir $(@D) -o Vtb --MAKEFLAGS OPT_FAST=-O0 \
+	$(VERILATOR) $(COV_VERILATOR_FLAGS) -j $(COV_BUILD_JOBS) --top-module tb -Mdir $(@D) -o Vtb --MAKEFLAGS OPT_FAST=-O0 \
 	  +define+ESTTB_INDICES=4 +define+ESTTB_CONSTITUENTS=512 -f $(INDEX_EST_FILES) $(abspath $(INDEX_EST_C)) \
 	  > $(COV_IE_DIR)/build.log 2>&1 || { tail -n 40 $(COV_IE_DIR)/build.log; exit 1; }
 
@@ -114,7 +142,7 @@ coverage-order-tx:
 # basis filter testbench on the vectors of each seed
 $(COV_KALMAN_SIM): $(shell grep -E '^(rtl|dv)/' $(KALMAN_FILES))
 	@mkdir -p $(@D)
-	$(VERILATOR) $(COV_VERILATOR_FLAGS) --top-module tb -Mdir $(@D) -o Vtb -f $(KALMAN_FILES) \
+	$(VERILATOR) $(COV_VERILATOR_FLAGS) -j $(COV_BUILD_JOBS) --top-module tb -Mdir $(@D) -o Vtb -f $(KALMAN_FILES) \
 	  > $(COV_KALMAN_DIR)/build.log 2>&1 || { tail -n 40 $(COV_KALMAN_DIR)/build.log; exit 1; }
 
 coverage-kalman: $(COV_KALMAN_SIM)

@@ -1,24 +1,25 @@
 // Tests of the Verilator coverage build. Verilator inlines every task into
-// the calling process, and the whole list makes one coroutine that the C++
-// compiler cannot finish, so this build dispatches only the tests below.
+// the calling process, and the C++ compiler's time and memory grow with the
+// size of that one coroutine, so the build is made as separate images. Each
+// image is compiled with one TB_COVERAGE_PART_n define and dispatches only the
+// tests of its part.
 task automatic run_coverage_test(input string name);
   case (name)
+`ifdef TB_COVERAGE_PART_1
+    // front end, orders and trading
     "reset_only": test_reset_only();
     "first_access": test_first_access();
     "back_to_back": test_back_to_back();
     "stamps": test_stamps();
     "reg_reset": test_reg_reset();
     "reg_access": test_reg_access();
-    "bad_address": test_bad_address();
-    "time": test_time();
     "pcs_lock": test_pcs_lock();
     "hi_ber": test_hi_ber();
     "lock_loss_mid_frame": test_lock_loss_mid_frame();
     "crc_lengths": test_crc_lengths();
     "parser_layouts": run_case(case_dir("parser_layouts.txt"));
+    "feed_align": run_case(case_dir("feed_align.txt"));
     "feed_align_bubbles": run_case(case_dir("feed_align.txt"), 100);
-    "event_queue_full": test_event_queue_full();
-    "reset_mid_traffic": test_reset_mid_traffic();
     "orders_directed": test_orders_directed();
     "orders_random": test_orders_random();
     "orders_same_cycle": test_orders_same_cycle();
@@ -28,10 +29,17 @@ task automatic run_coverage_test(input string name);
     "orders_swap": test_orders_swap();
     "trading_risk_limits": test_trading_risk_limits();
     "throughput": test_throughput();
+`elsif TB_COVERAGE_PART_2
+    // registers, session, host frames and filter
+    "bad_address": test_bad_address();
+    "time": test_time();
+    "event_queue_full": test_event_queue_full();
+    "reset_mid_traffic": test_reset_mid_traffic();
     "review_dr5_one_sided": test_review_dr5_one_sided();
     "session_bad_frames": test_session_bad_frames();
     "session_random": test_session_random();
     "session_trim_random": test_session_trim_random();
+    "session_trim_lanes": test_session_trim_lanes();
     "session_trim_behind_bad": test_session_trim_behind_bad();
     "orders_host_random": test_orders_host_random();
     "kalman_max_innovation": test_kalman_max_innovation();
@@ -39,6 +47,7 @@ task automatic run_coverage_test(input string name);
     "kalman_random": test_kalman_random();
     "kalman_dense": test_kalman_dense();
     "reset_model_compare": test_reset_model_compare();
-    default: fail($sformatf("test %s is not in the coverage build", name));
+`endif
+    default: fail($sformatf("test %s is not in this part of the coverage build", name));
   endcase
 endtask
