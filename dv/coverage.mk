@@ -27,17 +27,19 @@ COV_KALMAN_SEEDS ?= $(shell seq 1 12)
 COV_DATA = $(COV_TB_DIR)/merged.dat $(COV_BUILD)/feed_decoder.dat $(COV_IE_DIR)/merged.dat \
   $(COV_BUILD)/order_tx/verilator/coverage.dat $(COV_KALMAN_DIR)/merged.dat
 
-.PHONY: coverage coverage-tb coverage-tb-images coverage-units coverage-feed-decoder coverage-index-est \
-  coverage-order-tx coverage-kalman coverage-report
+.PHONY: coverage coverage-tb coverage-tb-images coverage-tb-runs coverage-units coverage-feed-decoder \
+  coverage-index-est coverage-order-tx coverage-kalman coverage-report
 
 # The images of the top-level testbench are built first. Their runs then share
-# the machine with the unit testbenches, whose builds leave cores idle.
+# the machine with the unit testbenches, which run one after another and whose
+# builds leave cores idle.
 coverage:
 	@$(MAKE) --no-print-directory coverage-tb-images
-	$(MAKE) --no-print-directory -j2 coverage-tb coverage-units
+	$(MAKE) --no-print-directory -j2 coverage-tb-runs coverage-units
 	$(MAKE) --no-print-directory coverage-report
 
-coverage-units: coverage-feed-decoder coverage-index-est coverage-order-tx coverage-kalman
+coverage-units:
+	@$(MAKE) --no-print-directory coverage-feed-decoder coverage-index-est coverage-order-tx coverage-kalman
 
 # $(call cov_run_list,commands file,status file): each line of the commands file is one run, COV_JOBS at a time
 define cov_run_list
@@ -89,7 +91,11 @@ coverage-tb-images: $(MODEL_LIB)
 	$(MAKE) --no-print-directory -j$(words $(COV_TB_PARTS)) $(COV_TB_IMAGES)
 
 coverage-tb: coverage-tb-images
-	@rm -f $(COV_TB_DIR)/*.dat $(COV_TB_DIR)/commands.txt
+	@$(MAKE) --no-print-directory coverage-tb-runs
+
+coverage-tb-runs:
+	@for image in $(COV_TB_IMAGES); do [ -x $$image ] || { echo "coverage: $$image is missing"; exit 1; }; done
+	rm -f $(COV_TB_DIR)/*.dat $(COV_TB_DIR)/commands.txt
 	grep -v '^#' $(TB_TESTS) | while read -r name seed cycles start; do
 	  part=$$(awk -v name=$$name '$$1 == name { print $$2 }' $(COV_TB_DIR)/parts.txt)
 	  [ -n "$$part" ] || continue
