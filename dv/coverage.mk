@@ -31,8 +31,7 @@ COV_DATA = $(COV_TB_DIR)/merged.dat $(COV_BUILD)/feed_decoder.dat $(COV_IE_DIR)/
   coverage-index-est coverage-order-tx coverage-kalman coverage-report
 
 # The images of the top-level testbench are built first. Their runs then share
-# the machine with the unit testbenches, which run one after another and whose
-# builds leave cores idle.
+# the machine with the unit testbenches, whose builds leave cores idle.
 coverage:
 	@$(MAKE) --no-print-directory coverage-tb-images
 	$(MAKE) --no-print-directory -j2 coverage-tb-runs coverage-units
