@@ -73,24 +73,21 @@ Verification not complete
    * - Item
      - State
    * - coverage build
-     - The Verilator build of the top-level testbench runs only the tests
-       that ``dv/tb/tb_coverage.svh`` dispatches, because Verilator 5.052
-       inlines every task into one coroutine, and the whole list makes about
-       2.8 million lines of C++ that the compiler does not finish. The
-       reduced and corner builds and the memory macro models are not counted.
-       Its largest generated C++ file is 54 MB, and with
-       ``session_trim_random`` and ``session_trim_behind_bad`` in the
-       dispatch the build took 18 minutes with two compile jobs on a loaded
-       machine, so more tests in its dispatch risk a build that does not
-       finish.
-   * - trimmed lane test and coverage
-     - ``session_trim_lanes`` is not in the coverage dispatch. In the
-       Verilator build a model call of a clock edge after the final check
-       printed a model error after the result line and once split its
-       ``TEST ... PASSED`` line, so the test was left out. The testbench now
-       stops calling the model at the final check, but the test was not put
-       back, to keep the coverage build within its time. Its lines are
-       counted through ``session_trim_random`` and ``session_trim_behind_bad``.
+     - The Verilator build of the top-level testbench holds 38 of the 117
+       tests of ``dv/tests/tests.txt``, in the two parts of
+       ``dv/tb/tb_coverage.svh``, and ``make coverage`` prints the other 79.
+       Verilator 5.052 inlines every task into one coroutine in each image,
+       and the compiler's time and memory grow about linearly with its size.
+       The two parts make 27 and 29 MB of C++ in their coroutine files, and
+       ``make coverage`` built them side by side in 527 s and 497 s, with up
+       to 7.7 GB of compiler memory for both (sampled every 10 s). The
+       single image before the split made 54 MB and took 927 s and 8.1 GB.
+       Verilated in three groups outside the target, the tests left out make
+       between 17,000 and 136,000 lines of C++ each, most of them 20,000 to
+       40,000, and the compiler needs about 0.15 GB for every MB. The parts
+       are therefore bounded by the memory of two compilers running at once,
+       not by their build time. The reduced and corner builds and the memory
+       macro models are not counted.
    * - frame end cover point
      - ``frame_end_cg.last_bytes`` has no bin for a frame that ends with a
        Terminate in lane 0 (a last beat with no byte kept), although the plan
