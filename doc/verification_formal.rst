@@ -807,8 +807,10 @@ tb-test`` with the rows ``orders_*`` (17 runs, host frame rows included),
 ``reset_mid_traffic`` (two runs each), ``review_cr2_kill_bound``,
 ``review_cr5_release_reused_entry``, ``review_rr2_id_reuse`` and
 ``review_rr4_host_start`` passed, and then every run of ``make tb-test``
-(141 runs) and of ``make test-order-tx`` (5 runs of 35 tests) passed. ``make coverage`` was not run with the new
-checkers.
+(141 runs) and of ``make test-order-tx`` (5 runs of 35 tests) passed. The
+coverage images of the top-level testbench bind both checkers through the
+same file list, and their 54 runs in ``make coverage`` passed, where any
+assertion report fails a run.
 
 Response queue
 --------------
@@ -986,51 +988,12 @@ left free, so its file list follows any change of the parser's files.
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage in Verilator. It covers
-the feed decoder only. It reruns the decoder testbench in Verilator on every
-test and seed of the decoder's test list (``test-feed-decoder-verilator``,
-built with ``--coverage-line``), merges the runs with ``verilator_coverage``,
-and reports each RTL file of the decoder. Verilator's line coverage counts
-every arm of an ``if`` or ``case`` as its own point. The line figure counts
-source lines with at least one point reached, and the branch figure counts
-the points that ``verilator_coverage`` writes as branches (``BRDA``) into its
-lcov file.
-A file of the decoder below 90 % of its lines or branches fails the target
-unless ``COV_EXCLUDE`` in ``dv/coverage.mk`` lists it with a reason. No file
-is excluded.
-
-.. list-table:: Feed decoder coverage, 14 tests with 2 seeds each
-   :header-rows: 1
-
-   * - File
-     - Lines
-     - Branches
-   * - ``lpt_tmpl_table.sv``
-     - 104 of 107 (97.2 %)
-     - 36 of 36 (100 %)
-   * - ``lpt_feed_framer.sv``
-     - 159 of 159 (100 %)
-     - 58 of 58 (100 %)
-   * - ``lpt_feed_extract.sv``
-     - 125 of 125 (100 %)
-     - 320 of 324 (98.8 %)
-   * - ``lpt_seq_tracker.sv``
-     - 125 of 125 (100 %)
-     - 43 of 43 (100 %)
-   * - ``lpt_feed_faults.sv``
-     - 65 of 65 (100 %)
-     - 160 of 160 (100 %)
-   * - ``lpt_feed_regs.sv``
-     - 134 of 136 (98.5 %)
-     - 37 of 37 (100 %)
-
-``lpt_feed_decoder.sv`` has no coverage points, because it holds only
-instances and continuous assignments, which Verilator does not count.
-``lpt_pkg.sv`` has none either, and ``lpt_fifo.sv`` is in the decoder's file
-list but not instantiated by it.
-
-The other units are not measured yet, because their testbenches do not run in
-Verilator. The test plan's cover points are not collected by this target.
+Line and branch coverage of every unit, and the cover points of the test
+plan, are measured by ``make coverage``, as the coverage section of the test
+plan describes. The feed decoder's share comes from its own testbench, run in
+Verilator on every test and seed of the decoder's list
+(``test-feed-decoder-verilator``) and merged with the other runs before the
+report.
 
 Limitations
 -----------
