@@ -45,7 +45,12 @@ verdict of a reused frame ID. A frame takes the ID counter at its Start and
 advances it with the word that takes its length past 40 bytes, so the frame
 that reuses an ID is found by its ID among the held frames and can follow an
 unclaimed frame at once. Other flags are given through
-``front_verdict_flag``, before the frame's own verdict is processed.
+``front_verdict_flag``, before the frame's own verdict is processed. A
+packet capture whose verdict is still unknown when the next packet is
+captured in cycle *u* takes a bad verdict in *u*, unless its own verdict is on
+the broadcast by then, with the event priority of a held capture, and its
+restore of the channel's speculative copy wins over the next packet's write
+to the same channel.
 
 The back end is an event queue ordered by cycle. Each state change is placed in
 the first cycle in which it is visible, which is the cycle after the edge that
@@ -94,7 +99,9 @@ parser. The session model keeps the speculative and committed pointers, the
 halt and the followed segment. A segment's verdict is the frame verdict that a
 holder capturing in cycle *d* + 1 learns. The segment record of the
 classification is placed at *d* + 2 and the record and halt event of the
-verdict at *v* + 1 as soon as the verdict is known, while the pointer and
+verdict at *v* + 1 as soon as the verdict is known and the model has every
+input of cycle *v* - 3, which holds every ``RCV_PTR`` write that can still drop
+the segment, while the pointer and
 halt changes are applied in cycle order together with the session's register
 writes. The decision unit takes the session halt through the risk gate's
 ``halt_o``, one cycle after the session sets it, so the decision of cycle *d*
@@ -124,7 +131,9 @@ capture applies a bad verdict in its own cycle and is not held, and if it is
 the held capture, that capture takes a bad verdict in *a* + 1.
 
 The response stream of an admitted segment is decoded beat by beat as the
-beats arrive, as one stream of messages across segments. Each response goes
+beats arrive, as one stream of messages across segments. Each message keeps
+the template that its type byte selected, and a TCP payload beat keeps a
+deferred decoder command waiting, as a UDP payload beat does. Each response goes
 to the queue in cycle *n* + 3 of the beat with its last byte. The held
 capture's verdict is checked at each beat of the next segment. A good one
 commits the capture's copy. A bad one applied in cycle *v* restores the
@@ -138,7 +147,24 @@ later is decoded from the committed copy. A capture whose verdict is still
 unknown when the next segment is captured in cycle *c* stops the stream. The model then reports the lost responses to the
 session in cycle *c* + 1 with cause 7 and the frame ID of the segment
 captured in *c*, decodes nothing more until ``RESP_RESET`` and shows
-``STOPPED`` from *c* + 1. A verdict can only be missing, or come late, when
+``STOPPED`` from *c* + 1.
+
+The front end decodes a beat a few cycles before the inputs that can still
+drop its response have reached the model, and ends a segment before its
+capture. The model therefore puts a response of the beat at *n* in the queue
+only once it has stepped port 2 to cycle *n* + 1, and settles the capture of
+cycle *c* once it has stepped port 2 to *c* - 1. By then it has every verdict
+on the broadcast up to *c* (a ``start`` of a reused ID included) and every
+host write that acts on the capture, so a held capture's verdict that comes
+between the ending beat and the capture is applied in its own cycle, and a
+``drop_i`` from the session up to *c* makes the capture bad.
+
+A ``RESP_RESET`` acknowledged in cycle *a* drops the responses of the beats at
+*a* - 2 to *a*, while the findings of the beats at *a* - 2 and *a* - 1 stand,
+and the beat at *a* is not decoded. It drops the captures of ending beats from
+*a* - 4 to *a*, and the stream, the committed copy, the held capture and a
+stop are cleared at the edge that ends *a*, so the next byte taken is byte 0
+of a message, also inside a segment. A verdict can only be missing, or come late, when
 the testbench takes a ``done`` off the broadcast (``lpt_model_drop_done``) and
 perhaps puts it back in a later cycle (``lpt_model_late_done``), because every
 frame that carries a segment gets one in time. An ``EvMalformed`` of the
@@ -233,9 +259,7 @@ own copy of the stream state, which a good verdict commits. A capture whose
 verdict is not known in its cycle takes the place of the held one, also in the
 cycle of a stop and while the stream is stopped, and the held capture's entry
 then ends. A capture whose verdict is known in its cycle, while another one is
-held, applies its verdict at once. That verdict can reach the model after the
-segment's ending beat, so the model makes this choice once it has passed the
-capture cycle. The testbench compares every bit of each read.
+held, applies its verdict at once. The testbench compares every bit of each read.
 
 Arithmetic
 ~~~~~~~~~~
@@ -350,7 +374,13 @@ The SystemVerilog import of each function uses the types below. ``frame`` and
    * - ``lpt_model_host_write``
      - ``longint cycle``, ``int address``, ``int data``
      - every AXI4-Lite write, at the cycle of the later of its AW and W
-       handshakes, whole-word writes only
+       handshakes, with all four byte strobes set
+   * - ``lpt_model_host_write_strobe``
+     - ``longint cycle``, ``int address``, ``int data``, ``int strobe``
+     - the same for a write with its byte strobes in bits 3:0. The order
+       session's registers take the strobed bytes and the feed decoders
+       every write whole, as their sections specify. A write with partial
+       strobes to any other unit changes nothing in the model
    * - ``lpt_model_advance``
      - ``longint cycle``
      - every input of cycles below ``cycle`` has been given
@@ -455,7 +485,9 @@ The SystemVerilog import of each function uses the types below. ``frame`` and
    * - ``lpt_model_late_done``
      - ``int port``, ``int id``, ``longint cycle``
      - the ``done`` taken off for the last frame of the port with frame ID
-       ``id`` is on the broadcast in ``cycle``, with the frame's own verdict
+       ``id`` is on the broadcast in ``cycle``, bad, as the testbench forces
+       it. The scoreboard keeps the frame's own ``done``, so a holder that
+       captures the frame after that ``done`` reads the frame's own verdict
    * - ``lpt_model_done_cycle``
      - ``int port``, ``int id``
      - the cycle of the ``done`` of the last frame of the port with frame ID
@@ -512,7 +544,10 @@ The prediction is exact only when the testbench keeps to these rules, each of
 which follows from a timing that the specification leaves to the host.
 
 - A write is given with the cycle of its handshake and starts in the next
-  cycle, so the previous access must have completed its response first.
+  cycle, so the previous access must have completed its response first. A
+  write is given before the blocks of its cycle, because the beat of the
+  acknowledge cycle of a ``RESP_RESET`` comes from a block of that cycle and
+  must not be decoded.
 - The event and record queues, the stream output register and
   ``report_room_o`` follow the event log section cycle by cycle. They depend
   on ``m_axis_tready``, which the testbench gives for every cycle after the
@@ -538,24 +573,11 @@ innovation, observation status and counters, and the order session's
 counters and ``RESP_STATE`` named in the table above, and no interrupt. The double
 filter does not saturate its innovation, so it departs from the fixed-point
 filter when an observation lies more than 2^31 ticks from the level.
-Of the order session it does not model a host ``RCV_PTR`` write that lands
-while a segment's verdict is known to the model but not yet applied, or a
-``RESP_RESET`` acknowledged while a segment's payload is at the decoder
-input, except that one acknowledged in the cycle of a stop behind a bad
-verdict wins over that stop. The model decides the
-stop of the stream when it has the ending beat of the capturing segment, so a
-held capture's verdict that reaches the broadcast in the four cycles from that
-beat to the capture is taken as missing. Only the start of a frame that reuses
-the ID of a frame whose ``done`` was taken off can give such a verdict, and no
-test does this. For the same reason a pointer write that drops a segment in
-the four cycles from its ending beat to its capture leaves that capture to
-its own verdict. The response stream takes the templates as they stand
-when a segment ends, not when each type byte arrives. It takes whole-word writes only,
-so a write with partial byte strobes changes nothing in the model. Two cases
-that the specification shows cannot arise in normal traffic are simplified: a
-holder that captures a frame ID after the ID has been reused takes a bad
-verdict at once, and a decoder capture still held when the next packet ends
-is not applied as bad.
+A holder that captures a frame ID after the ID has been reused takes a bad
+verdict at once, where the engine would wait for the verdict of the frame that
+took the ID over. This cannot arise: the frame ID section of the receive MAC
+shows that every capture of an ID comes before the next ``start`` of that ID,
+and a ``done`` taken off the broadcast moves no capture.
 
 Self-test
 ~~~~~~~~~
@@ -666,6 +688,47 @@ model against hand-worked cases before it is trusted.
        first payload beat: B stops the stream and halts the session only
        with the ``done`` in B's decision cycle, and is otherwise in order and
        decoded
+   * - capture drop
+     - ``RCV_PTR`` writes while the session is disabled whose ``drop_i`` is
+       one, four and five cycles after the segment's ending beat, the last
+       acknowledged in the verdict cycle: no verdict record, the pointer
+       written and the fill of the segment leaving each time, and the
+       partial message dropped with the bad capture by the first two only
+   * - held verdict at the capture
+     - segment A with a bad TCP checksum loses its ``done``, B with a bad TCP
+       checksum completes A's partial fill, and A's ``done`` is put back, five
+       cycles ahead, in B's capture cycle: the stream does not stop and
+       returns to the state before A. B is classified while the session still
+       waits for A, so the check expects the one model error of that rule
+   * - reset in a segment
+     - ``RESP_RESET`` acknowledged with the beat holding the end of a third
+       fill: the fills ending in the two beats before and in that beat give no
+       response, the first fill and a fill starting with the next beat do. In
+       another segment a message of length 4 has byte 1 in the beat before
+       the reset: no response leaves, and its ``EvMalformed``, count,
+       ``MALFORMED`` bit up to the reset and session halt stand
+   * - template in a segment
+     - a template load acknowledged with a segment's first payload beat waits
+       for the bubble after the beat of a fill's type byte: that fill takes
+       the old order ID offset and the next fill the new one
+   * - write strobes
+     - ``RCV_PTR`` written with strobes 0101 merges bytes 0 and 2 into the
+       pointer, ``CONTROL.enable`` written without byte 0 is not taken (the
+       parser drops the segment) and with byte 0 alone it is, and
+       ``RESP_RESET`` with strobes 0010 clears a partial message
+   * - held packet capture
+     - a futures packet of port 2 loses its ``done`` and the next packet's
+       capture applies it as bad: its ``EvBadVerdict``, ``CNT_BAD_VERDICTS``
+       and channel fault, and a gap found by a third packet in sequence,
+       because the restore won over the second packet's write
+   * - scoreboard capture
+     - a segment cut by the maximum frame length loses its ``done``, and its
+       capture, one cycle after the frame's own ``done``, reads the bad
+       verdict in the scoreboard and is never held
+   * - session reuse
+     - a segment loses its ``done`` and the sixteenth futures packet after it
+       reuses its ID: the session records it dropped at that ``start`` with
+       the pointer kept, and the venue's copy is in order and committed
    * - event order
      - a response stream ``EvMalformed`` and a bad verdict event in one cycle,
        and a gap event and an ``EvMalformed`` in another: the malformed and
