@@ -73,18 +73,20 @@ Verification not complete
    * - Item
      - State
    * - coverage build
-     - The Verilator build of the top-level testbench holds 38 of the 117
+     - The Verilator build of the top-level testbench holds 38 of the 119
        tests of ``dv/tests/tests.txt``, in the two parts of
-       ``dv/tb/tb_coverage.svh``, and ``make coverage`` prints the other 79.
+       ``dv/tb/tb_coverage.svh``, and ``make coverage`` prints the other 81.
        Verilator 5.052 inlines every task into one coroutine in each image,
        and the compiler's time and memory grow about linearly with its size.
        The two parts make 27 and 29 MB of C++ in their coroutine files, and
        ``make coverage`` built them side by side in 527 s and 497 s, with up
        to 7.7 GB of compiler memory for both (sampled every 10 s). The
        single image before the split made 54 MB and took 927 s and 8.1 GB.
-       Verilated in three groups outside the target, the tests left out make
-       between 17,000 and 136,000 lines of C++ each, most of them 20,000 to
-       40,000, and the compiler needs about 0.15 GB for every MB. The parts
+       Verilated in three groups outside the target, 79 of the tests left out
+       make between 17,000 and 136,000 lines of C++ each, most of them 20,000
+       to 40,000, and the compiler needs about 0.15 GB for every MB. The
+       ``review_tr1`` and ``review_tr6`` tests were added later and were not
+       verilated so. The parts
        are therefore bounded by the memory of two compilers running at once,
        not by their build time. The reduced and corner builds and the memory
        macro models are not counted.
