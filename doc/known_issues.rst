@@ -85,8 +85,8 @@ Verification not complete
        Verilated in three groups outside the target, 79 of the tests left out
        make between 17,000 and 136,000 lines of C++ each, most of them 20,000
        to 40,000, and the compiler needs about 0.15 GB for every MB. The
-       ``review_tr1`` and ``review_tr6`` tests were added later and were not
-       verilated so. The parts
+       ``review_tr1`` and ``review_tr6`` tests came later and were not
+       measured. The parts
        are therefore bounded by the memory of two compilers running at once,
        not by their build time. The reduced and corner builds and the memory
        macro models are not counted.
