@@ -79,17 +79,17 @@ Verification not complete
        Verilator 5.052 inlines every task into one coroutine in each image,
        and the compiler's time and memory grow about linearly with its size.
        The two parts make 27 and 29 MB of C++ in their coroutine files, and
-       ``make coverage`` built them side by side in 527 s and 497 s, with up
-       to 7.7 GB of compiler memory for both (sampled every 10 s). The
-       single image before the split made 54 MB and took 927 s and 8.1 GB.
-       Verilated in three groups outside the target, 79 of the tests left out
-       make between 17,000 and 136,000 lines of C++ each, most of them 20,000
-       to 40,000, and the compiler needs about 0.15 GB for every MB. The
-       ``review_tr1`` and ``review_tr6`` tests came later and were not
-       measured. The parts
-       are therefore bounded by the memory of two compilers running at once,
-       not by their build time. The reduced and corner builds and the memory
-       macro models are not counted.
+       ``make coverage`` built them side by side in 527 s and 497 s (572 s
+       and 539 s in a second run), with up to 7.7 GB of compiler memory for
+       both (sampled every 10 s). The single image before the split made
+       54 MB and took 927 s and 8.1 GB. Verilated in three groups outside
+       the target, 79 of the tests left out make between 17,000 and 136,000
+       lines of C++ each, most of them 20,000 to 40,000, and the compiler
+       needs about 0.15 GB for every MB. The parts are therefore bounded by
+       the memory of two compilers running at once, not by their build time.
+       The ``review_tr1`` and ``review_tr6`` tests came later and were not
+       measured. The reduced and corner builds and the memory macro models
+       are not counted.
    * - frame end cover point
      - ``frame_end_cg.last_bytes`` has no bin for a frame that ends with a
        Terminate in lane 0 (a last beat with no byte kept), although the plan
