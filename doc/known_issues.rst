@@ -64,9 +64,9 @@ Verification not complete
    * - Item
      - State
    * - coverage build
-     - The Verilator build of the top-level testbench holds 38 of the 119
+     - The Verilator build of the top-level testbench holds 38 of the 130
        tests of ``dv/tests/tests.txt``, in the two parts of
-       ``dv/tb/tb_coverage.svh``, and ``make coverage`` prints the other 81.
+       ``dv/tb/tb_coverage.svh``, and ``make coverage`` prints the other 92.
        Verilator 5.052 inlines every task into one coroutine in each image,
        and the compiler's time and memory grow about linearly with its size.
        The two parts make 27 and 29 MB of C++ in their coroutine files, and
@@ -78,8 +78,8 @@ Verification not complete
        lines of C++ each, most of them 20,000 to 40,000, and the compiler
        needs about 0.15 GB for every MB. The parts are therefore bounded by
        the memory of two compilers running at once, not by their build time.
-       The ``review_tr1`` and ``review_tr6`` tests came later and were not
-       measured. The reduced and corner builds and the memory macro models
+       The two ``review_tr`` tests and the eleven session tests added after
+       that were not measured. The reduced and corner builds and the memory macro models
        are not counted.
    * - frame end cover point
      - ``frame_end_cg.last_bytes`` has no bin for a frame that ends with a
