@@ -79,8 +79,8 @@ Verification not complete
        needs about 0.15 GB for every MB. The parts are therefore bounded by
        the memory of two compilers running at once, not by their build time.
        The two ``review_tr`` tests and the eleven session tests added after
-       that were not measured. The reduced and corner builds and the memory macro models
-       are not counted.
+       that were not measured. The reduced and corner builds and the memory
+       macro models are not counted.
    * - frame end cover point
      - ``frame_end_cg.last_bytes`` has no bin for a frame that ends with a
        Terminate in lane 0 (a last beat with no byte kept), although the plan
