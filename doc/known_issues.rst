@@ -120,11 +120,6 @@ Verification not complete
        (``REMOVE_ABC_BUFFERS``), because a block's reset drives every clear
        of the block (up to about 23,600 in the index estimator) unbuffered
        until placement builds its tree.
-   * - layout wall time
-     - A complete ``make pnr`` of all 19 blocks has not been timed in one
-       run. ``make pnr`` of the seven blocks that the last RTL change touched
-       took 22 minutes, and the other twelve layouts, run earlier two at a
-       time, took from 2 to 18 minutes each.
    * - stopped response stream
      - ``review_cr8_stopped_responses``, ``session_lost_unfollowed`` and
        ``session_held_window`` reach a stream stopped by a missing verdict
@@ -309,11 +304,12 @@ Weaknesses
        netlist gave no answer in 600 s instead of a counterexample, so such
        a fault fails the block without showing where.
    * - timing margin
-     - ``make synth`` meets 2.560 ns by 71 ps, by the synthesis estimate of
-       the layout. The latest path runs inside a multiplier of the index
-       estimator. A layout can part from the estimate by a few percent.
+     - ``make synth`` meets 2.560 ns by 39 ps, by the synthesis estimate of
+       the layout. The latest path runs through the index estimator's
+       accumulator (``u_acc``). A layout can part from the estimate by a few
+       percent.
    * - filter size
-     - The rebuilt filter is 63,674 cells and 13,097 registers (``make
+     - The rebuilt filter is 63,507 cells and 13,097 registers (``make
        synth``), against 55,072 and 11,587 before, mostly the five-stage
        64x64 multiplier and the eleven-stage reciprocal.
    * - lookup seed change

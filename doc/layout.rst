@@ -77,7 +77,7 @@ Blocks
      - 6,282
    * - ``tcp_session``
      - ``lpt_tcp_session``
-     - 3,691
+     - 3,708
 
 ``syn/pnr/blocks.mk`` lists the blocks with their tops, wrappers and netlists.
 ``make pnr`` synthesizes every block and then lays them out two at a time on
@@ -227,7 +227,17 @@ timing as usual.
 Results
 -------
 
-Every block routes with no DRC violation and no unrouted net, and meets setup and hold at both corners (``make pnr``). The ``risk_gate`` row comes from a later layout of that block alone, after its synthesis constraint was added (``make pnr-synth-risk_gate``, ``make pnr-layout-risk_gate`` and ``make pnr-check PNR_BLOCKS=risk_gate``). The equivalence column is the result of ``make pnr-eq`` on these netlists.
+Every block routes with no DRC violation and no unrouted net, and meets setup
+and hold at both corners (``make pnr``). The figures of 17 blocks come from
+one ``make pnr`` of all 19 blocks with its defaults, at commit ``a662660``.
+Two blocks were laid out again alone after that run. The RTL of
+``tcp_session`` changed (a start of the followed frame ID taken as a bad
+verdict), so its row comes from ``make pnr PNR_BLOCKS=tcp_session`` at commit
+``e501674``. The ``risk_gate`` row comes from a layout of that block alone
+after its synthesis constraint was added, by ``make pnr PNR_BLOCKS=risk_gate``
+at commit ``b5bc30c``. The cell counts after synthesis of both blocks above
+come from the same runs. The equivalence column is the result of ``make
+pnr-eq`` on these layouts.
 
 .. list-table::
    :header-rows: 1
@@ -461,27 +471,27 @@ Every block routes with no DRC violation and no unrouted net, and meets setup an
      - 0 of 7,972
      - proved
    * - ``tcp_session``
-     - 1,706
-     - 48.8%
-     - 5,300
+     - 1,709
+     - 48.9%
+     - 5,371
      - 0
-     - 258.7
-     - 39.9
-     - 516.2
-     - 19.1
+     - 283.2
+     - 30.0
+     - 524.2
+     - 18.1
      - 0
-     - 0 of 5,207
+     - 0 of 5,283
      - proved
 
 Cells are the standard cells of the routed block with taps, ties and repair
 buffers, without fillers, and the area is that of the die. Slacks are in
-picoseconds, from the final report timed with extracted parasitics. A complete
-``make pnr`` of all 19 blocks was not timed in one run. The seven blocks that
-changed with the last RTL change (feed decoders, header parsers and session)
-come from ``make pnr`` of those blocks, which took 22 minutes (1,302 s) with
-two layouts at a time on two cores each. The other twelve come from an earlier
-pass over the same RTL of those units, in which their layouts took from 2 to
-18 minutes each.
+picoseconds, from the final report timed with extracted parasitics.
+
+The complete ``make pnr`` took 2,849 s of wall time by its own count, two
+layouts at a time on two cores each. Synthesis of the 19 blocks took about
+150 s of it, and the layouts took from 81 s (``fut_book``) to 613 s
+(``index_est``) each. Other jobs shared the eight-core machine during the run
+and kept about four more cores busy.
 
 Checks
 ------
@@ -551,24 +561,20 @@ at the end.
 Results
 ^^^^^^^
 
-The routed netlists of all 19 blocks are proved equal to their RTL. For 18
-blocks the routed column comes from ``make pnr-eq`` runs on the layouts of the
-table above,
-read from another build folder (``PNR_EQ_FROM``) in several groups of blocks
-as the layouts finished, with one or two blocks side by side on a shared
-machine. The 12 blocks whose RTL the session change that widened the segment
-header did not touch were laid out before it, and the other 7 after it. A
-single call over all 19 blocks was not run on these layouts. The blocks took
-2,677 s of wall time added up, with the reading of each reference, and
-1,191 s of that was the risk gate running out its budget before its
-synthesis constraint. A later single call over the 18 other blocks, three
-side by side (``PNR_EQ_JOBS=3``), proved all 18 in 549 s of wall time. The
-risk gate's routed netlist, from its layout with the constraint, is proved by
-``make pnr-eq PNR_BLOCKS=risk_gate`` in 446 s of wall time, and its
-synthesized netlist by ``make pnr-eq PNR_BLOCKS=risk_gate
-PNR_EQ_NETLIST=synth`` in 420 s. The two ran side by side, each on one
-thread within the default budget of 1,200 s. A second call of the routed
-check, beside one other check, took 202 s.
+The routed netlists of all 19 blocks are proved equal to their RTL. The
+routed column of 17 blocks comes from one ``make pnr-eq PNR_EQ_JOBS=3`` over
+all 19 blocks on the layouts of the complete run above, which took 1,190 s of
+wall time, as long as the risk gate ran out its budget there, before its
+synthesis constraint. The other 18 blocks ran two at a time beside it and had
+all ended after about 620 s. The row of ``tcp_session`` comes from ``make
+pnr-eq PNR_BLOCKS=tcp_session`` on its later layout. The risk gate's routed
+netlist, from its layout with the constraint, is proved by ``make pnr-eq
+PNR_BLOCKS=risk_gate`` in 352 s of wall time, and its synthesized netlist by
+``make pnr-eq PNR_BLOCKS=risk_gate PNR_EQ_NETLIST=synth`` in 267 s. The two
+ran side by side, each on one thread within the default budget of 1,200 s.
+Earlier calls of the same two checks, on a layout of the risk gate with the
+same figures, took 446 s and 420 s, and a further routed check beside one
+other check took 202 s.
 
 For the other 18 blocks the synthesized column comes from one ``make pnr-eq
 PNR_EQ_NETLIST=synth`` over all 19 blocks, two at a time, which took 1,333 s
@@ -594,55 +600,55 @@ are the checker's own.
      - 424
      - allowed
      - proved, 220 s
-     - proved, 241 s
+     - proved, 240 s
    * - ``feed_decoder_2``
      - 575
      - 0
      - none
      - proved, 125 s
-     - proved, 315 s
+     - proved, 153 s
    * - ``kalman``
      - 546
      - 0
      - none
      - proved, 135 s
-     - proved, 104 s
+     - proved, 146 s
    * - ``risk_gate``
      - 1,041
      - 876
      - none
-     - proved, 417 s
-     - proved, 445 s
+     - proved, 265 s
+     - proved, 350 s
    * - ``feed_decoder_0``
      - 310
      - 0
      - none
      - proved, 87 s
-     - proved, 169 s
+     - proved, 99 s
    * - ``feed_decoder_1``
      - 310
      - 0
      - none
      - proved, 80 s
-     - proved, 109 s
+     - proved, 101 s
    * - ``order_tx``
      - 1,189
      - 0
      - none
      - proved, 103 s
-     - proved, 120 s
+     - proved, 70 s
    * - ``event_log``
      - 110
      - 2,332
      - allowed
      - proved, 63 s
-     - proved, 53 s
+     - proved, 63 s
    * - ``decision``
      - 867
      - 0
      - none
      - proved, 74 s
-     - proved, 60 s
+     - proved, 42 s
    * - ``hdr_parser_2``
      - 397
      - 0
@@ -654,55 +660,55 @@ are the checker's own.
      - 0
      - none
      - proved, 44 s
-     - proved, 74 s
+     - proved, 59 s
    * - ``hdr_parser_1``
      - 397
      - 0
      - none
      - proved, 44 s
-     - proved, 70 s
+     - proved, 63 s
    * - ``inst_lookup``
      - 468
      - 3,600
      - none
      - proved, 21 s
-     - proved, 17 s
+     - proved, 13 s
    * - ``rx_0``
      - 338
      - 0
      - allowed
      - proved, 17 s
-     - proved, 12 s
+     - proved, 15 s
    * - ``rx_1``
      - 338
      - 0
      - allowed
      - proved, 21 s
-     - proved, 14 s
+     - proved, 19 s
    * - ``rx_2``
      - 338
      - 0
      - allowed
      - proved, 23 s
-     - proved, 14 s
+     - proved, 21 s
    * - ``control``
      - 1,463
      - 0
      - allowed
      - proved, 23 s
-     - proved, 15 s
+     - proved, 20 s
    * - ``fut_book``
      - 1,151
      - 0
      - none
      - proved, 13 s
-     - proved, 7 s
+     - proved, 10 s
    * - ``tcp_session``
      - 443
      - 0
      - none
      - proved, 10 s
-     - proved, 6 s
+     - proved, 4 s
 
 The risk gate's synthesis keeps the sum of its position limit check
 (``excess`` in ``lpt_risk_gate``, the signed sum of position, open quantity
@@ -770,8 +776,8 @@ Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
 The gate-level runs use the netlist of the whole reduced build, which ``make
-pnr-synth-top`` synthesizes at the slow corner (527,467 cells, 118,555 of them
-registers, in the run below). It is not laid out.
+pnr-synth-top`` synthesizes at the slow corner (526,556 cells, 118,555 of them
+registers, in the run below at commit ``e501674``). It is not laid out.
 
 .. list-table::
    :header-rows: 1
