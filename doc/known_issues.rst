@@ -300,7 +300,7 @@ Weaknesses
        or rewritten, the constraint names no net, synthesis only warns, and
        ``make pnr-eq`` can give no answer on the block again. With the
        constraint the routed netlist took 445 s of its 1,200 s budget. A
-       fault planted by hand on one bit of that sum in a copy of the routed
+       fault planted outside any target on one bit of that sum in a copy of the routed
        netlist gave no answer in 600 s instead of a counterexample, so such
        a fault fails the block without showing where.
    * - timing margin

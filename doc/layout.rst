@@ -724,7 +724,7 @@ thread, from a synthesis that leaves out the rewrites hardest to prove
 register files, do not show the cause, because the queue alone is proved in
 5 s.
 
-The cause was found by checks run by hand on wrappers of the gate's parts,
+The cause was found by checks outside any target on wrappers of the gate's parts,
 synthesized alone at their reduced-build parameters into a scratch folder,
 each with the same job as ``make pnr-eq`` and a budget of 200 s to 300 s
 (900 s for the whole block). They are not part of a target.
@@ -762,8 +762,8 @@ the table above.
 
 A copy of the synthesized ``tcp_session`` netlist with one AND2 changed to an
 OR2 was reported as not equivalent in 30 s, which shows that the check can
-fail. It was run by hand and is not part of a target. Two copies of the
-routed risk gate netlist were also run by hand, each with one inverter
+fail. It was run once and is not part of a target. Two copies of the
+routed risk gate netlist were also run outside any target, each with one inverter
 changed to a buffer and a budget of 600 s. With the change before
 ``halt_o`` the check reported a difference in 288 s. With the change on one
 bit of the position limit sum it gave no answer in 593 s, so the block

@@ -882,7 +882,7 @@ One run of the whole target, on the sources of this document, took 521 s
 on the shared machine and killed all six copies, each at step 14: the five
 copies of the report flag logic failed ``a_bad_trigger_poisons`` in 42 to
 53 s each, and the encoder copy failed ``a_line_fcs`` in 286 s. The task
-``proof`` itself, run once by hand on the copy ``missing_verdict_good``
+``proof`` itself, run once outside the target on the copy ``missing_verdict_good``
 before the line check was added (with yices), ended undecided with an
 induction counterexample to ``a_decided_poisoned``, so its induction step was
 not vacuous.

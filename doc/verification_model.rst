@@ -597,7 +597,7 @@ model against hand-worked cases before it is trusted.
        value and receive residue, a known IPv4 header checksum, fair values
        with both saturations and floor shifts, 80-bit wrapping
    * - blocks
-     - lanes and control bits of the block types worked by hand from the
+     - lanes and control bits of the block types worked out from the
        receive PCS field table, and every error-block condition
    * - stream
      - twenty events in two cycles with the stream held: sixteen placed by
