@@ -228,16 +228,12 @@ Results
 -------
 
 Every block routes with no DRC violation and no unrouted net, and meets setup
-and hold at both corners (``make pnr``). The figures of 17 blocks come from
-one ``make pnr`` of all 19 blocks with its defaults, at commit ``a662660``.
-Two blocks were laid out again alone after that run. The RTL of
-``tcp_session`` changed (a start of the followed frame ID taken as a bad
-verdict), so its row comes from ``make pnr PNR_BLOCKS=tcp_session`` at commit
-``e501674``. The ``risk_gate`` row comes from a layout of that block alone
-after its synthesis constraint was added, by ``make pnr PNR_BLOCKS=risk_gate``
-at commit ``b5bc30c``. The cell counts after synthesis of both blocks above
-come from the same runs. The equivalence column is the result of ``make
-pnr-eq`` on these layouts.
+and hold at both corners (``make pnr``). Every figure comes from one ``make
+pnr`` of all 19 blocks with its defaults, at commit ``96ddfc7``, and the
+equivalence column from one ``make pnr-eq`` on the same layouts. The commits
+after it change tests, proofs and documents, and no file in ``rtl``, ``syn``
+or ``tools``. Earlier runs of single blocks gave the same figures
+for every block.
 
 .. list-table::
    :header-rows: 1
@@ -487,11 +483,15 @@ Cells are the standard cells of the routed block with taps, ties and repair
 buffers, without fillers, and the area is that of the die. Slacks are in
 picoseconds, from the final report timed with extracted parasitics.
 
-The complete ``make pnr`` took 2,849 s of wall time by its own count, two
+The complete ``make pnr`` took 3,311 s of wall time by its own count, two
 layouts at a time on two cores each. Synthesis of the 19 blocks took about
-150 s of it, and the layouts took from 81 s (``fut_book``) to 613 s
-(``index_est``) each. Other jobs shared the eight-core machine during the run
-and kept about four more cores busy.
+170 s of it, and the layouts took from 62 s (``tcp_session``) to 771 s
+(``hdr_parser_0``) each. The CI run of the same revision and other jobs
+shared the eight-core machine during the layout, with a load of up to about
+28, so the header parsers, laid out under the heaviest load, took longer
+than the index estimator. An earlier complete run at commit ``a662660``,
+beside jobs of about four more cores, took 2,849 s and gave the same figures
+for every block whose RTL and constraints have not changed since.
 
 Checks
 ------
@@ -562,19 +562,12 @@ Results
 ^^^^^^^
 
 The routed netlists of all 19 blocks are proved equal to their RTL. The
-routed column of 17 blocks comes from one ``make pnr-eq PNR_EQ_JOBS=3`` over
-all 19 blocks on the layouts of the complete run above, which took 1,190 s of
-wall time, as long as the risk gate ran out its budget there, before its
-synthesis constraint. The other 18 blocks ran two at a time beside it and had
-all ended after about 620 s. The row of ``tcp_session`` comes from ``make
-pnr-eq PNR_BLOCKS=tcp_session`` on its later layout. The risk gate's routed
-netlist, from its layout with the constraint, is proved by ``make pnr-eq
-PNR_BLOCKS=risk_gate`` in 352 s of wall time, and its synthesized netlist by
-``make pnr-eq PNR_BLOCKS=risk_gate PNR_EQ_NETLIST=synth`` in 267 s. The two
-ran side by side, each on one thread within the default budget of 1,200 s.
-Earlier calls of the same two checks, on a layout of the risk gate with the
-same figures, took 446 s and 420 s, and a further routed check beside one
-other check took 202 s.
+routed column comes from one ``make pnr-eq PNR_EQ_JOBS=3`` over all 19 blocks
+on the layouts of the complete run above, at commit ``96ddfc7``, which took
+314 s of wall time. Each block ran on one thread within the default budget of
+1,200 s, and the risk gate, the longest, took 295 s. Earlier routed checks of
+the risk gate with the same layout figures took 446 s, 352 s and 202 s,
+beside other jobs.
 
 For the other 18 blocks the synthesized column comes from one ``make pnr-eq
 PNR_EQ_NETLIST=synth`` over all 19 blocks, two at a time, which took 1,333 s
@@ -600,115 +593,115 @@ are the checker's own.
      - 424
      - allowed
      - proved, 220 s
-     - proved, 240 s
+     - proved, 128 s
    * - ``feed_decoder_2``
      - 575
      - 0
      - none
      - proved, 125 s
-     - proved, 153 s
+     - proved, 84 s
    * - ``kalman``
      - 546
      - 0
      - none
      - proved, 135 s
-     - proved, 146 s
+     - proved, 74 s
    * - ``risk_gate``
      - 1,041
      - 876
      - none
      - proved, 265 s
-     - proved, 350 s
+     - proved, 295 s
    * - ``feed_decoder_0``
      - 310
      - 0
      - none
      - proved, 87 s
-     - proved, 99 s
+     - proved, 50 s
    * - ``feed_decoder_1``
      - 310
      - 0
      - none
      - proved, 80 s
-     - proved, 101 s
+     - proved, 52 s
    * - ``order_tx``
      - 1,189
      - 0
      - none
      - proved, 103 s
-     - proved, 70 s
+     - proved, 49 s
    * - ``event_log``
      - 110
      - 2,332
      - allowed
      - proved, 63 s
-     - proved, 63 s
+     - proved, 34 s
    * - ``decision``
      - 867
      - 0
      - none
      - proved, 74 s
-     - proved, 42 s
+     - proved, 30 s
    * - ``hdr_parser_2``
      - 397
      - 0
      - none
      - proved, 57 s
-     - proved, 58 s
+     - proved, 29 s
    * - ``hdr_parser_0``
      - 397
      - 0
      - none
      - proved, 44 s
-     - proved, 59 s
+     - proved, 22 s
    * - ``hdr_parser_1``
      - 397
      - 0
      - none
      - proved, 44 s
-     - proved, 63 s
+     - proved, 25 s
    * - ``inst_lookup``
      - 468
      - 3,600
      - none
      - proved, 21 s
-     - proved, 13 s
+     - proved, 9 s
    * - ``rx_0``
      - 338
      - 0
      - allowed
      - proved, 17 s
-     - proved, 15 s
+     - proved, 9 s
    * - ``rx_1``
      - 338
      - 0
      - allowed
      - proved, 21 s
-     - proved, 19 s
+     - proved, 9 s
    * - ``rx_2``
      - 338
      - 0
      - allowed
      - proved, 23 s
-     - proved, 21 s
+     - proved, 8 s
    * - ``control``
      - 1,463
      - 0
      - allowed
      - proved, 23 s
-     - proved, 20 s
+     - proved, 7 s
    * - ``fut_book``
      - 1,151
      - 0
      - none
      - proved, 13 s
-     - proved, 10 s
+     - proved, 4 s
    * - ``tcp_session``
      - 443
      - 0
      - none
      - proved, 10 s
-     - proved, 4 s
+     - proved, 3 s
 
 The risk gate's synthesis keeps the sum of its position limit check
 (``excess`` in ``lpt_risk_gate``, the signed sum of position, open quantity
@@ -777,7 +770,7 @@ Gate-level simulation
 
 The gate-level runs use the netlist of the whole reduced build, which ``make
 pnr-synth-top`` synthesizes at the slow corner (526,556 cells, 118,555 of them
-registers, in the run below at commit ``e501674``). It is not laid out.
+registers, in the run below at commit ``96ddfc7``). It is not laid out.
 
 .. list-table::
    :header-rows: 1
