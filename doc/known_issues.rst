@@ -387,3 +387,12 @@ Weaknesses
        parser proof takes the session settings free, so its properties hold
        for trimmed segments too, but no proof checks which bytes the decoder
        takes. Both are checked by the top-level tests only.
+   * - repeated code
+     - A search for repeated runs of six or more lines finds the register
+       read and acknowledge logic written again in several units (receive
+       PCS and MAC, session, decision registers), about 50 lines shared by
+       the two RAM wrappers, and scenario functions of
+       ``dv/tests/gen_session.py`` and pairs of assertions and assumptions
+       of the proof wrappers that repeat each other. None of it was moved
+       into a shared module, because every RTL change makes the layout and
+       equivalence of its blocks run again.
