@@ -4,7 +4,7 @@
 # or a few units of under about 5,000 cells together. Its top is a wrapper in
 # syn/pnr/blocks, and its RTL is rtl/lpt_reduced.f.
 
-# largest first, so that the longest layouts start first
+# about largest first, so that the longest layouts start first
 PNR_ALL_BLOCKS := index_est kalman risk_gate feed_decoder_0 feed_decoder_1 \
   feed_decoder_2 order_tx decision event_log hdr_parser_0 hdr_parser_1 \
   hdr_parser_2 inst_lookup rx_0 rx_1 rx_2 control fut_book tcp_session

@@ -30,7 +30,7 @@ def read_metrics(path):
 
 
 def metric(metrics, key, path):
-    if key not in metrics:
+    if metrics.get(key) is None:
         raise ReportError(f"{path}: no figure {key}")
     return metrics[key]
 
@@ -44,8 +44,14 @@ def corner_slacks(path, corners):
         if len(words) == 3 and words[0] == "corner":
             section = (words[1], words[2])
             slacks[section] = []
-        elif section and len(words) == 2 and re.fullmatch(r"-?\d+(\.\d+)?", words[1]):
+        elif len(words) == 3 and words[1] == "nets":
+            section = None
+        elif section is None or not words or words == ["Group", "Slack"] or re.fullmatch(r"-+", line.strip()):
+            continue
+        elif len(words) == 2 and re.fullmatch(r"-?\d+(\.\d+)?", words[1]):
             slacks[section].append(float(words[1]))
+        else:
+            raise ReportError(f"{path}: unreadable line in the {section[0]} {section[1]} slacks: '{line.strip()}'")
     result = {}
     for corner in corners:
         for check in CHECKS:

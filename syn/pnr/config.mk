@@ -51,8 +51,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 
-# skip timing repair at floorplan, because the reset tree is built only at
-# placement and its recovery paths miss by far until then
+# remove the buffers of synthesis at floorplan in place of its timing repair,
+# because the reset tree is built only at placement and its recovery paths
+# miss by far until then
 export REMOVE_ABC_BUFFERS = 1
 
 # repair to a small positive slack at both corners
