@@ -199,7 +199,8 @@ treats the pulse like a gap and halts trading.
 
 If in cycle *p* the session follows an admitted segment (``SegInOrder``,
 ``SegFin`` or ``SegTrimmed``) whose frame ID is ``lost_i.frame_id``, and no ``RCV_PTR`` write is taken in
-*p*, the segment is marked lost. The halt is then set at the edge that ends
+*p*, the segment is marked lost. A later pulse for a segment already marked
+changes nothing, and its halt event carries the cause of the first pulse. The halt is then set at the edge that ends
 its verdict cycle *v*, whether the verdict is good or bad, and the pointers
 follow the verdict as in the table above. The verdict can be in cycle *p*
 itself. Any other pulse sets the halt at the edge that ends cycle *p*.

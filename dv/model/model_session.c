@@ -446,7 +446,8 @@ int session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_
 }
 
 /* lost_i of cycle p from the port 2 decoder. The followed segment of that frame ID is marked and halts at its
-   verdict, unless a pointer write taken in p drops it, and any other pulse halts at the edge that ends p. */
+   verdict with the cause of its first pulse, unless a pointer write taken in p drops it, and any other pulse
+   halts at the edge that ends p. */
 static void session_lost(int64_t p, int fid, int cause)
 {
   segment_t *s = &S.seg;
@@ -459,8 +460,9 @@ static void session_lost(int64_t p, int fid, int cause)
   if (s->active && s->fid == fid && admitted_kind(s->kind) && !taken) {
     if (s->v >= 0)
       model_error("lost response of cycle %lld reported after its segment's verdict was placed", (long long)p);
+    if (!s->lost)
+      s->lost_cause = cause;
     s->lost = 1;
-    s->lost_cause = cause;
     return;
   }
   if ((S.halt_history.len && S.halt_history.from[(S.halt_history.head + S.halt_history.len - 1) % HISTORY] > p + 1) ||
