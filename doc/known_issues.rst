@@ -49,7 +49,11 @@ Targets not met
        queue of 256 entries and 32 frame groups of the shipped builds they
        are proved by bounded runs only, to 13 steps for the limit and the
        state comparison and to 20 steps for the request checks, within which
-       the table never fills and no entry is reused. Two induction attempts
+       the table never fills and no entry is reused. These bounded tasks
+       (``limit``, ``state`` and ``reach`` of ``risk_gate.sby``) also assume
+       that the response at the head of the unit's queue has a size below 256
+       and names entries 0 to 3, which is an assumption on the unit's own
+       state. Two induction attempts
        with that queue and the 64-entry table did not close: the first gave
        a counterexample on the staged release ID, and the second had not
        finished its first induction step after 40 minutes. Every risk gate
@@ -116,8 +120,8 @@ Verification not complete
        session tests that force a verdict on the broadcast cannot run on a
        netlist and fail there.
    * - floorplan repair
-     - The layout flow skips timing repair at floorplan
-       (``REMOVE_ABC_BUFFERS``), because a block's reset drives every clear
+     - The layout flow removes the buffers of synthesis at floorplan in place
+       of its timing repair (``REMOVE_ABC_BUFFERS``), because a block's reset drives every clear
        of the block (up to about 23,600 in the index estimator) unbuffered
        until placement builds its tree.
    * - stopped response stream
@@ -175,8 +179,9 @@ Verification not complete
        reusing ``start`` from 1 to 5 cycles after the ending beat included),
        and the findings of the beats up to *v* - 1 beside a held bad verdict
        in *v* are reported and none after. With a finding before such a stop
-       the design sends one lost-response pulse of cause 5 and none of
-       cause 7, which the specification does not settle.
+       the design sends a lost-response pulse of cause 5 and, one to three
+       cycles later, one of cause 7 for the same segment, and the session
+       logs one halt event of cause 5 as the order session section states.
    * - findings beside a held bad verdict
      - No top-level test compares with the model the rule that a restore
        in *v* keeps the findings of the beats at *v* - 2 and *v* - 1, because
@@ -301,7 +306,7 @@ Weaknesses
        ``make pnr-eq`` can give no answer on the block again. With the
        constraint the routed netlist took 445 s of its 1,200 s budget. A
        fault planted outside any target on one bit of that sum in a copy of the routed
-       netlist gave no answer in 600 s instead of a counterexample, so such
+       netlist gave no answer within its 600 s budget instead of a counterexample, so such
        a fault fails the block without showing where.
    * - timing margin
      - ``make synth`` meets 2.560 ns by 39 ps, by the synthesis estimate of

@@ -3,7 +3,7 @@ Layout
 
 The layout is of the reduced build of ``rtl/lpt_reduced.f`` (1 index of 64
 constituents, 2 contracts), taken unit by unit. The reduced build is still
-about 512,000 cells with 84 macros, far past the 40,000-cell size of one
+about 527,000 cells with 84 macros (526,556 by ``make pnr-synth-top``), far past the 40,000-cell size of one
 layout, because the receive lanes, parsers, feed decoders, decision unit and
 risk gate do not shrink with the index and contract counts.
 
@@ -81,7 +81,7 @@ Blocks
 
 ``syn/pnr/blocks.mk`` lists the blocks with their tops, wrappers and netlists.
 ``make pnr`` synthesizes every block and then lays them out two at a time on
-two cores each (``PNR_JOBS`` and ``PNR_CORES``), largest first. ``make pnr
+two cores each (``PNR_JOBS`` and ``PNR_CORES``), about largest first. ``make pnr
 PNR_BLOCKS=tcp_session`` runs one block alone, and ``make pnr-synth-NAME``,
 ``make pnr-layout-NAME`` and ``make pnr-check`` run the steps.
 
@@ -218,8 +218,9 @@ timed as a registered input into every clear (recovery and removal).
 Timing exceptions
 -----------------
 
-There is no timing exception in the SDC. The floorplan stage skips its timing
-repair (``REMOVE_ABC_BUFFERS``), because the reset drives every clear of a
+There is no timing exception in the SDC. The floorplan stage removes the
+buffers of synthesis in place of its timing repair (``REMOVE_ABC_BUFFERS``),
+because the reset drives every clear of a
 block unbuffered until placement builds its tree, and its recovery paths miss
 by far until then. Placement, the clock tree stage and global routing repair
 timing as usual.
@@ -759,7 +760,7 @@ fail. It was run once and is not part of a target. Two copies of the
 routed risk gate netlist were also run outside any target, each with one inverter
 changed to a buffer and a budget of 600 s. With the change before
 ``halt_o`` the check reported a difference in 288 s. With the change on one
-bit of the position limit sum it gave no answer in 593 s, so the block
+bit of the position limit sum it gave no answer within its 600 s budget, so the block
 fails, but no counterexample was found.
 
 The reset synchronizer and the few gates of ``lpt_top`` lie in no block, so

@@ -78,7 +78,7 @@ one as soon as it is free.
 
 The filter has no proved property, and the response stream proof of the
 feed decoder has no checker module, so their testbenches bind no checker. With the checkers bound, every test of
-``make tb-test`` (96 runs), ``make test-order-tx`` (5 runs of 35 tests) and
+``make tb-test`` (all 96 rows of the list at that time), ``make test-order-tx`` (5 runs of 35 tests) and
 ``make test-index-est`` (45 runs) passed on the design before the host release
 by client order ID and the new filter engine. On the current design the
 top-level tests ``orders_directed`` (two runs), ``orders_random``,
@@ -610,8 +610,10 @@ Deliberate test bugs
 
 ``make formal-planted`` copies ``rtl/`` and ``dv/formal/`` into a folder of
 ``$(BUILD)/formal/planted`` for each row of ``dv/formal/planted/planted.csv``,
-replaces one line of the copy, and runs the task ``induct`` on it as a bounded
-check of 14 steps from reset, so that a failure is a real trace. The target
+replaces one line of the copy, and runs the row's task on it as a bounded
+check from reset to the row's depth (14 steps for the tasks of
+``risk_limit``, 13 or 20 for those of ``risk_gate``), so that a failure is a
+real trace. The target
 fails unless every copy fails with a counterexample. These are deliberate test
 bugs, applied only to the copies.
 
@@ -936,7 +938,7 @@ entry rule as ``a_entry_free``. The order transmitter testbench gives its
 orders random entries whatever is in flight, so it binds
 ``lpt_order_tx_props`` alone.
 
-Before the line check was added, every run of ``make tb-test`` (141 runs)
+Before the line check was added, every run of ``make tb-test`` (all 141 rows of the list at that time)
 and of ``make tb-test-random`` (141 runs) passed with both checkers bound,
 and a copy of the state checker with an assertion that fails at the report
 of a followed order failed ``orders_directed``, so the bound checker follows
@@ -948,7 +950,7 @@ tb-test`` with the rows ``orders_*`` (17 runs, host frame rows included),
 ``reset_mid_traffic`` (two runs each), ``review_cr2_kill_bound``,
 ``review_cr5_release_reused_entry``, ``review_rr2_id_reuse`` and
 ``review_rr4_host_start`` passed, and then every run of ``make tb-test``
-(141 runs) and of ``make test-order-tx`` (5 runs of 35 tests) passed. The
+(141 rows) and of ``make test-order-tx`` (5 runs of 35 tests) passed. The
 coverage images of the top-level testbench bind both checkers through the
 same file list, and their 54 runs in ``make coverage`` passed, where any
 assertion report fails a run.
@@ -1007,8 +1009,9 @@ The unbounded proof (``queue``, abc pdr) uses a queue of two entries and two
 frame groups (``Depth`` and ``NumFrameGroups`` set to 2). The queue stores the
 order ID, price, size and leaves without looking at them, so one bit of each
 tells responses apart as well as all of them, and the proof holds the other
-bits at zero. With four entries pdr had not converged after 15 minutes with
-the bits held so, nor after 7 minutes with every bit free. The task ``queue_wide`` checks the same assertions with four
+bits at zero. Run with ``sby`` on a copy of the file outside any make target, pdr with four
+entries had not converged after 15 minutes with the bits held so, nor after
+7 minutes with every bit free. The task ``queue_wide`` checks the same assertions with four
 entries, four groups and every bit free for 10 steps, which holds a full queue
 (first at step 5) and its first release. The cover ``c_out_after_full`` of the
 task ``reach`` releases the followed response after the two-entry queue was

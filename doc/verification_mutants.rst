@@ -292,9 +292,9 @@ by ``make mutants MUTANTS_ONLY=m52,...,m59 MUTANTS_JOBS=3`` for rows m52 to
 m59 on commit a76bce8, which passes (seven killed, one proved equivalent).
 That commit holds the same filter, estimator and risk gate sources as the
 draw, because the two branches had not changed since. Rows m01 to
-m51 were not run again on the merged sources. Of the 57 rows, 52 are
-killed, three survive and are proved equivalent, and two survive and are
-waived. Every test named in the table passed on the unchanged design when its
+m51 were not run again on the merged sources. Of those 57 rows, which then
+included m39, 52 were killed, three survived and were proved equivalent, and
+two survived and were waived. Every test named in the table passed on the unchanged design when its
 rows were run.
 
 Rows m60 to m65 were run by ``dv/mutants/run.py --only
@@ -433,7 +433,8 @@ its row now names.
    ``m67``, feed_decoder, data, ``tb-test session_pointer_write``, killed
    ``m68``, feed_decoder, control, ``tb-test session_split``, killed (survived ``session_pointer_write``)
 
-Three mutants survive their test and are proved equivalent.
+Five mutants survive their test and are proved equivalent: ``m05``, ``m10``
+and ``m58`` below, and ``m60`` and ``m61`` above.
 
 * ``m05`` leaves ``op_q.valid`` set when a lane accepts the operation. The bit
   is read only while ``state_q`` is ``StOffer``, every entry into ``StOffer``
