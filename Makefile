@@ -150,7 +150,7 @@ doc:
 synth:
 	mkdir -p $(BUILD)/synth/units
 	$(call synth_run,rtl/lpt.f,lpt_top,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(ASAP7_DONT_USE),syn/lpt.sdc,$(BUILD)/synth/lpt_top.v,$(BUILD)/synth/cells.txt) > $(BUILD)/synth/synth.log 2>&1 || { tail -n 20 $(BUILD)/synth/synth.log; exit 1; }
-	grep -E 'FLOW-04[06]' $(BUILD)/synth/synth.log
+	$(call synth_summary,$(BUILD)/synth/synth.log)
 	$(call synth_units_run,rtl/lpt.f,lpt_top,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(ASAP7_DONT_USE),syn/lpt.sdc,$(BUILD)/synth/units/lpt_top.v,$(BUILD)/synth/units/cells.txt) > $(BUILD)/synth/units.log 2>&1 || { tail -n 20 $(BUILD)/synth/units.log; exit 1; }
 	python3 syn/unit_cells.py $(BUILD)/synth/units/cells.txt lpt_top | tee $(BUILD)/synth/units.txt
 

@@ -46,4 +46,4 @@ synth-kalman:
 	mkdir -p $(KALMAN_SYNTH)
 	grep '^rtl/' $(KALMAN_FILES) > $(KALMAN_SYNTH)/files.f
 	$(call synth_run,$(KALMAN_SYNTH)/files.f,lpt_kalman,$(ASAP7_SLOW_LIBS),$(ASAP7_DONT_USE),syn/lpt_kalman.sdc,$(KALMAN_SYNTH)/lpt_kalman.v,$(KALMAN_SYNTH)/cells.txt) > $(KALMAN_SYNTH)/synth.log 2>&1 || { tail -n 20 $(KALMAN_SYNTH)/synth.log; exit 1; }
-	grep -E 'FLOW-04[06]' $(KALMAN_SYNTH)/synth.log
+	$(call synth_summary,$(KALMAN_SYNTH)/synth.log)
