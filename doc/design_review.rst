@@ -1,17 +1,16 @@
 Design review
 =============
 
-The plan was reviewed against the requirements before design work,
-independently of its writing. Each finding below came with a failing case
-worked through the plan, and each was fixed in the plan before the RTL was
-written. A second review of the plan added SR-1 to SR-5, and a review of the
-design added CR-1 to CR-4, each fixed in the specification and the RTL. A
-later review of the design added the RR findings, a further review of the
-design added CR-5 to CR-10, the review of the change to the
-filter engine added the FR findings, and the review of trimmed session
-segments added the TR findings. The last column names
-the test or run that would fail on the old behaviour. A bare name is a test of
-``make tb-test``, and the others name their make target.
+The plan was reviewed against the requirements in one round before design
+work. Each finding below came with a failing case worked through the plan,
+and each was fixed in the plan before the RTL was written. A second review
+of the plan added SR-1 to SR-5, and a review of the design added CR-1 to
+CR-4, each fixed in the specification and the RTL. A later review of the
+design added the RR findings, a further review of the design added CR-5 to
+CR-10, the review of the change to the filter engine added the FR findings,
+and the review of trimmed session segments added the TR findings. The last
+column names the test or run that would fail on the old behaviour. A bare
+name is a test of ``make tb-test``, and the others name their make target.
 
 .. list-table::
    :header-rows: 1

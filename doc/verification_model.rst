@@ -585,7 +585,8 @@ Self-test
 ~~~~~~~~~
 
 ``make -C dv/model test`` builds and runs ``test_model``, which checks the
-model against hand-worked cases before it is trusted.
+model against directed cases whose expected values are written in the test
+before it is trusted.
 
 .. list-table::
    :header-rows: 1

@@ -468,8 +468,8 @@ all three builds on commit 6e4cd3c (``equiv.py --only m10 --jobs 3 --timeout
      - 1,613
      - 3 min 28 s
 
-The three builds took 11 min 17 s in all, with eight engineers' jobs on the
-machine.
+The three builds took 11 min 17 s in all, while other jobs shared the
+machine's eight cores.
 
 Two mutants are waived, the most the table allows, each with the reason in
 its ``waiver`` column.

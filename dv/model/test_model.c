@@ -1277,7 +1277,7 @@ static void test_random_engine(void)
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
-/* block decode of the receive PCS section, by hand from its field table */
+/* block decode of the receive PCS section against its field table */
 static void test_blocks(void)
 {
   uint8_t lane[8], ctrl;
