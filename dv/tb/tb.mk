@@ -78,6 +78,7 @@ tb-regs:
 
 tb-cases:
 	python3 dv/tests/gen_cases.py dv/tests/cases
+	python3 dv/tests/gen_session.py dv/tests/cases
 
 # checksums and sequence numbers of the order port frames. The captures of TB_PCAP_TESTS must exist, because their
 # venue segments are what the acknowledgment check is there for.
