@@ -140,11 +140,17 @@ tb-build-%: $(if $(TB_MODEL_FILES),$(MODEL_LIB))
 corner_defines = +define+TB_NUM_INDICES=$(word 1,$(1)) +define+TB_NUM_CONSTITUENTS=$(word 2,$(1)) \
   +define+TB_NUM_CONTRACTS=$(word 3,$(1))
 
-# documents build without a docutils warning, and the register header is in step
+# documents build without a docutils warning, and the generated files are in step
 doc:
 	python3 doc/check_docs.py doc $(BUILD)/doc
 	python3 sw/gen_regs.py doc/regs $(BUILD)/doc/lpt_regs.h
 	diff -u sw/lpt_regs.h $(BUILD)/doc/lpt_regs.h
+	python3 dv/tb/gen_reg_table.py doc/regs $(BUILD)/doc/lpt_tb_regs.svh
+	diff -u dv/tb/lpt_tb_regs.svh $(BUILD)/doc/lpt_tb_regs.svh
+	rm -rf $(BUILD)/doc/cases
+	python3 dv/tests/gen_cases.py $(BUILD)/doc/cases
+	python3 dv/tests/gen_session.py $(BUILD)/doc/cases
+	diff -r dv/tests/cases $(BUILD)/doc/cases
 
 # full-size design at the slow corner, outside CI
 synth:
