@@ -1,21 +1,5 @@
 #!/usr/bin/env python3
-"""Writes the order transmitter testbench's frames as a classic pcap file and checks it.
-
-The testbench prints one line per capture segment ("S name") and one per frame
-decoded from the wire ("F start end kind inverted hex"). Kind 1 is a real
-Ethernet, IPv4 and TCP packet of the session, kind 2 a host frame sent as
-written, whose FCS alone is checked, and kind 0 a frame with fields where no
-real packet has them. The frames of every segment without kind 0 go into one
-pcap file, which tshark reads back. Every frame must have an FCS status that
-matches the testbench's expectation (bad exactly when the FCS was to be
-inverted), and every kind 1 frame valid IPv4 and TCP checksums. Within a
-segment the TCP sequence number of kind 1 frames must advance by the TCP
-payload length after each good one and stay after each poisoned one.
-
-The FCS is read with eth.fcs set to Always, because the setting TRUE leaves
-the FCS of a VLAN-tagged frame as a VLAN trailer, and the PRP trailer
-heuristic is disabled so that a pad cannot be taken for one.
-"""
+"""Write the order transmitter testbench's frames to pcap and check them with tshark."""
 
 import argparse
 import pathlib
@@ -37,6 +21,7 @@ def read_segments(path):
             current = {"name": words[1], "frames": []}
             segments.append(current)
         elif words[0] == "F" and len(words) == 6 and current is not None:
+            # frame kinds: 1 a session packet, 2 a host frame checked by its FCS alone, 0 fields no real packet has
             start, end, kind, inverted = (int(word) for word in words[1:5])
             if kind not in (0, 1, 2):
                 sys.exit(f"{path}:{number}: unknown frame kind {kind}")
@@ -64,6 +49,8 @@ BAD = {"0", "Bad"}
 
 
 def decode(path):
+    # eth.fcs is Always because TRUE reads the FCS of a VLAN-tagged frame as a VLAN trailer, and PRP is off so that
+    # a pad is not taken for its trailer
     command = ["tshark", "-r", str(path), "-n", "--disable-protocol", "prp", "-o", "eth.fcs:Always", "-o", "eth.check_fcs:TRUE",
                "-o", "ip.check_checksum:TRUE", "-o", "tcp.check_checksum:TRUE",
                "-o", "tcp.relative_sequence_numbers:FALSE", "-T", "fields", "-E", "separator=,",
@@ -105,6 +92,7 @@ def check(path, frames):
         seq = int(seq)
         if expected_seq is not None and seq != expected_seq:
             problems.append(f"frame {number} ({segment}): sequence {seq}, expected {expected_seq}")
+        # the sequence number advances by the payload after a good frame and stays after a poisoned one
         expected_seq = seq if frame["inverted"] else (seq + int(length)) % (1 << 32)
     return problems
 

@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Run proofs on copies of the sources with deliberate test bugs.
-
-Each row of the table names one line of one source file and its planted
-form. The sources are copied into a folder of the build per row, the line is
-replaced there, and the proof task of the row is run on the copy as a bounded
-check from reset to the row's depth. The run passes only if every copy fails
-its proof with a counterexample.
-"""
+"""Run each proof on a copy of the sources with one deliberate test bug, and fail unless every copy fails."""
 
 import argparse
 import csv
