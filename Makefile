@@ -20,8 +20,7 @@ include syn/netlist.mk
 
 all: ci
 
-# Independent steps run side by side, each with its own log under $(BUILD)/ci
-# and one PASS or FAIL line. A step that fails does not stop the others.
+# ci steps side by side, each with its own log and PASS or FAIL line
 CI_JOBS ?= 10
 CI_LOGS = $(BUILD)/ci
 CI_STEPS := lint doc elab unit tb tb-random builds coverage mutants mutants-tx formal

@@ -6,14 +6,12 @@ COV_TB_BUILD_JOBS ?= 2
 COV_EXCLUSIONS ?= dv/coverage_exclusions.txt
 VERILATOR_COVERAGE ?= verilator_coverage
 
-# Every register starts from a random value that depends on the run's seed
-# (+verilator+rand+reset+2), so that no test relies on an initial value.
+# random register start per seed (+verilator+rand+reset+2)
 COV_VERILATOR_FLAGS := --binary --timing --assert --no-stop-fail --coverage-line --coverage-user -Wno-fatal -Wno-lint \
   -Wno-style --x-initial unique --x-assign unique
 COV_RANDOM_START = +verilator+seed+$(1) +verilator+rand+reset+2 +verilator+error+limit+100000
 
-# A failed assertion or $error does not stop a run, so that every report of a
-# run is in its log, and any report fails the run.
+# a failed assertion or $error does not stop a run, and any report in its log fails it
 
 COV_TB_DIR := $(COV_BUILD)/tb
 COV_TB_SOURCES := $(shell grep -h -E '^(rtl|dv)/' rtl/lpt.f dv/tb.f) $(wildcard dv/tb/*.svh) $(wildcard rtl/macros/*.sv)
@@ -30,8 +28,7 @@ COV_DATA = $(COV_TB_DIR)/merged.dat $(COV_BUILD)/feed_decoder.dat $(COV_IE_DIR)/
 .PHONY: coverage coverage-tb coverage-tb-images coverage-tb-runs coverage-units coverage-feed-decoder \
   coverage-index-est coverage-order-tx coverage-kalman coverage-report
 
-# The images of the top-level testbench are built first. Their runs then share
-# the machine with the unit testbenches, whose builds leave cores idle.
+# top-level images first, then their runs beside the unit testbenches, whose builds leave cores idle
 coverage:
 	@$(MAKE) --no-print-directory coverage-tb-images
 	$(MAKE) --no-print-directory -j2 coverage-tb-runs coverage-units
@@ -55,11 +52,8 @@ echo "$(notdir $(patsubst %/,%,$(dir $(1)))): $$passed passed, $$failed failed";
 [ -z "$$failures" ]
 endef
 
-# Top-level testbench with the C model. Its tests are inlined into one
-# coroutine, which the C++ compiler finishes only without optimization, and
-# whose compile time and memory grow with the tests it holds. The tests are
-# therefore split into the parts of dv/tb/tb_coverage.svh, each built once as
-# an image of its own, side by side, and every run uses the image of its part.
+# top-level testbench with the C model, one image per part of dv/tb/tb_coverage.svh
+# the tests are inlined into one coroutine that compiles only without optimization and grows with the tests it holds
 COV_TB_PARTS := 1 2
 COV_TB_IMAGES := $(foreach part,$(COV_TB_PARTS),$(COV_TB_DIR)/part$(part)/obj/Vtb)
 cov_tb_part_tests = $(shell awk '/^`(ifdef|elsif) TB_COVERAGE_PART_$(1)$$/ { on = 1; next } /^`/ { on = 0 } on' \
@@ -74,8 +68,7 @@ $(COV_TB_DIR)/part%/obj/Vtb: $(COV_TB_SOURCES) $(MODEL_LIB)
 	  > $(COV_TB_DIR)/part$*/build.log 2>&1 || { tail -n 40 $(COV_TB_DIR)/part$*/build.log; exit 1; }
 	echo "coverage: part $* built in $$(( $$(date +%s) - start )) s"
 
-# A test belongs to at most one part, and every test a part names must have a
-# row in the list, so that a renamed test cannot drop out unnoticed.
+# every test of a part is in the list and in no other part, to avoid a renamed test dropping out unnoticed
 coverage-tb-images: $(MODEL_LIB)
 	@mkdir -p $(COV_TB_DIR)
 	rm -f $(COV_TB_DIR)/parts.txt
@@ -107,9 +100,7 @@ coverage-tb-runs:
 	$(call cov_run_list,$(COV_TB_DIR)/commands.txt,$(COV_TB_DIR)/status.txt)
 	$(VERILATOR_COVERAGE) --write $(COV_TB_DIR)/merged.dat $(COV_TB_DIR)/*.*.dat > $(COV_TB_DIR)/merge.log 2>&1
 
-# The decoder testbench already runs in Verilator with line coverage, which
-# also counts each arm of an if or case. It runs in a folder of its own so
-# that it can run beside the decoder's simulator tests.
+# feed decoder testbench, in a folder of its own to run beside its simulator tests
 coverage-feed-decoder:
 	@rm -f $(foreach run,$(FD_RUNS),$(COV_BUILD)/feed_decoder/$(run)/coverage.dat)
 	@$(MAKE) --no-print-directory test-feed-decoder-verilator FD_BUILD=$(COV_BUILD)/feed_decoder
@@ -119,8 +110,8 @@ coverage-feed-decoder:
 	@$(VERILATOR_COVERAGE) --write $(COV_BUILD)/feed_decoder.dat \
 	  $(foreach run,$(FD_RUNS),$(COV_BUILD)/feed_decoder/$(run)/coverage.dat) > $(COV_BUILD)/feed_decoder.log 2>&1
 
-# Index estimator testbench in its default configuration, with its C reference.
-# Its tests make one coroutine of 280,000 lines, compiled without optimization.
+# index estimator testbench, default configuration with its C reference
+# its tests make one coroutine of 280,000 lines, which is compiled without optimization
 $(COV_IE_SIM): $(shell grep -E '^(rtl|dv)/' $(INDEX_EST_FILES)) $(INDEX_EST_C) $(wildcard dv/index_est/*.svh)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(COV_VERILATOR_FLAGS) -j $(COV_BUILD_JOBS) --top-module tb -Mdir $(@D) -o Vtb --MAKEFLAGS OPT_FAST=-O0 \

@@ -21,13 +21,11 @@ read_slang --ignore-assertions -G Cfg=lpt_pkg::ReducedCfg lpt_pkg.sv lpt_crc_pkg
 read_slang lpt_pkg.sv lpt_order_tx_formal.sv --top lpt_order_tx_formal
 hierarchy -top lpt_order_tx_formal
 flatten
-# The order queue is mapped to registers so that the checker can read every
-# entry.
+# queue mapped to registers for the checker
 proc
 memory -nomap
 memory_map
-# The template and the host frame buffer take any value in any cycle, which
-# covers every start value and every write. Their reset values are not used.
+# template and host buffer free in every cycle
 cutpoint lpt_order_tx_formal/w:u_dut.u_regs.template_q lpt_order_tx_formal/w:u_dut.u_regs.host_buf_q
 # transmitter state into the checker
 delete -port lpt_order_tx_formal/w:beat_fcs lpt_order_tx_formal/w:beat_term lpt_order_tx_formal/w:beat_valid lpt_order_tx_formal/w:cur_host_q lpt_order_tx_formal/w:flight_bad_q lpt_order_tx_formal/w:flight_id_q lpt_order_tx_formal/w:flight_need_q lpt_order_tx_formal/w:frame_active_q lpt_order_tx_formal/w:frame_last_q lpt_order_tx_formal/w:frame_ready lpt_order_tx_formal/w:go lpt_order_tx_formal/w:purge lpt_order_tx_formal/w:pcs_crc_q lpt_order_tx_formal/w:pcs_state_q lpt_order_tx_formal/w:queue_count lpt_order_tx_formal/w:queue_orders lpt_order_tx_formal/w:queue_read_q lpt_order_tx_formal/w:queue_write_q lpt_order_tx_formal/w:read_slot_q lpt_order_tx_formal/w:slot_bad_q lpt_order_tx_formal/w:slot_id_q lpt_order_tx_formal/w:slot_need_q lpt_order_tx_formal/w:write_slot_q

@@ -1,6 +1,4 @@
-# Unit testbench of the instrument lookup and index estimator. Each line of
-# the test list names a test, a build configuration, a seed and, optionally,
-# a module whose registers start from random values.
+# lookup and index estimator unit testbench
 
 INDEX_EST_BUILD ?= $(BUILD)/index_est
 INDEX_EST_FILES := dv/index_est/index_est.f

@@ -1,7 +1,4 @@
-# Unit testbench of the basis filter update. The expected states come from
-# the reference update in kalman_ref.py, written from the specification, and
-# the vector generator fails when a tracking contract's fixed-point snapshot
-# is more than 2 LSB from the double-precision filter.
+# basis filter update unit testbench
 
 KALMAN_BUILD ?= $(BUILD)/kalman_unit
 KALMAN_FILES := dv/kalman/kalman.f

@@ -1,8 +1,4 @@
-# Top-level testbench targets. TB_SIM is the simulator command from the tools
-# include, which compiles and runs the sources, options and plusargs given to
-# it and exits non-zero on an error. TB_TOP_FLAG names the top module.
-# TB_SIM_BATCH runs every test of a build from one call, TB_JOBS at a time,
-# and gives each its own log and exit status.
+# top-level testbench
 
 TB_SIM ?= $(error TB_SIM is not set, include the tools make file)
 TB_SIM_BATCH ?= $(error TB_SIM_BATCH is not set, include the tools make file)
