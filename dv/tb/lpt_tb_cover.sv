@@ -1,6 +1,4 @@
-// Cover points of the top-level test plan, on the pins and the nets of lpt_top.
-// They are read by hierarchical name from tb, so that the design needs no
-// change, and a run counts them whichever test it runs.
+// cover points of the top-level test plan, read by hierarchical name
 module lpt_tb_cover;
   import lpt_pkg::*;
 

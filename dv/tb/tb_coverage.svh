@@ -1,8 +1,5 @@
-// Tests of the Verilator coverage build. Verilator inlines every task into
-// the calling process, and the C++ compiler's time and memory grow with the
-// size of that one coroutine, so the build is made as separate images. Each
-// image is compiled with one TB_COVERAGE_PART_n define and dispatches only the
-// tests of its part.
+// coverage build, one image per part
+// the tests are split because verilator inlines every task into one coroutine, whose compile memory grows with them
 task automatic run_coverage_test(input string name);
   case (name)
 `ifdef TB_COVERAGE_PART_1

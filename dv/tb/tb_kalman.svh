@@ -493,9 +493,8 @@ task automatic test_kalman_all_contracts();
   f = sent_feed[sent_feed.size() - 1];
   wait_frame_start(f);
 
-  // contracts start in round-robin order from contract 0 after reset, so poll each in turn until its snapshot
-  // changes. The change lies after the post of the last unchanged read and by the answer of the first changed
-  // one, and after the change of the contract before.
+  // poll each contract in round-robin order from contract 0 until its snapshot changes
+  // the change lies between the post of the last unchanged read and the answer of the first changed one
   for (int c = 0; c < contracts; c++) begin
     logic [31:0] low = old_low[c];
     longint posted;
@@ -812,8 +811,8 @@ task automatic test_kalman_random();
 `endif
 endtask
 
-// several contracts, bubbles, bad frames and host writes to the filter under traffic, all against the model.
-// A stream rate above zero replaces the drawn one and must make the event log drop records.
+// several contracts, bubbles, bad frames and host writes to the filter under traffic, against the model
+// a stream rate above zero replaces the drawn one and must make the event log drop records
 task automatic test_kalman_dense(input int ready_permille = 0);
   lpt_tb_rng rng = new(seed + 79);
   int contracts = (Cfg.NumContracts < 4) ? Cfg.NumContracts : 4;
@@ -1012,10 +1011,9 @@ task automatic kal_review_check(input int contracts, input string what);
   stream_expect_drops(what, drops);
 endtask
 
-// FR-1: long frames back to back, each observing four contracts in its first blocks. The next frame's
-// observation is taken about 30 cycles after the verdict of the last one and waits about 160 cycles for its
-// own. Four updates take about one frame, so the engine comes to contract 0 at every point of the frame and
-// mostly while its newest observation is still waiting.
+// FR-1: long frames back to back, each observing four contracts in its first blocks
+// four updates take about one frame, so the engine reaches contract 0 at every point of a frame, mostly while
+// its newest observation still waits for its verdict
 task automatic test_review_fr1_ready_slot();
   int contracts = (Cfg.NumContracts < 4) ? Cfg.NumContracts : 4;
   int frames = 16;
@@ -1064,9 +1062,8 @@ task automatic test_review_fr1_ready_slot();
   if (value === first_basis) fail($sformatf("FR-1: basis of contract 0 stayed at %0d", value));
 endtask
 
-// FR-2: contract 0 observed every 100 ns while the engine works through the other contracts. The newest
-// replaces the older ones in the ready slot, and its update uses the interval from the observation applied
-// last, not from the one it replaced.
+// FR-2: contract 0 observed every 100 ns while the engine works through the other contracts
+// the newest observation replaces the older ones in the ready slot, and its interval runs from the one applied last
 task automatic test_review_fr2_coalesced_interval();
   int contracts = Cfg.NumContracts;
   int sent = 0;
@@ -1230,8 +1227,8 @@ task automatic test_review_fr3_init_read();
   end
 endtask
 
-// FR-4: a cash frame with a bad FCS moves the index term. The futures observation taken while it is open is
-// discarded at its verdict, and none is taken while its fault blocks the contract.
+// FR-4: a cash frame with a bad FCS moves the index term
+// the futures observation taken while it is open is discarded at its verdict, and none while its fault holds
 task automatic test_review_fr4_bad_cash();
   obs_counts_t base;
   logic signed [63:0] held;

@@ -1,10 +1,8 @@
-// loss of lock on port 0 with `bubbles` idle cycles after its slip, returns its length in cycles as the
-// remote fault blocks of tx_block_o[0] count them. The SerDes is moved 65 bits on top of the slip that drops the
-// lock, so the boundary is found again at once and the length does not depend on the data. Sixteen invalid
-// headers drop the lock only inside one 64-header window, so a try that straddles two windows is repeated.
+// lock loss on port 0, returns the outage in remote fault blocks
 task automatic findings_outage(input int bubbles, output longint outage, input bit clear_while_down = 0);
   longint blocks_before = 0;
   bit lost = 0;
+  // a try that straddles two 64-header windows keeps the lock, so it is repeated
   for (int attempt = 0; attempt < 4 && !lost; attempt++) begin
     longint slips_before = slips_seen[0];
     blocks_before = tx_decoder[0].remote_fault_blocks;
@@ -14,6 +12,7 @@ task automatic findings_outage(input int bubbles, output longint outage, input b
       @(posedge clk);
       #(ClockPeriodNs * 0.1);
       if (slips_seen[0] != slips_before) begin
+        // 65 bits on top of the slip find the boundary again at once, so the outage does not depend on the data
         serdes[0].misalign(65);
         serdes[0].bubbles(bubbles);
         lost = 1;

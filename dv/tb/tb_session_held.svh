@@ -253,12 +253,8 @@ task automatic test_session_held_reuse();
   session_finish("held verdict resolved by a reused frame ID");
 endtask
 
-// The window test with the held capture resolved by the start of the frame that reuses its ID. Fourteen packets of
-// port 2 follow the held segment, the copy is the fifteenth frame, and the sixteenth, a packet, follows the copy
-// with the inter-frame gap and wait of the round. Its start is on the broadcast four cycles after its Start block,
-// from one cycle after the copy's ending beat (no gap, the copy's last payload byte in its Terminate block) to one
-// cycle after the copy's capture. A start in the ending beat's own cycle would need a Terminate and a Start in one
-// block, which the SerDes model does not send. The stream stops at the capture only for the start after it.
+// held capture resolved by the start of a reused frame ID, from one cycle after the copy's ending beat
+// a start in the ending beat's own cycle is not tried because the SerDes model sends no Terminate and Start in one block
 localparam int ReuseRounds = 5;
 
 task automatic test_session_held_reuse_window();

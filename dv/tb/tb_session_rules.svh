@@ -26,9 +26,8 @@ task automatic rule_write_at(input string unit, input string name, input logic [
   acked = u_axil.completed_cycle[$] + rule_ack_delay(unit);
 endtask
 
-// Each segment is dropped by a RCV_PTR write with the session disabled, acknowledged from 3 cycles before the
-// segment's ending beat e to 6 after it. drop_i follows in the next cycle. The capture in e + 4 is bad when the
-// drop comes by then, and the cut message at the segment's end is then dropped with it.
+// segments dropped by a RCV_PTR write acknowledged from 3 cycles before the ending beat e to 6 after it
+// the capture in e + 4 is bad when drop_i comes by then, and the cut message at the segment's end goes with it
 task automatic test_session_drop_capture();
   logic [63:0] id;
   logic [31:0] value;
@@ -117,9 +116,8 @@ task automatic test_session_reset_in_segment();
   session_finish("stream reset inside a segment");
 endtask
 
-// The byte that makes a message malformed (payload byte 59) in the beat at a - 1, a - 2 and a of a RESP_RESET
-// acknowledged in cycle a: the finding stands for the first two, and the beat at a is not checked. The zero bytes
-// behind it are framed from the beat after a and give one more finding, a message of length 0.
+// malformed byte (payload byte 59) in the beats at a - 2, a - 1 and a of a RESP_RESET acknowledged in cycle a
+// the beat at a is not checked, and the zero bytes framed after it give one more finding of length 0
 task automatic test_session_reset_finding();
   logic [31:0] value;
   session_start("session_reset_in_segment.txt");

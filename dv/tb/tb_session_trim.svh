@@ -308,11 +308,8 @@ task automatic test_session_trim_behind_bad();
   session_finish("trimmed segments behind bad ones");
 endtask
 
-// Segment A fails its FCS and its done is taken off the broadcast, so its response capture is held and the session
-// waits for A. B, A's good copy followed by accepted responses and a fill, comes right behind A, and A's done comes
-// back in B's decision cycle. B is classified against the pointer of before the restore, so it is trimmed, and its
-// payload beats start in the cycle after the verdict, so B stops the stream with nothing of it decoded. B is
-// committed and the session halts at its verdict.
+// held bad segment A, then its good copy B trimmed behind it
+// B is trimmed because it is classified against the pointer from before the restore
 task automatic trim_held_pair(input string held, input string tag, input int offset, output lpt_tb_frame copy);
   int held_id;
   longint at;
