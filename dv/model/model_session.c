@@ -955,8 +955,8 @@ static void restore_apply(void)
   stream_replaced(R.restore_cycle);
 }
 
-/* A segment open across a bad verdict applied in v stops the stream in s, which is v, or v + 1 for a segment whose
-   payload beats start in v + 1. A RESP_RESET of cycle s wins, and a stream already stopped gives no second pulse. */
+/* stream stop of a segment open across a bad verdict applied in v, in v or in v + 1 when its payload starts then */
+/* a RESP_RESET of the stop cycle wins, and a stream already stopped gives no second pulse */
 static void stop_behind_verdict(int fid)
 {
   int64_t s = R.open_cycle > R.restore_cycle ? R.open_cycle : R.restore_cycle;
@@ -972,12 +972,9 @@ static void stop_behind_verdict(int fid)
   session_lost(s + 1, fid, 7);
 }
 
-/* The held capture's verdict against a beat of the open segment at the decoder input in cycle n. A good one commits.
-   A bad one applied in cycle v restores the stream at the edge that ends v, and the beats of cycles v - 2 to v give
-   no response. A finding is still made for a beat of v - 2 or v - 1, because it comes by cycle v. A segment whose
-   payload beats started by v + 1 and which has a beat after v stops the stream, and nothing of it after v is
-   decoded. Returns 0 for a beat decoded as usual, 1 for a beat decoded for its findings only and 2 for a dropped
-   beat. */
+/* held capture's verdict against a beat at the decoder input in cycle n (0 decoded, 1 findings only, 2 dropped) */
+/* a bad verdict applied in v drops the responses of the beats of v - 2 to v, but the findings of v - 2 and v - 1
+   still stand because they come by v */
 static int held_verdict_beat(int64_t n, int fid)
 {
   int64_t at;
@@ -1015,9 +1012,8 @@ static void finding_report(const rfinding_t *f)
   front_decoder_event(FUT_PORT, f->n + 2, EV_MALFORMED, (uint64_t)(f->fid & 0xF) << 4 | (uint64_t)f->cause << 24);
 }
 
-/* A RESP_RESET acknowledged in cycle n keeps the beat at n from being checked, and its write can reach the model
-   after the blocks of cycle n - 2, which give that beat. A finding is therefore reported only once the model has
-   every input of cycle n - 2, and dropped when such a reset came. */
+/* findings wait for every input of cycle n - 2, because a RESP_RESET acknowledged in n leaves the beat at n
+   unchecked and its write can reach the model after the blocks that give that beat */
 static void findings_flush(void)
 {
   if (findings_busy)
@@ -1196,11 +1192,9 @@ void session_payload_end(int64_t frame, int last_byte, int ending_beat)
   R.open_drop = -1;
 }
 
-/* The capture in cycle c of the segment whose ending beat was at e is decided with the broadcast of c, so the model
-   settles it only once it has every input of the cycles up to c - 2. A verdict of the held capture up to c is
-   applied in its own cycle, a drop by the session up to c makes the capture bad, and a held capture whose verdict
-   is still missing in c stops the stream. In c itself a good verdict of this capture commits its own stream state
-   over the held capture's, and either bad verdict restores the committed copy that results. */
+/* capture in cycle c of the segment that ended at e, settled once every input up to c - 2 is in */
+/* in c a good verdict of this capture commits its state over the held capture's, and either bad verdict restores
+   the committed copy that results */
 static void resp_settle(void)
 {
   int64_t at;
@@ -1235,8 +1229,8 @@ static void resp_settle(void)
   if (R.settle_drop >= 0)
     model_note("capture of cycle %lld of a dropped segment applied as bad", (long long)capture);
 
-  /* a capture still held here, with no verdict on the broadcast in its cycle, stops the stream. Every response
-     of this segment has left by then, and its frame ID goes to the session in the next cycle. */
+  /* a capture still held here with no verdict on the broadcast stops the stream, and its frame ID goes to the
+     session in the next cycle */
   if (held && !held_known) {
     if (!resp_stopped(capture)) {
       model_note("response stream stopped in cycle %lld, capture of frame %lld still held", (long long)capture,

@@ -2230,10 +2230,8 @@ static void test_session_trim(void)
          lpt_model_session_counter(now, TRIMMED));
 }
 
-/* Segment A fails its tcp checksum and its done is taken off the broadcast, so its capture is held, and B, A's copy
-   followed by six more fills, comes right behind it. A's done comes back in B's decision cycle, so B is classified
-   against the pointer of before the restore and trimmed, its payload beats start in the cycle after the verdict, and
-   B stops the stream and halts the session at its good verdict with nothing of it decoded. */
+/* held bad segment A, then its copy B trimmed behind it */
+/* A's done comes back in B's decision cycle, so B is classified against the pointer from before the restore */
 static void test_held_verdict(void)
 {
   enum { RESPONSES = 12 };
@@ -2324,11 +2322,9 @@ static void test_held_verdict_edge(void)
   }
 }
 
-/* A pointer write whose drop reaches the decoder from the cycle after a segment's ending beat to its capture makes
-   that capture bad, although the frame's verdict is good and comes only in the capture cycle. A write acknowledged
-   in the verdict cycle itself still drops the segment in the session, with no verdict record, while the capture
-   has already committed. The segment holds a fill and nine bytes of the next, and the session is disabled after
-   its admission. */
+/* pointer write whose drop reaches the decoder between a segment's ending beat and its capture */
+/* the capture is bad although the frame's verdict is good, and a write acknowledged in the verdict cycle itself
+   still drops the segment after its capture has committed */
 static void test_capture_drop(void)
 {
   uint8_t pay[24];
@@ -2370,10 +2366,9 @@ static void test_capture_drop(void)
   }
 }
 
-/* A, with a bad tcp checksum, loses its done, and the done comes back in the capture cycle of B, which follows A at
-   once and has a bad tcp checksum too. The held capture is resolved in that cycle, so the stream does not stop and returns to the state
-   before A. B can only follow A this way by being classified while the session still waits for A, against the
-   session's rule of one segment at a time, so the model reports that once. */
+/* held capture of A resolved in the capture cycle of B, both with bad tcp checksums */
+/* B is classified while the session still waits for A, against the rule of one segment at a time, and the model
+   reports that once */
 static void test_held_before_capture(void)
 {
   uint8_t pay[24];
@@ -2485,9 +2480,9 @@ static void test_reset_in_segment(void)
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
-/* A template load acknowledged in the first payload beat of a segment waits for an idle decoder cycle, which a bubble
-   after the beat holding a fill's type byte gives. That fill is decoded with the template of its type byte, order
-   ID at byte 4, and the next fill with the loaded one, order ID at byte 3. */
+/* template load acknowledged in a segment's first payload beat, taken in the idle cycle of a bubble */
+/* the fill whose type byte comes before the bubble keeps the old template (order ID at byte 4), and the next fill
+   takes the loaded one (order ID at byte 3) */
 static void test_template_in_segment(void)
 {
   uint8_t pay[24];
@@ -2550,9 +2545,8 @@ static void test_write_strobes(void)
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
-/* A futures packet of port 2 loses its done, so its capture is held, and the next packet's capture applies it as bad:
-   EvBadVerdict of the held capture, the channel's fault and CNT_BAD_VERDICTS, and the restore of the channel's
-   speculative copy wins over the next packet's write, so a third packet in sequence finds a gap. */
+/* held capture of a port 2 futures packet applied as bad by the next packet's capture */
+/* the restore of the speculative copy wins over the next packet's write, so a third packet in sequence finds a gap */
 static void test_packet_displaced(void)
 {
   long long beats[16], cyc;
@@ -2584,9 +2578,8 @@ static void test_packet_displaced(void)
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
-/* A segment cut by the maximum frame length loses its done. Its verdict is three cycles after the ending beat, so its
-   capture reads the frame's own bad verdict in the scoreboard, which the removal from the broadcast does not
-   reach, and is never held. */
+/* segment cut at the maximum frame length that loses its done */
+/* its verdict comes three cycles after the ending beat, so the capture reads it from the scoreboard and is not held */
 static void test_scoreboard_capture(void)
 {
   uint8_t pay[40];
@@ -2610,9 +2603,8 @@ static void test_scoreboard_capture(void)
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
-/* A segment loses its done, and fifteen futures packets later the next frame reuses its ID: the session takes that
-   start as the segment's bad verdict, with a dropped record and the pointer kept, so the venue's copy is in order
-   and committed */
+/* lost done of a segment, resolved by the frame that reuses its ID fifteen packets later */
+/* the session takes that start as a bad verdict and keeps the pointer, and the venue's copy is committed in order */
 static void test_session_reuse(void)
 {
   uint8_t pay[12];
