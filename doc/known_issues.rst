@@ -188,6 +188,16 @@ Verification not complete
        only the forced stimulus above places a payload beat there. The same
        rule for a ``RESP_RESET``, which the ports reach, is compared by
        ``session_reset_finding``.
+   * - seeds of the sweep
+     - ``orders_same_cycle`` and ``throughput`` take no stimulus from their
+       seed and start every link at bit offset 0, so each seed of ``make
+       sweep`` repeats the same run for them. A sweep outside any target of
+       seeds 101 to 160 (and 101 to 130 with every register of the engine
+       started from random values) over ``orders_random``,
+       ``orders_host_random``, ``kalman_random``, ``orders_dense``,
+       ``orders_same_cycle``, ``throughput`` and ``feed_align_bubbles``
+       passed all 630 runs, and gave the same order captures for both
+       starts.
    * - alert order sweep
      - ``session_full_mismatch`` puts a release mismatch in the cycle of the
        queue-full alert in one round of 40 on seeds 1 to 3. A change in the
