@@ -197,7 +197,10 @@ Verification not complete
        ``orders_host_random``, ``kalman_random``, ``orders_dense``,
        ``orders_same_cycle``, ``throughput`` and ``feed_align_bubbles``
        passed all 630 runs, and gave the same order captures for both
-       starts.
+       starts. ``session_random`` replays the 199 steps of its case file on
+       every seed, and the seed changes only the contract, the timing and the
+       ``m_axis_tready`` rate. Seeds 101 to 286 of it (101 to 210 also from
+       random register values) passed outside any target.
    * - alert order sweep
      - ``session_full_mismatch`` puts a release mismatch in the cycle of the
        queue-full alert in one round of 40 on seeds 1 to 3. A change in the
