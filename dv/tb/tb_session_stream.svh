@@ -212,11 +212,17 @@ task automatic test_session_trim_random();
   bit fin_trimmed;
   int checks = 0;
   int rounds = 80;
+  int max_rounds = 160;
+  int round;
+  int trimmed = 0;
   bit [7:0] skip_lanes = '0;
+  int lanes_round = -1;
   trim_start();
 
-  for (int round = 0; round < rounds; round++) begin
+  // past the planned rounds only while a goal of the end check is unmet
+  for (round = 0; round < max_rounds; round++) begin
     string what = $sformatf("trim round %0d", round);
+    if (round >= rounds && skip_lanes == '1 && trimmed >= 10 && kinds[2] >= 3) break;
 
     // buys and sells while the table has room
     if (rng.chance(350) && book.open_count() < 40) begin
@@ -286,9 +292,21 @@ task automatic test_session_trim_random();
             last = pointer + rng.range(1, rng.chance(100) ? 600 : 64);
           end else if (kind == 1) begin
             int reach = rng.chance(100) ? 400 : 90;
-            first = pointer - rng.range(1, (pointer < reach) ? pointer : reach);
+            int most = (pointer < reach) ? pointer : reach;
+            int skip = rng.range(1, most);
+            int unseen[$];
+
+            // from half way on, a count modulo 8 that no trimmed segment has skipped yet
+            if (round >= rounds / 2)
+              for (int lane = 0; lane < 8; lane++)
+                if (!skip_lanes[lane] && ((lane == 0) ? 8 : lane) <= most) unseen.push_back(lane);
+            if (unseen.size() > 0) begin
+              int lowest = unseen[rng.below(unseen.size())];
+              if (lowest == 0) lowest = 8;
+              skip = lowest + 8 * rng.below((most - lowest) / 8 + 1);
+            end
+            first = pointer - skip;
             last = pointer + rng.range(1, rng.chance(100) ? 600 : 64);
-            skip_lanes[(pointer - first) % 8] = 1;
           end else begin
             first = pointer - rng.range(1, (pointer < 120) ? pointer : 120);
             last = first + rng.range(1, pointer - first);
@@ -303,6 +321,12 @@ task automatic test_session_trim_random();
           if (bad) bad_segments++;
           if (kind != 2 && bad) dropped++;
           if (kind != 2 && !bad) begin
+            // SEG_TRIMMED also counts a crossing segment with a bad fcs, which is dropped, so only good ones count here
+            if (kind == 1) begin
+              skip_lanes[(pointer - first) % 8] = 1;
+              if (skip_lanes == '1 && lanes_round < 0) lanes_round = round;
+              trimmed++;
+            end
             committed++;
             pointer = last;
           end
@@ -335,9 +359,10 @@ task automatic test_session_trim_random();
     trim_check(book, session_recv_start + 32'(pointer) + 1, 1, "trim fin");
   end
 
-  note($sformatf("trim: %0d bytes, %0d in order, %0d across the pointer, %0d below it, %0d bad, %0d checks",
-                 stream.size(), kinds[0], kinds[1], kinds[2], bad_segments, checks));
-  if (kinds[1] < 10 || kinds[2] < 3) fail("trim: too few segments across or below the pointer");
+  note($sformatf({"trim: %0d rounds, %0d bytes, %0d in order, %0d across the pointer (%0d trimmed), %0d below it, ",
+                  "%0d bad, %0d checks, every skip count modulo 8 by round %0d"}, round, stream.size(), kinds[0],
+                 kinds[1], trimmed, kinds[2], bad_segments, checks, lanes_round));
+  if (trimmed < 10 || kinds[2] < 3) fail("trim: too few segments trimmed or below the pointer");
 
   // segment counts by kind, the fin segment committed as well
   reg_expect("session", "SEG_IN_ORDER", kinds[0]);
