@@ -317,7 +317,8 @@ Weaknesses
        ``syn/pnr/blocks/lpt_blk_risk_gate.sdc`` names. If the sum is renamed
        or rewritten, the constraint names no net, synthesis only warns, and
        ``make pnr-eq`` can give no answer on the block again. With the
-       constraint the routed netlist took 445 s of its 1,200 s budget. A
+       constraint the routed netlist took 462 s of its 1,200 s budget in
+       ``make pnr-eq`` at commit ``6509bd7``. A
        fault planted outside any target on one bit of that sum in a copy of the routed
        netlist gave no answer within its 600 s budget instead of a counterexample, so such
        a fault fails the block without showing where.

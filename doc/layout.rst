@@ -230,11 +230,12 @@ Results
 
 Every block routes with no DRC violation and no unrouted net, and meets setup
 and hold at both corners (``make pnr``). Every figure comes from one ``make
-pnr`` of all 19 blocks with its defaults, at commit ``96ddfc7``, and the
+pnr`` of all 19 blocks with its defaults, at commit ``6509bd7``, and the
 equivalence column from one ``make pnr-eq`` on the same layouts. The commits
-after it change tests, proofs and documents, and no file in ``rtl``, ``syn``
-or ``tools``. Earlier runs of single blocks gave the same figures
-for every block.
+after it change tests, documents and make rules outside ``rtl``, ``syn`` and
+``tools``, and no file in those folders. The complete run before it, at
+commit ``96ddfc7`` with the same RTL, constraints and layout settings, and
+earlier runs of single blocks gave the same figures for every block.
 
 .. list-table::
    :header-rows: 1
@@ -484,15 +485,16 @@ Cells are the standard cells of the routed block with taps, ties and repair
 buffers, without fillers, and the area is that of the die. Slacks are in
 picoseconds, from the final report timed with extracted parasitics.
 
-The complete ``make pnr`` took 3,311 s of wall time by its own count, two
+The complete ``make pnr`` took 4,432 s of wall time by its own count, two
 layouts at a time on two cores each. Synthesis of the 19 blocks took about
-170 s of it, and the layouts took from 62 s (``tcp_session``) to 771 s
-(``hdr_parser_0``) each. The CI run of the same revision and other jobs
-shared the eight-core machine during the layout, with a load of up to about
-28, so the header parsers, laid out under the heaviest load, took longer
-than the index estimator. An earlier complete run at commit ``a662660``,
-beside jobs of about four more cores, took 2,849 s and gave the same figures
-for every block whose RTL and constraints have not changed since.
+990 s of it, and the layouts took from 70 s (``fut_book``) to 2,109 s
+(``index_est``) each. A CI run and simulation jobs shared the eight-core
+machine for the first hour, with a load of 20 to 35, which slowed the block
+synthesis and the first layouts most. The run at commit ``96ddfc7`` took
+3,311 s under a load of up to about 28, and an earlier complete run at commit
+``a662660``, beside jobs of about four more cores, took 2,849 s and gave the
+same figures for every block whose RTL and constraints have not changed
+since.
 
 Checks
 ------
@@ -564,11 +566,12 @@ Results
 
 The routed netlists of all 19 blocks are proved equal to their RTL. The
 routed column comes from one ``make pnr-eq PNR_EQ_JOBS=3`` over all 19 blocks
-on the layouts of the complete run above, at commit ``96ddfc7``, which took
-314 s of wall time. Each block ran on one thread within the default budget of
-1,200 s, and the risk gate, the longest, took 295 s. Earlier routed checks of
-the risk gate with the same layout figures took 446 s, 352 s and 202 s,
-beside other jobs.
+on the layouts of the complete run above, at commit ``6509bd7``, which took
+464 s of wall time. Each block ran on one thread within the default budget of
+1,200 s, and the risk gate, the longest, took 462 s. The same call on the
+layouts of commit ``96ddfc7`` took 314 s (295 s for the risk gate), and
+earlier routed checks of the risk gate with the same layout figures took
+446 s, 352 s and 202 s, beside other jobs.
 
 For the other 18 blocks the synthesized column comes from one ``make pnr-eq
 PNR_EQ_NETLIST=synth`` over all 19 blocks, two at a time, which took 1,333 s
@@ -594,115 +597,115 @@ are the checker's own.
      - 424
      - allowed
      - proved, 220 s
-     - proved, 128 s
+     - proved, 148 s
    * - ``feed_decoder_2``
      - 575
      - 0
      - none
      - proved, 125 s
-     - proved, 84 s
+     - proved, 115 s
    * - ``kalman``
      - 546
      - 0
      - none
      - proved, 135 s
-     - proved, 74 s
+     - proved, 81 s
    * - ``risk_gate``
      - 1,041
      - 876
      - none
      - proved, 265 s
-     - proved, 295 s
+     - proved, 462 s
    * - ``feed_decoder_0``
      - 310
      - 0
      - none
      - proved, 87 s
-     - proved, 50 s
+     - proved, 63 s
    * - ``feed_decoder_1``
      - 310
      - 0
      - none
      - proved, 80 s
-     - proved, 52 s
+     - proved, 65 s
    * - ``order_tx``
      - 1,189
      - 0
      - none
      - proved, 103 s
-     - proved, 49 s
+     - proved, 72 s
    * - ``event_log``
      - 110
      - 2,332
      - allowed
      - proved, 63 s
-     - proved, 34 s
+     - proved, 48 s
    * - ``decision``
      - 867
      - 0
      - none
      - proved, 74 s
-     - proved, 30 s
+     - proved, 40 s
    * - ``hdr_parser_2``
      - 397
      - 0
      - none
      - proved, 57 s
-     - proved, 29 s
+     - proved, 42 s
    * - ``hdr_parser_0``
      - 397
      - 0
      - none
      - proved, 44 s
-     - proved, 22 s
+     - proved, 31 s
    * - ``hdr_parser_1``
      - 397
      - 0
      - none
      - proved, 44 s
-     - proved, 25 s
+     - proved, 34 s
    * - ``inst_lookup``
      - 468
      - 3,600
      - none
      - proved, 21 s
-     - proved, 9 s
+     - proved, 11 s
    * - ``rx_0``
      - 338
      - 0
      - allowed
      - proved, 17 s
-     - proved, 9 s
+     - proved, 11 s
    * - ``rx_1``
      - 338
      - 0
      - allowed
      - proved, 21 s
-     - proved, 9 s
+     - proved, 11 s
    * - ``rx_2``
      - 338
      - 0
      - allowed
      - proved, 23 s
-     - proved, 8 s
+     - proved, 12 s
    * - ``control``
      - 1,463
      - 0
      - allowed
      - proved, 23 s
-     - proved, 7 s
+     - proved, 10 s
    * - ``fut_book``
      - 1,151
      - 0
      - none
      - proved, 13 s
-     - proved, 4 s
+     - proved, 5 s
    * - ``tcp_session``
      - 443
      - 0
      - none
      - proved, 10 s
-     - proved, 3 s
+     - proved, 4 s
 
 The risk gate's synthesis keeps the sum of its position limit check
 (``excess`` in ``lpt_risk_gate``, the signed sum of position, open quantity
@@ -771,7 +774,7 @@ Gate-level simulation
 
 The gate-level runs use the netlist of the whole reduced build, which ``make
 pnr-synth-top`` synthesizes at the slow corner (526,556 cells, 118,555 of them
-registers, in the run below at commit ``96ddfc7``). It is not laid out.
+registers, in the run below at commit ``6509bd7``). It is not laid out.
 
 .. list-table::
    :header-rows: 1
