@@ -573,13 +573,15 @@ layouts of commit ``96ddfc7`` took 314 s (295 s for the risk gate), and
 earlier routed checks of the risk gate with the same layout figures took
 446 s, 352 s and 202 s, beside other jobs.
 
-For the other 18 blocks the synthesized column comes from one ``make pnr-eq
-PNR_EQ_NETLIST=synth`` over all 19 blocks, two at a time, which took 1,333 s
-of wall time. It read
-an earlier synthesis of the blocks, before the port budgets of the block SDC
-and before the session change, so for ``feed_decoder_0`` to
-``feed_decoder_2``, ``hdr_parser_0`` to ``hdr_parser_2`` and
-``tcp_session`` it proves the earlier RTL.
+The synthesized column comes from one ``make pnr-eq PNR_EQ_JOBS=3
+PNR_EQ_NETLIST=synth`` over all 19 blocks at commit ``6509bd7``, on the
+synthesis of the complete layout run, which took 1,489 s of wall time while
+a CI run shared the machine with a load of about 28. It proved 18 blocks and
+gave no answer for the risk gate within its budget of 1,200 s. A second call
+for the risk gate alone (``make pnr-eq PNR_BLOCKS=risk_gate
+PNR_EQ_NETLIST=synth``) on the quiet machine proved it in 317 s, which is the
+figure of its row. The checker's times of the 18 blocks in the first call are
+three to four times those of the same blocks on a quiet machine.
 Outputs and macro pins are the compare points of the routed run, and times
 are the checker's own.
 
@@ -596,115 +598,115 @@ are the checker's own.
      - 1,493
      - 424
      - allowed
-     - proved, 220 s
+     - proved, 509 s
      - proved, 148 s
    * - ``feed_decoder_2``
      - 575
      - 0
      - none
-     - proved, 125 s
+     - proved, 417 s
      - proved, 115 s
    * - ``kalman``
      - 546
      - 0
      - none
-     - proved, 135 s
+     - proved, 242 s
      - proved, 81 s
    * - ``risk_gate``
      - 1,041
      - 876
      - none
-     - proved, 265 s
+     - proved, 317 s
      - proved, 462 s
    * - ``feed_decoder_0``
      - 310
      - 0
      - none
-     - proved, 87 s
+     - proved, 280 s
      - proved, 63 s
    * - ``feed_decoder_1``
      - 310
      - 0
      - none
-     - proved, 80 s
+     - proved, 300 s
      - proved, 65 s
    * - ``order_tx``
      - 1,189
      - 0
      - none
-     - proved, 103 s
+     - proved, 211 s
      - proved, 72 s
    * - ``event_log``
      - 110
      - 2,332
      - allowed
-     - proved, 63 s
+     - proved, 180 s
      - proved, 48 s
    * - ``decision``
      - 867
      - 0
      - none
-     - proved, 74 s
+     - proved, 125 s
      - proved, 40 s
    * - ``hdr_parser_2``
      - 397
      - 0
      - none
-     - proved, 57 s
+     - proved, 227 s
      - proved, 42 s
    * - ``hdr_parser_0``
      - 397
      - 0
      - none
-     - proved, 44 s
+     - proved, 179 s
      - proved, 31 s
    * - ``hdr_parser_1``
      - 397
      - 0
      - none
-     - proved, 44 s
+     - proved, 196 s
      - proved, 34 s
    * - ``inst_lookup``
      - 468
      - 3,600
      - none
-     - proved, 21 s
+     - proved, 63 s
      - proved, 11 s
    * - ``rx_0``
      - 338
      - 0
      - allowed
-     - proved, 17 s
+     - proved, 48 s
      - proved, 11 s
    * - ``rx_1``
      - 338
      - 0
      - allowed
-     - proved, 21 s
+     - proved, 54 s
      - proved, 11 s
    * - ``rx_2``
      - 338
      - 0
      - allowed
-     - proved, 23 s
+     - proved, 56 s
      - proved, 12 s
    * - ``control``
      - 1,463
      - 0
      - allowed
-     - proved, 23 s
+     - proved, 43 s
      - proved, 10 s
    * - ``fut_book``
      - 1,151
      - 0
      - none
-     - proved, 13 s
+     - proved, 21 s
      - proved, 5 s
    * - ``tcp_session``
      - 443
      - 0
      - none
-     - proved, 10 s
+     - proved, 19 s
      - proved, 4 s
 
 The risk gate's synthesis keeps the sum of its position limit check
