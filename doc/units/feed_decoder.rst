@@ -341,6 +341,185 @@ Fields may straddle beats at any alignment. Messages may start in any lane,
 and several messages may share a beat. The decoder holds the fields of at most
 two messages at once, which the template checks make sufficient at full rate.
 
+Feed lines and gap fill
+^^^^^^^^^^^^^^^^^^^^^^^
+
+A venue publishes each channel twice, on line A and line B, as two multicast
+groups that carry the same packets with the same sequence numbers. Both lines
+arrive on the venue's port. The group filter entry of each line names the
+same channel and its own line, and every parser beat carries the line of the
+entry that accepted the frame (``line``, ``LineA`` or ``LineB``), so the
+line of a packet is that of its ``pay_first`` beat. The sequence rule of the
+section above arbitrates between the lines: the first copy of a message is
+decoded and a later copy is skipped, whichever line brings it.
+
+Each port has a fill window register ``FILL_WINDOW`` in cycles (0 to
+2^24 - 1). With a window of zero, its reset value, the decoder behaves as
+given in the sections above. The rules below apply from the first packet
+that a non-zero window lets open a range, and a range once open follows them
+until it closes, also when the window is written meanwhile.
+
+Each channel has a fill state: an open bit, the lowest unfilled number *lo*,
+the highest number of the range *hi*, the line that opened it and a deadline
+counter. A channel is *blocked* while its fault is set or its range is open.
+``inhibit_o`` is the OR of the masks of the blocked channels, so an open range
+blocks trading on the channel's indices or contracts, and the basis filter
+takes no observation on them, exactly as a fault does. An open range never
+empties a book and gives no ``fault_pulse_o``.
+
+A packet of channel *c* and line *L* is classified in the cycle in which a
+gap of the section above would be found. Let *E* be the expected number as
+above, *S* the packet's sequence number and *N* its count. The packet decides
+three message indices *F0* <= *F1* <= *K*: message *i* is skipped when
+*i* < *F0* or *F1* <= *i* < *K*, decoded as a fill when *F0* <= *i* < *F1*,
+and decoded live when *i* >= *K*. A packet that fills nothing has
+*F0* = *F1* = 0 and the *K* of the sequence cases.
+
+.. list-table:: Sequence cases with a fill window
+   :header-rows: 1
+
+   * - Case
+     - Condition
+     - Effect
+   * - open
+     - no fault, no open range, ``FILL_WINDOW`` not 0, *S* > *E*,
+       *S* - *E* <= 65,535
+     - range [*E*, *S* - 1] opens with line *L* and a deadline of one window,
+       every message is decoded live, ``EvRangeOpen`` is logged
+   * - gap too long
+     - no fault, no open range, ``FILL_WINDOW`` not 0, *S* - *E* > 65,535
+     - the channel faults (cause 4), every message is decoded live
+   * - second gap
+     - range open, *S* > *E*
+     - the channel faults and the range closes (cause 2), every message is
+       decoded live
+   * - fill
+     - range open, *L* not the range's line, *S* <= *lo* < *S* + *N*
+     - *F0* = *lo* - *S*, *F1* = min(*hi* + 1 - *S*, *N*), *K* as in the
+       sequence cases
+   * - lost on both lines
+     - range open, *L* not the range's line, *lo* < *S* <= *E*
+     - the channel faults and the range closes (cause 3), *K* as in the
+       sequence cases
+   * - duplicate or overlap
+     - range open, any other packet with *S* <= *E*
+     - *K* as in the sequence cases, nothing fills
+
+Every other packet follows the sequence cases of the section above. The gap
+count ``CNT_GAPS`` counts the packets of the open, gap too long and second
+gap cases as well. On a channel whose fault is set no range opens, and a
+packet above *E* is a gap as above.
+
+A fill message is framed, checked, counted and extracted like a live message,
+and a fill message of kind cash or futures produces a record with ``fill``
+set. When a fill packet ends, its capture (cycle *e* + 4, as above) sets *lo*
+to the larger of *lo* and *S* + *D*, with *D* as for the speculative copy.
+When *lo* then passes *hi* the range closes filled: the open bit is cleared
+at the edge that ends cycle *e* + 4, the block lifts on ``inhibit_o`` in cycle
+*e* + 5 and ``EvRangeFilled`` is logged. The range never grows, and *lo*
+never decreases while it is open. The speculative and committed copies of
+*E* follow the rules above, and *E* is not changed by fill messages, which
+lie below it.
+
+A range opens at the edge at which the gap's fault would have been set, so it
+is open on the pins from cycle *o* = *h* + 3, *h* being the input cycle of the
+beat holding payload byte 9, and *W* is the window in cycle *h* + 2. Its deadline counter is loaded with the window and
+counts down once per cycle. If the range is still open in cycle *o* + *W* - 1,
+the fault is set on the pins in cycle *o* + *W* (cause 1). A range that closes
+filled at the edge that ends cycle *o* + *W* - 1 closes without a fault.
+``FILL_DEADLINE`` shows the counter, which is *W* in cycle *o* and 1 in cycle
+*o* + *W* - 1.
+
+The channel faults and its range closes, in the cycle that the cause gives,
+on each of these causes:
+
+.. list-table:: Range fault causes
+   :header-rows: 1
+
+   * - Cause
+     - Case
+     - Fault and close on the pins in cycle
+   * - 1
+     - deadline passed
+     - *o* + *W*
+   * - 2
+     - second gap
+     - *h* + 3
+   * - 3
+     - lost on both lines
+     - *h* + 3
+   * - 4
+     - gap too long (no range opens)
+     - *h* + 3
+   * - 5
+     - sequence load of the channel (``SEQ_CMD``)
+     - the cycle after the load is applied
+   * - 6
+     - bad verdict on a packet of the channel that is not skipped whole
+     - the cycle after the verdict is applied
+   * - 7
+     - malformed packet of the channel
+     - the cycle of the finding plus 1
+   * - 8
+     - link loss
+     - *n* + 1, as for the link loss fault
+
+A fault that closes an open range, and the faults of causes 1 to 5, log
+``EvRangeFault`` with the cause in place of the event that the fault would
+otherwise log (``EvSeqGap``, ``EvMalformed`` or ``EvBadVerdict``), except
+link loss, which closes every range without a decoder event. Every range
+fault counts as a fault event: the fault bit is set, the fault count goes up
+and ``fault_pulse_o`` carries the channel's mask, so the futures books of the
+channel are emptied as for any other fault. A range ends without a fault only
+when it is filled.
+
+A packet is *skipped whole* when *S* < *E*, *S* + *N* <= *E* and it fills
+nothing. While ``FILL_WINDOW`` is not 0 in the cycle in which the verdict of
+a packet skipped whole is applied, a bad verdict on it is only counted in the
+``CNT_SKIPPED_BAD`` counter of its line: it restores nothing, sets no fault,
+logs no event and is not counted in ``CNT_BAD_VERDICTS``. Such a packet
+delivered no record and changed no sequence state. A bad verdict on any
+other packet acts as in the section above, and on a channel with an open
+range it is cause 6.
+
+Records carry the message's sequence number in ``seq`` (*S* + *i* modulo
+2^64 for message *i*), ``fill`` for a fill message and, in ``load_count``,
+the channel's load count as it stands when the record leaves. The load count
+is an 8-bit per-channel counter that goes up by one, and wraps, on every
+sequence load of the channel, and the estimator and book use it to treat
+numbers stored before the channel's last load as older. A fill record is
+never a trigger. It reaches the estimator and the book in the cycles of a
+live record and starts no decision and no filter observation.
+
+Every instrument must be published on one channel of its port, because the
+estimator and book compare the numbers of one row or book side only with
+each other. The group entries of a channel's two lines name the same
+channel.
+
+Each port counts, per line, the packets that delivered at least one record
+(live or fill, ``CNT_DELIVERED``), the packets skipped whole
+(``CNT_SKIPPED``), the ranges the line opened (``CNT_OPENED``), its fill
+records (``CNT_FILLS``) and the bad verdicts on its packets skipped whole
+(``CNT_SKIPPED_BAD``). A packet is counted in ``CNT_DELIVERED`` or
+``CNT_SKIPPED`` in cycle *e* + 5, an opened range in cycle *o*, a fill record
+in the cycle after it is on ``trig_o`` and a bad verdict in the cycle after it
+is applied.
+
+The host reads a channel's fill state by writing the channel into
+``FILL_SELECT`` and reading ``FILL_STATE`` (open bit, line and the length
+*hi* - *lo* + 1 of the unfilled part), ``FILL_LOW_LO`` and ``FILL_LOW_HI``
+(*lo*, the low word read latching the high word) and ``FILL_DEADLINE``. Every
+read returns the state of its acknowledge cycle. ``FILL_OPEN`` and
+``BLOCKED`` show every channel at once.
+
+A write of ``FILL_WINDOW`` takes effect at the edge that ends its acknowledge
+cycle. Ranges already open keep their deadlines, and the new value applies to
+ranges opened later. A write of 0 stops new ranges and the rule for packets
+skipped whole, while open ranges still fill, expire or fault by their rules.
+Reset closes every range and clears the fill states, load counts, counters
+and the window, so the first packet of a channel after reset is compared with
+an expected number of 0 as before.
+
 Order responses
 ^^^^^^^^^^^^^^^
 
@@ -718,11 +897,23 @@ packet.
      - bits 23:8 hold *m*, bits 27:24 the cause (1 to 6), the rest 0
    * - ``EvBadVerdict``
      - 0
+   * - ``EvRangeOpen``
+     - bits 23:8 hold the gap length *S* - *E*, bit 24 the line, the rest 0
+   * - ``EvRangeFilled``
+     - bit 8 holds the line of the filling packet, the rest 0
+   * - ``EvRangeFault``
+     - bits 11:8 hold the cause (1 to 7), bit 12 the range's line (the
+       packet's line for cause 4), bits 31:16 the unfilled length
+       *hi* - *lo* + 1 (0 for cause 4), the rest 0. For causes 1 and 5 the
+       frame ID field is 0.
 
 When events coincide, the one highest in this list is sent and the others are
-dropped and counted in ``CNT_EVENT_DROPS``: gap, malformed (of a packet or of
-the response stream), bad verdict of a held capture, bad verdict applied at
-*e* + 4. An ``EvMalformed`` of the response stream is thus sent in place of a
+dropped and counted in ``CNT_EVENT_DROPS``: gap (``EvSeqGap``,
+``EvRangeOpen`` or an ``EvRangeFault`` of cause 2, 3 or 4), malformed (of a
+packet or of the response stream, or cause 7), bad verdict of a held capture
+(or cause 6), bad verdict applied at *e* + 4 (or cause 6), ``EvRangeFilled``,
+deadline (cause 1), sequence load (cause 5). Deadlines of several channels in
+one cycle send the lowest channel's event and count the others as dropped. An ``EvMalformed`` of the response stream is thus sent in place of a
 bad verdict event of its cycle, and is dropped and counted when a gap event
 falls in its cycle. A packet and the response stream are never found
 malformed in the same cycle, because their payload beats never share a cycle
