@@ -87,6 +87,9 @@ package lpt_pkg;
   localparam int unsigned SeqW = 64;
   localparam int unsigned OrderIdW = 64;
   localparam int unsigned EntryW = 6;
+  localparam int unsigned LoadCountW = 8;
+  localparam int unsigned FillWindowW = 24;
+  localparam int unsigned FillLenW = 16;
 
   // pipeline offsets from the trigger cycle t, in register stages from rx_block_i
   localparam int unsigned LatPcs = 2;
@@ -152,6 +155,12 @@ package lpt_pkg;
     logic [NumFrameIds-1:0] bad;
   } vsb_t;
 
+  // feed line of a group entry
+  typedef enum logic {
+    LineA = 1'b0,
+    LineB = 1'b1
+  } line_e;
+
   typedef enum logic [1:0] {
     PayUdp = 2'd0,
     PayTcp = 2'd1,
@@ -167,6 +176,7 @@ package lpt_pkg;
     logic [FrameIdW-1:0] frame_id;
     tod_t stamp;
     logic [ChanW-1:0] channel;
+    line_e line;
     pay_kind_e kind;
     logic pay;
     logic pay_first;
@@ -198,6 +208,9 @@ package lpt_pkg;
     logic signed [PriceW-1:0] price;
     logic [SizeW-1:0] size;
     logic [7:0] side;
+    logic fill;
+    logic [SeqW-1:0] seq;
+    logic [LoadCountW-1:0] load_count;
   } trig_t;
 
   // order response out of the futures decoder, applied only after a good verdict
@@ -293,6 +306,9 @@ package lpt_pkg;
     logic [FrameIdW-1:0] frame_id;
     logic [ChanW-1:0] channel;
     tod_t stamp;
+    logic fill;
+    logic [SeqW-1:0] seq;
+    logic [LoadCountW-1:0] load_count;
   } slot_t;
 
   // frame of a trigger that changed state in a decision cycle
@@ -431,6 +447,9 @@ package lpt_pkg;
   localparam logic [7:0] EvMalformed = 8'h11;
   localparam logic [7:0] EvBadVerdict = 8'h12;
   localparam logic [7:0] EvHdrDrop = 8'h13;
+  localparam logic [7:0] EvRangeOpen = 8'h14;
+  localparam logic [7:0] EvRangeFilled = 8'h15;
+  localparam logic [7:0] EvRangeFault = 8'h16;
   localparam logic [7:0] EvLookupMiss = 8'h20;
   localparam logic [7:0] EvTableError = 8'h21;
   localparam logic [7:0] EvRiskRefuse = 8'h30;
