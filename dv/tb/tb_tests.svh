@@ -830,6 +830,8 @@ endtask
 `include "tb_reset.svh"
 `include "tb_estimator.svh"
 `include "tb_stream.svh"
+`include "tb_ablines.svh"
+`include "tb_ablines_tests.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -956,6 +958,13 @@ task automatic run_test(input string name);
     "review_rr4_host_start": test_review_rr4_host_start();
     "review_rr6_reset_idle": test_review_rr6_reset_idle();
     "reset_model_compare": test_reset_model_compare();
+    "ab_fill_basic": test_ab_fill_basic();
+    "review_ab1_seq_load": test_review_ab1_seq_load();
+    "review_ab2_refused_forward": test_review_ab2_refused_forward();
+    "review_ab3_host_price": test_review_ab3_host_price();
+    "review_ab3_load_lower": test_review_ab3_load_lower();
+    "review_ab4_filter": test_review_ab4_filter();
+    "review_ab5_skipped_bad": test_review_ab5_skipped_bad();
     default: begin
       bit known;
       run_trading_test(name, known);
