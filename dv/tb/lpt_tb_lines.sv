@@ -25,6 +25,7 @@ package lpt_tb_lines_pkg;
     int fill_first;
     int fill_end;
     int load_count;
+    longint pushed;
   endclass
 
   // A channel's packet stream sent once per line on one port. Each line is its own multicast group,

@@ -86,12 +86,15 @@ function automatic lpt_tb_lines_pkg::lpt_tb_ab_copy ab_put(input int port, input
                                                           input int line, input bit bad = 0);
   lpt_tb_lines_pkg::lpt_tb_ab_copy c = ab_feed[port].copy(p, line, bad);
   c.frame.port = port;
+  c.pushed = cycle;
   serdes[port].push(c.frame);
   ab_sent.push_back(c);
   return c;
 endfunction
 
 function automatic void ab_push(input int port, input lpt_tb_lines_pkg::lpt_tb_ab_copy c);
+  c.frame.port = port;
+  c.pushed = cycle;
   serdes[port].push(c.frame);
   ab_sent.push_back(c);
 endfunction
@@ -139,6 +142,19 @@ function automatic bit ab_blocked(input longint pin_cycle);
   foreach (ab_block_from[i]) if (pin_cycle >= ab_block_from[i] && pin_cycle < ab_block_to[i]) return 1;
   return 0;
 endfunction
+
+// decoder register read whose acknowledge falls in the given cycle
+task automatic ab_read_at(input string name, input int port, input longint ack, output logic [31:0] value);
+  int id;
+  logic [1:0] resp;
+  if (cycle > ack - 3) fail($sformatf("read of %s aimed at cycle %0d too late", name, ack));
+  while (cycle < ack - 3) @(posedge clk);
+  id = u_axil.post_read(reg_addr("decoder", name, port));
+  u_axil.wait_read(id, value, resp);
+  if (resp !== 2'b00) fail($sformatf("read of %s answered %b", name, resp));
+  if (u_axil.read_accept_cycle[id] + 2 != ack)
+    fail($sformatf("read of %s acknowledged in cycle %0d, aimed at %0d", name, u_axil.read_accept_cycle[id] + 2, ack));
+endtask
 
 // fault clear of a decoder channel, returning the first pin cycle without the fault
 task automatic ab_clear(input int port, input int channel, output longint unblocked);
@@ -268,7 +284,8 @@ function automatic void ab_expect_fault_event(input int port, input int n, input
     return;
   end
   if (found[n].data[3:0] != 0 || found[n].data[11:8] != 4'(cause) || found[n].data[12] != line
-      || found[n].data[31:16] != 16'(unfilled) || found[n].data[15:13] != 0 || found[n].data[47:32] != 0)
+      || (unfilled >= 0 && found[n].data[31:16] != 16'(unfilled)) || found[n].data[15:13] != 0
+      || found[n].data[47:32] != 0)
     fail($sformatf("%s: range fault event data %h, expected cause %0d line %0d unfilled %0d", what,
                    found[n].data, cause, line, unfilled));
   if (cause inside {1, 5} && found[n].data[7:4] != 0)

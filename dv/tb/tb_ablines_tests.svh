@@ -175,13 +175,7 @@ task automatic test_review_ab2_refused_forward();
       int id;
       logic [1:0] resp;
       ab_settle(0, 100);
-      fill = ab_put(0, lost, 1);
-      ab_fill(fill, 0, 1, 1);
-      dup = ab_put(0, next, 1);
-      ab_skipped(dup);
-      wait_frame_start(fill.frame);
-      // the fill's update enters the estimator in t + 10, the host command is aimed around it
-      t = fill.frame.block_cycle[0] + 1 + fill.frame.price_end[0] / 8;
+      // staging first, so that only the command is timed against the fill
       if (op == 0) begin
         longint unsigned s = next.seq;
         reg_write("estimator", "STG_SEQ_LO", s[31:0]);
@@ -189,15 +183,21 @@ task automatic test_review_ab2_refused_forward();
         reg_write("estimator", "STG_LOAD_COUNT", 0);
         reg_write("estimator", "STG_SLOT", SlotA);
         reg_write("estimator", "STG_VALUE", 600 + rounds);
-        while (cycle < t + 10 + delta - 1) @(posedge clk);
-        id = u_axil.post_write(reg_addr("estimator", "CMD_PRICE"), 0);
       end else begin
         weight_a[0] = (rounds % 2 == 0) ? 64'h3_0000 : 64'h1_0000;
         reg_write("estimator", "STG_SLOT", SlotA);
         reg_write("estimator", "STG_VALUE", 32'(weight_a[0]));
-        while (cycle < t + 10 + delta - 1) @(posedge clk);
-        id = u_axil.post_write(reg_addr("estimator", "CMD_WEIGHT"), {25'h0, 3'(TradeIndex), 2'b0, 1'b0, 1'b0});
       end
+      fill = ab_put(0, lost, 1);
+      ab_fill(fill, 0, 1, 1);
+      dup = ab_put(0, next, 1);
+      ab_skipped(dup);
+      wait_frame_start(fill.frame);
+      // the fill's update enters the estimator in t + 10, the host command is aimed around it
+      t = fill.frame.block_cycle[0] + 1 + fill.frame.price_end[0] / 8;
+      while (cycle < t + 10 + delta - 1) @(posedge clk);
+      if (op == 0) id = u_axil.post_write(reg_addr("estimator", "CMD_PRICE"), 0);
+      else id = u_axil.post_write(reg_addr("estimator", "CMD_WEIGHT"), {25'h0, 3'(TradeIndex), 2'b0, 1'b0, 1'b0});
       u_axil.wait_write(id, resp);
       if (u_axil.write_accept_cycle[id] != t + 10 + delta)
         fail($sformatf("AB-2: host command accepted in cycle %0d, aimed at %0d", u_axil.write_accept_cycle[id],
@@ -393,4 +393,453 @@ task automatic test_review_ab5_skipped_bad();
   ab_expect_event_count(EvRangeFault, 0, 0, "AB-5");
   ab_expect_filled_event(0, 0, 1, "AB-5");
   ab_expect_line_counters(0, "AB-5");
+endtask
+
+// a host reload of row A and a fault clear of port 0, returning the first unblocked pin cycle
+task automatic ab_reload_and_clear(input int port, input int price, input longint unsigned seq_no,
+                                   input int load_count, output longint unblocked);
+  longint ack;
+  if (port < FutPort) ab_host_price(port, (port == 0) ? SlotA : SlotB, price, seq_no, load_count, ack);
+  ab_clear(port, 0, unblocked);
+  repeat (50) @(posedge clk);
+  reg_expect("decoder", "FAULT", 0, port, 32'h1);
+endtask
+
+// both lines lose one message: cause 3, no order until the host clears
+task automatic test_ab_both_lost();
+  ab_packet_t lost;
+  ab_packet_t next;
+  ab_copy_t opener;
+  ab_copy_t second;
+  longint unblocked;
+  ab_start(4000);
+  ab_both(0, '{cash(CashIdA, 540)});
+  ab_both(0, '{cash(CashIdA, 500)});
+  lost = ab_packet(0, '{cash(CashIdA, 530)});
+  next = ab_packet(0, '{cash(CashIdA, 531)});
+  opener = ab_put(0, next, 0);
+  ab_settle(0, 100);
+  ab_expect_open(0, 0, 1, lost.seq, "both lost, range");
+  second = ab_put(0, next, 1);
+  ab_skipped(second);
+  ab_settle(0, 100);
+  ab_expect_closed(0, 1, "both lost");
+  ab_expect_fault_event(0, 0, 3, 0, 1, "both lost");
+  ab_both(0, '{cash(CashIdA, 545)});
+  ab_both(0, '{cash(CashIdA, 500)});
+  reg_expect("decoder", "FAULT", 1, 0, 32'h1);
+  ab_reload_and_clear(0, 530, lost.seq, 0, unblocked);
+  ab_block(ab_open_cycle(opener), unblocked);
+  ab_both(0, '{cash(CashIdA, 546)});
+  ab_finish(2);
+  ab_expect_event_count(EvRangeFault, 0, 1, "both lost");
+  ab_expect_event_count(EvRangeFilled, 0, 0, "both lost");
+  ab_expect_event_count(EvSeqGap, 0, 0, "both lost");
+  reg_expect("decoder", "CNT_GAPS", 1, 0);
+  reg_expect("decoder", "CNT_FILLS_B", 0, 0);
+  ab_expect_line_counters(0, "both lost");
+endtask
+
+// Deadline to the cycle: a fill whose capture is in o + W - 1 closes the range, one cycle later it faults.
+// The fault and the open bit are read with acknowledges in o + W - 1 and o + W, and one fill packet is in flight
+// at expiry, classified before it.
+task automatic test_ab_deadline();
+  localparam int Window = 400;
+  longint unblocked;
+  ab_start(Window);
+  ab_both(0, '{cash(CashIdA, 540)});
+  ab_both(0, '{cash(CashIdA, 500)});
+  for (int round = 0; round < 6; round++) begin
+    ab_packet_t lost;
+    ab_packet_t next;
+    ab_copy_t opener;
+    ab_copy_t fill;
+    ab_copy_t dup;
+    longint o;
+    longint delay;
+    logic [31:0] value;
+    feed_msg_t long_msgs[$];
+    bit faults;
+    if (round == 3) for (int i = 0; i < 8; i++) long_msgs.push_back(cash(CashIdOther, 10 + i));
+    else long_msgs.push_back(cash(CashIdOther, 10));
+    lost = ab_packet(0, long_msgs);
+    next = ab_packet(0, '{cash(CashIdA, 501 + round)});
+    opener = ab_put(0, next, 0);
+    wait_frame_start(opener.frame);
+    delay = opener.frame.block_cycle[0] - opener.pushed;
+    while (opener.frame.block_cycle[opener.frame.block_cycle.size() - 1] < 0) @(posedge clk);
+    o = ab_open_cycle(opener);
+    ab_read_at("FILL_DEADLINE", 0, o + 100, value);
+    if (value != Window - 100) fail($sformatf("deadline round %0d: FILL_DEADLINE %0d at o + 100", round, value));
+    case (round)
+      0: begin
+        ab_read_at("FAULT", 0, o + Window - 1, value);
+        if (value[0]) fail("deadline: fault set in o + W - 1");
+      end
+      1: begin
+        ab_read_at("FAULT", 0, o + Window, value);
+        if (!value[0]) fail("deadline: no fault in o + W");
+      end
+      2: begin
+        ab_read_at("FILL_OPEN", 0, o + Window - 1, value);
+        if (!value[0]) fail("deadline: range closed in o + W - 1");
+      end
+      3: begin
+        // the fill's payload byte 9 is classified before o + W, its capture is after
+        while (cycle < o + Window - 22) @(posedge clk);
+        fill = ab_put(0, lost, 1);
+        ab_fill(fill, 0, lost.count, lost.count);
+        ab_read_at("FILL_OPEN", 0, o + Window, value);
+        if (value[0]) fail("deadline: range open in o + W");
+        ab_settle(0, 50);
+        if (ab_h(fill) >= o + Window || ab_e(fill) + 4 < o + Window)
+          fail($sformatf("deadline: fill packet h %0d e %0d not across the expiry at %0d", ab_h(fill), ab_e(fill),
+                         o + Window));
+      end
+      default: begin
+        // capture of the fill in o + W - 1 (round 4 aims at o + W - 1, round 5 one cycle later)
+        longint target = o + Window - 1 + ((round == 5) ? 1 : 0);
+        int last_byte = AbHeader + lost.payload.size() - 1;
+        longint start = target - 4 - longint'(OffPriceBeat) - 1 - last_byte / 8;
+        while (cycle < start - delay) @(posedge clk);
+        fill = ab_put(0, lost, 1);
+        ab_fill(fill, 0, lost.count, lost.count);
+        ab_settle(0, 50);
+        if (ab_e(fill) + 4 != target)
+          fail($sformatf("deadline round %0d: fill captured in %0d, aimed at %0d", round, ab_e(fill) + 4, target));
+      end
+    endcase
+    if (round != 3 && round < 4) begin
+      repeat (Window) @(posedge clk);
+      fill = ab_put(0, lost, 1);
+      ab_skipped(fill);
+    end
+    ab_settle(0, 100);
+    dup = ab_put(0, next, 1);
+    ab_skipped(dup);
+    ab_settle(0, 100);
+    // round 4 closes filled, every other round expires
+    faults = round != 4;
+    ab_expect_closed(0, faults, $sformatf("deadline round %0d", round));
+    if (faults) begin
+      ab_reload_and_clear(0, 501 + round, next.seq, 0, unblocked);
+      ab_block(o, unblocked);
+    end else begin
+      ab_block(o, ab_filled_cycle(fill));
+    end
+  end
+  ab_both(0, '{cash(CashIdA, 500)});
+  ab_both(0, '{cash(CashIdA, 546)});
+  ab_finish(2);
+  ab_expect_event_count(EvRangeFault, 0, 5, "deadline");
+  ab_expect_event_count(EvRangeFilled, 0, 1, "deadline");
+  for (int n = 0; n < 5; n++) ab_expect_fault_event(0, n, 1, 0, -1, "deadline");
+  ab_expect_fault_event(0, 0, 1, 0, 1, "deadline round 0");
+  ab_expect_line_counters(0, "deadline");
+endtask
+
+// a second gap while a range is open: cause 2
+task automatic test_ab_second_gap();
+  ab_packet_t lost[2];
+  ab_packet_t next[2];
+  ab_copy_t opener;
+  ab_copy_t c;
+  longint unblocked;
+  ab_start(4000);
+  ab_both(0, '{cash(CashIdA, 540)});
+  ab_both(0, '{cash(CashIdA, 500)});
+  lost[0] = ab_packet(0, '{cash(CashIdA, 510), cash(CashIdA, 511)});
+  next[0] = ab_packet(0, '{cash(CashIdA, 512)});
+  lost[1] = ab_packet(0, '{cash(CashIdA, 513)});
+  next[1] = ab_packet(0, '{cash(CashIdA, 514)});
+  opener = ab_put(0, next[0], 0);
+  ab_settle(0, 100);
+  ab_expect_open(0, 0, 2, lost[0].seq, "second gap, first range");
+  void'(ab_put(0, next[1], 0));
+  ab_settle(0, 100);
+  ab_expect_closed(0, 1, "second gap");
+  ab_expect_fault_event(0, 0, 2, 0, 2, "second gap");
+  // line B's copies all lie below E now
+  c = ab_put(0, lost[0], 1);
+  ab_skipped(c);
+  c = ab_put(0, next[0], 1);
+  ab_skipped(c);
+  c = ab_put(0, lost[1], 1);
+  ab_skipped(c);
+  c = ab_put(0, next[1], 1);
+  ab_skipped(c);
+  ab_settle(0, 100);
+  ab_reload_and_clear(0, 514, next[1].seq, 0, unblocked);
+  ab_block(ab_open_cycle(opener), unblocked);
+  ab_both(0, '{cash(CashIdA, 500)});
+  ab_both(0, '{cash(CashIdA, 546)});
+  ab_finish(2);
+  ab_expect_event_count(EvRangeFault, 0, 1, "second gap");
+  ab_expect_event_count(EvSeqGap, 0, 0, "second gap");
+  reg_expect("decoder", "CNT_GAPS", 2, 0);
+  reg_expect("decoder", "CNT_OPENED_A", 1, 0);
+  ab_expect_line_counters(0, "second gap");
+endtask
+
+// a gap of 65,535 messages opens a range, one of 65,536 faults at once with cause 4
+task automatic test_ab_gap_too_long();
+  localparam int Window = 300;
+  longint unblocked;
+  ab_start(Window);
+  ab_both(0, '{cash(CashIdA, 540)});
+  ab_both(0, '{cash(CashIdA, 500)});
+  for (int round = 0; round < 2; round++) begin
+    ab_packet_t next;
+    ab_copy_t opener;
+    ab_copy_t c;
+    longint unsigned low = ab_feed[0].next_seq;
+    ab_feed[0].skip(65535 + round);
+    next = ab_packet(0, '{cash(CashIdA, 502 + round)});
+    opener = ab_put(0, next, 0);
+    ab_settle(0, 100);
+    if (round == 0) begin
+      ab_expect_open(0, 0, 65535, low, "gap of 65,535");
+      ab_expect_open_event(0, 0, 65535, 0, "gap of 65,535");
+      repeat (Window) @(posedge clk);
+    end
+    c = ab_put(0, next, 1);
+    ab_skipped(c);
+    ab_settle(0, 100);
+    ab_expect_closed(0, 1, $sformatf("gap of %0d", 65535 + round));
+    ab_expect_fault_event(0, round, (round == 0) ? 1 : 4, 0, (round == 0) ? 65535 : 0,
+                          $sformatf("gap of %0d", 65535 + round));
+    ab_reload_and_clear(0, 502 + round, next.seq, 0, unblocked);
+    ab_block(ab_open_cycle(opener), unblocked);
+  end
+  ab_both(0, '{cash(CashIdA, 500)});
+  ab_both(0, '{cash(CashIdA, 546)});
+  ab_finish(2);
+  ab_expect_event_count(EvRangeOpen, 0, 1, "gap too long");
+  ab_expect_event_count(EvSeqGap, 0, 0, "gap too long");
+  reg_expect("decoder", "CNT_GAPS", 2, 0);
+  reg_expect("decoder", "CNT_OPENED_A", 1, 0);
+  ab_expect_line_counters(0, "gap too long");
+endtask
+
+// line B cuts the stream into other packets: one of its packets holds a duplicate, two fills, a skipped
+// message and a live one
+task automatic test_ab_fill_mixed();
+  ab_packet_t first;
+  ab_packet_t lost;
+  ab_packet_t next;
+  ab_packet_t after;
+  ab_packet_t mixed;
+  ab_copy_t opener;
+  ab_copy_t fill;
+  ab_copy_t c;
+  feed_msg_t m_first[$] = '{cash(CashIdA, 500), cash(CashIdOther, 1)};
+  feed_msg_t m_lost[$] = '{cash(CashIdA, 509), cash(CashIdA, 510)};
+  feed_msg_t m_next[$] = '{cash(CashIdOther, 2)};
+  feed_msg_t m_after[$] = '{cash(CashIdA, 545)};
+  ab_start(4000);
+  ab_both(0, '{cash(CashIdA, 540)});
+  first = ab_packet(0, m_first);
+  lost = ab_packet(0, m_lost);
+  next = ab_packet(0, m_next);
+  after = ab_packet(0, m_after);
+  mixed = ab_packet(0, '{m_first[1], m_lost[0], m_lost[1], m_next[0], m_after[0]}, first.seq + 1);
+
+  void'(ab_put(0, first, 0));
+  opener = ab_put(0, next, 0);
+  ab_settle(0, 100);
+  ab_expect_open(0, 0, 2, lost.seq, "mixed fill, range");
+  // S = E - 4: message 0 is below lo, 1 and 2 fill, 3 lies below E, 4 is live
+  fill = ab_put(0, mixed, 1);
+  ab_fill(fill, 1, 3, 4);
+  ab_settle(0, 100);
+  ab_expect_closed(0, 0, "mixed fill");
+  ab_block(ab_open_cycle(opener), ab_filled_cycle(fill));
+  c = ab_put(0, after, 0);
+  ab_skipped(c);
+  ab_settle(0, 100);
+  reg_expect("decoder", "CNT_FILLS_B", 2, 0);
+  reg_expect("decoder", "CNT_DELIVERED_B", 1, 0);
+  reg_expect("decoder", "CNT_SKIPPED_A", 1, 0);
+  ab_both(0, '{cash(CashIdA, 500)});
+  ab_finish(2);
+  ab_expect_filled_event(0, 0, 1, "mixed fill");
+  ab_expect_event_count(EvRangeFault, 0, 0, "mixed fill");
+  ab_expect_line_counters(0, "mixed fill");
+endtask
+
+// a range of three packets filled from below, one packet at a time
+task automatic test_ab_fill_multi();
+  ab_packet_t lost[3];
+  ab_packet_t next;
+  ab_copy_t opener;
+  ab_copy_t fill;
+  ab_copy_t c;
+  int total = 0;
+  ab_start(4000);
+  ab_both(0, '{cash(CashIdA, 540)});
+  ab_both(0, '{cash(CashIdA, 500)});
+  lost[0] = ab_packet(0, '{cash(CashIdA, 510)});
+  lost[1] = ab_packet(0, '{cash(CashIdA, 511), cash(CashIdA, 512)});
+  lost[2] = ab_packet(0, '{cash(CashIdA, 513), cash(CashIdOther, 4), cash(CashIdA, 514)});
+  next = ab_packet(0, '{cash(CashIdOther, 5)});
+  for (int i = 0; i < 3; i++) total += lost[i].count;
+  opener = ab_put(0, next, 0);
+  ab_settle(0, 100);
+  ab_expect_open(0, 0, total, lost[0].seq, "multi fill, range");
+  ab_expect_open_event(0, 0, total, 0, "multi fill");
+  for (int i = 0; i < 3; i++) begin
+    fill = ab_put(0, lost[i], 1);
+    ab_fill(fill, 0, lost[i].count, lost[i].count);
+    ab_settle(0, 100);
+    total -= lost[i].count;
+    if (i < 2) ab_expect_open(0, 0, total, lost[i + 1].seq, $sformatf("multi fill after packet %0d", i));
+  end
+  ab_expect_closed(0, 0, "multi fill");
+  ab_block(ab_open_cycle(opener), ab_filled_cycle(fill));
+  c = ab_put(0, next, 1);
+  ab_skipped(c);
+  ab_settle(0, 100);
+  ab_both(0, '{cash(CashIdA, 546)});
+  ab_finish(2);
+  ab_expect_event_count(EvRangeFilled, 0, 1, "multi fill");
+  ab_expect_filled_event(0, 0, 1, "multi fill");
+  reg_expect("decoder", "CNT_FILLS_B", 6, 0);
+  ab_expect_line_counters(0, "multi fill");
+endtask
+
+// bad fcs on the frame that opened the range (round 0) and on a fill frame (round 1): cause 6
+task automatic test_ab_bad_open_fill(input bit on_fill);
+  ab_packet_t lost;
+  ab_packet_t next;
+  ab_copy_t opener;
+  ab_copy_t fill;
+  ab_copy_t c;
+  longint unblocked;
+  ab_start(4000);
+  ab_both(0, '{cash(CashIdA, 540)});
+  ab_both(0, '{cash(CashIdA, 500)});
+  lost = ab_packet(0, '{cash(CashIdA, 510)});
+  next = ab_packet(0, '{cash(CashIdA, 511)});
+  opener = ab_put(0, next, 0, !on_fill);
+  if (!on_fill) begin
+    // the bad verdict returns E to the lost packet, so line B delivers both live behind the fault
+    ab_settle(0, 100);
+    ab_expect_closed(0, 1, "bad opening frame");
+    fill = ab_put(0, lost, 1);
+    c = ab_put(0, next, 1);
+  end else begin
+    ab_settle(0, 100);
+    ab_expect_open(0, 0, 1, lost.seq, "bad fill, range");
+    fill = ab_put(0, lost, 1, 1);
+    ab_fill(fill, 0, 1, 1);
+    ab_settle(0, 100);
+    ab_expect_closed(0, 1, "bad fill frame");
+    reg_expect("decoder", "CNT_FILLS_B", 1, 0);
+    c = ab_put(0, next, 1);
+    ab_skipped(c);
+  end
+  ab_settle(0, 100);
+  ab_expect_fault_event(0, 0, 6, 0, on_fill ? -1 : 1, on_fill ? "bad fill" : "bad open");
+  ab_expect_event_count(EvBadVerdict, 0, 0, "bad fcs in a range");
+  reg_expect("decoder", "CNT_BAD_VERDICTS", 1, 0);
+  reg_expect("decoder", "CNT_SKIPPED_BAD_A", 0, 0);
+  reg_expect("decoder", "CNT_SKIPPED_BAD_B", 0, 0);
+  ab_reload_and_clear(0, 511, next.seq, 0, unblocked);
+  ab_block(ab_open_cycle(opener), unblocked);
+  ab_both(0, '{cash(CashIdA, 500)});
+  ab_both(0, '{cash(CashIdA, 546)});
+  ab_finish(2);
+  ab_expect_event_count(EvRangeFault, 0, 1, "bad fcs in a range");
+  ab_expect_line_counters(0, "bad fcs in a range");
+endtask
+
+// window writes: an open range keeps its deadline, the new value applies to the next range, 0 stops new ranges
+task automatic test_ab_window_write();
+  ab_copy_t opener;
+  ab_copy_t fill;
+  ab_packet_t lost;
+  ab_packet_t next;
+  ab_copy_t c;
+  longint o;
+  longint unblocked;
+  logic [31:0] value;
+  ab_start(3000);
+  ab_both(0, '{cash(CashIdA, 540)});
+  ab_both(0, '{cash(CashIdA, 500)});
+
+  // a shorter window written during a range of 3,000 cycles
+  lost = ab_packet(0, '{cash(CashIdA, 510)});
+  next = ab_packet(0, '{cash(CashIdA, 511)});
+  opener = ab_put(0, next, 0);
+  ab_settle(0, 100);
+  reg_write("decoder", "FILL_WINDOW", 200, 0);
+  reg_expect("decoder", "FILL_WINDOW", 200, 0);
+  repeat (600) @(posedge clk);
+  o = ab_open_cycle(opener);
+  begin
+    longint ack = cycle + 10;
+    ab_read_at("FILL_DEADLINE", 0, ack, value);
+    if (value != 32'(3000 - (ack - o)))
+      fail($sformatf("window write: FILL_DEADLINE %0d in cycle %0d, expected %0d", value, ack, 3000 - (ack - o)));
+  end
+  ab_expect_open(0, 0, 1, lost.seq, "window write, old deadline");
+  fill = ab_put(0, lost, 1);
+  ab_fill(fill, 0, 1, 1);
+  c = ab_put(0, next, 1);
+  ab_skipped(c);
+  ab_settle(0, 100);
+  ab_expect_closed(0, 0, "window write, filled under the old deadline");
+  ab_block(o, ab_filled_cycle(fill));
+
+  // the next range takes 200 cycles
+  lost = ab_packet(0, '{cash(CashIdA, 512)});
+  next = ab_packet(0, '{cash(CashIdA, 513)});
+  opener = ab_put(0, next, 0);
+  ab_settle(0, 300);
+  ab_expect_closed(0, 1, "window write, new deadline");
+  ab_expect_fault_event(0, 0, 1, 0, 1, "window write");
+  c = ab_put(0, lost, 1);
+  ab_skipped(c);
+  c = ab_put(0, next, 1);
+  ab_skipped(c);
+  ab_settle(0, 100);
+  ab_reload_and_clear(0, 513, next.seq, 0, unblocked);
+  ab_block(ab_open_cycle(opener), unblocked);
+
+  // a write of 0 during a range: the range still fills, the next gap faults as in release
+  reg_write("decoder", "FILL_WINDOW", 3000, 0);
+  lost = ab_packet(0, '{cash(CashIdA, 514)});
+  next = ab_packet(0, '{cash(CashIdA, 515)});
+  opener = ab_put(0, next, 0);
+  ab_settle(0, 100);
+  reg_write("decoder", "FILL_WINDOW", 0, 0);
+  fill = ab_put(0, lost, 1);
+  ab_fill(fill, 0, 1, 1);
+  c = ab_put(0, next, 1);
+  ab_skipped(c);
+  ab_settle(0, 100);
+  ab_expect_closed(0, 0, "window 0, open range filled");
+  ab_block(ab_open_cycle(opener), ab_filled_cycle(fill));
+  lost = ab_packet(0, '{cash(CashIdA, 516)});
+  next = ab_packet(0, '{cash(CashIdA, 517)});
+  opener = ab_put(0, next, 0);
+  ab_settle(0, 100);
+  ab_expect_closed(0, 1, "window 0, gap");
+  reg_expect("decoder", "FILL_OPEN", 0, 0, 32'h1);
+  c = ab_put(0, lost, 1);
+  ab_skipped(c);
+  c = ab_put(0, next, 1);
+  ab_skipped(c);
+  ab_settle(0, 100);
+  ab_reload_and_clear(0, 516, lost.seq, 0, unblocked);
+  ab_block(ab_open_cycle(opener), unblocked);
+  ab_both(0, '{cash(CashIdA, 500)});
+  ab_both(0, '{cash(CashIdA, 546)});
+  ab_finish(2);
+  ab_expect_event_count(EvRangeOpen, 0, 3, "window write");
+  ab_expect_event_count(EvRangeFilled, 0, 2, "window write");
+  ab_expect_event_count(EvRangeFault, 0, 1, "window write");
+  ab_expect_event_count(EvSeqGap, 0, 1, "window write");
+  reg_expect("decoder", "CNT_GAPS", 4, 0);
+  ab_expect_line_counters(0, "window write");
 endtask

@@ -965,6 +965,15 @@ task automatic run_test(input string name);
     "review_ab3_load_lower": test_review_ab3_load_lower();
     "review_ab4_filter": test_review_ab4_filter();
     "review_ab5_skipped_bad": test_review_ab5_skipped_bad();
+    "ab_both_lost": test_ab_both_lost();
+    "ab_deadline": test_ab_deadline();
+    "ab_second_gap": test_ab_second_gap();
+    "ab_gap_too_long": test_ab_gap_too_long();
+    "ab_fill_mixed": test_ab_fill_mixed();
+    "ab_fill_multi": test_ab_fill_multi();
+    "ab_bad_open": test_ab_bad_open_fill(0);
+    "ab_bad_fill": test_ab_bad_open_fill(1);
+    "ab_window_write": test_ab_window_write();
     default: begin
       bit known;
       run_trading_test(name, known);
