@@ -143,6 +143,7 @@ module lpt_feed_decoder
   logic [ChanW-1:0] seq_read_channel;
   logic [SeqW-1:0] seq_committed;
   logic [SeqW-1:0] seq_spec;
+  logic [NumChannels-1:0][LoadCountW-1:0] load_count;
   logic gap;
   logic [ChanW-1:0] gap_channel;
   logic [FrameIdW-1:0] gap_frame;
@@ -285,6 +286,8 @@ module lpt_feed_decoder
       .framed_i         (framed),
       .header_ok_i      (header_ok),
       .count_i          (count),
+      .seq_i            (seq),
+      .load_count_i     (load_count),
       .tmpl_index_o     (read_index),
       .tmpl_kind_i      (read_kind),
       .tmpl_enable_i    (read_enable),
@@ -328,6 +331,7 @@ module lpt_feed_decoder
       .load_i           (seq_load),
       .load_channel_i   (seq_load_channel),
       .load_value_i     (seq_load_value),
+      .load_count_o     (load_count),
       .gap_o            (gap),
       .gap_channel_o    (gap_channel),
       .gap_frame_o      (gap_frame),
@@ -441,6 +445,7 @@ module lpt_feed_decoder
       .fault_i           (fault),
       .fault_count_i     (fault_count),
       .mask_i            (mask),
+      .load_count_i      (load_count),
       .resp_reset_o      (resp_reset),
       .resp_state_i      (resp_state),
       .count_message_i   (count_message),

@@ -38,6 +38,10 @@ module lpt_feed_extract
     input logic        [  CountW-1:0] framed_i,
     input logic                       header_ok_i,
     input logic        [  CountW-1:0] count_i,
+    input logic        [    SeqW-1:0] seq_i,
+
+    // load count of every channel
+    input logic [NumChannels-1:0][LoadCountW-1:0] load_count_i,
 
     // template of the message whose type is in this beat
     output logic      [   IdxW-1:0]           tmpl_index_o,
@@ -125,6 +129,7 @@ module lpt_feed_extract
 
   trig_t trig_d;
   trig_t trig_q;
+  logic [NumContexts-1:0][SeqW-1:0] msg_seq;
 
   logic [CountDelay-1:0] count_valid_q;
   logic [CountDelay-1:0] count_hit_q;
@@ -238,6 +243,10 @@ module lpt_feed_extract
 
   // record
   always_comb begin
+    for (int slot = 0; slot < NumContexts; slot++) begin
+      msg_seq[slot] = seq_i + SeqW'(ctx_q[slot].index);
+    end
+
     trig_d = '0;
     for (int slot = 0; slot < NumContexts; slot++) begin
       if (emit[slot]) begin
@@ -251,6 +260,9 @@ module lpt_feed_extract
         trig_d.price = ctx_q[slot].enable[KeyPrice] ? ctx_u[slot].value[KeyPrice] : '0;
         trig_d.size = ctx_q[slot].enable[KeySize] ? ctx_u[slot].value[KeySize] : '0;
         trig_d.side = ctx_q[slot].enable[KeySide] ? ctx_u[slot].value[KeySide][31:24] : '0;
+        trig_d.fill = 1'b0;
+        trig_d.seq = msg_seq[slot];
+        trig_d.load_count = load_count_i[channel_q];
       end
     end
   end

@@ -64,6 +64,7 @@ module lpt_feed_regs
     input  logic [NumChannels-1:0]                  fault_i,
     input  logic [NumChannels-1:0][FaultCountW-1:0] fault_count_i,
     input  logic [NumChannels-1:0][      MaskW-1:0] mask_i,
+    input  logic [NumChannels-1:0][ LoadCountW-1:0] load_count_i,
 
     // response stream
     output logic       resp_reset_o,
@@ -104,6 +105,8 @@ module lpt_feed_regs
   localparam logic [WordW-1:0] WordCountLast = WordW'('h0DC >> 2);
   localparam logic [WordW-1:0] WordMaskFirst = WordW'('h0E0 >> 2);
   localparam logic [WordW-1:0] WordMaskLast = WordW'('h0EC >> 2);
+  localparam logic [WordW-1:0] WordLoadFirst = WordW'('h0F0 >> 2);
+  localparam logic [WordW-1:0] WordLoadLast = WordW'('h0FC >> 2);
   localparam logic [WordW-1:0] WordSeqFirst = WordW'('h100 >> 2);
   localparam logic [WordW-1:0] WordSeqLast = WordW'('h1FC >> 2);
   localparam logic [WordW-1:0] WordCounterFirst = WordW'('h200 >> 2);
@@ -225,6 +228,8 @@ module lpt_feed_regs
       rdata = fault_count_i[4*word[1:0]+:4];
     end else if (word >= WordMaskFirst && word <= WordMaskLast) begin
       rdata = mask_i[4*word[1:0]+:4];
+    end else if (word >= WordLoadFirst && word <= WordLoadLast) begin
+      rdata = load_count_i[4*word[1:0]+:4];
     end else if (word >= WordSeqFirst && word <= WordSeqLast) begin
       case (word[1:0])
         2'd0: begin

@@ -29,9 +29,10 @@ module lpt_seq_tracker
     input vsb_t  vsb_i,
 
     // host load, only while idle
-    input logic             load_i,
-    input logic [ChanW-1:0] load_channel_i,
-    input logic [ SeqW-1:0] load_value_i,
+    input  logic                                   load_i,
+    input  logic [      ChanW-1:0]                 load_channel_i,
+    input  logic [       SeqW-1:0]                 load_value_i,
+    output logic [NumChannels-1:0][LoadCountW-1:0] load_count_o,
 
     // fault events
     output logic                gap_o,
@@ -57,6 +58,7 @@ module lpt_seq_tracker
 
   logic [NumChannels-1:0][SeqW-1:0] spec_q;
   logic [NumChannels-1:0][SeqW-1:0] committed_q;
+  logic [NumChannels-1:0][LoadCountW-1:0] load_count_q;
 
   // expected value of the open packet
   logic [SeqW-1:0] expected_q;
@@ -249,6 +251,7 @@ module lpt_seq_tracker
       held_channel_q <= '0;
       held_frame_q <= '0;
       held_value_q <= '0;
+      load_count_q <= '0;
     end else begin
       if (held_good) begin
         committed_q[held_channel_q] <= held_value_q;
@@ -268,6 +271,7 @@ module lpt_seq_tracker
       if (load_i) begin
         spec_q[load_channel_i] <= load_value_i;
         committed_q[load_channel_i] <= load_value_i;
+        load_count_q[load_channel_i] <= load_count_q[load_channel_i] + 1'b1;
       end
 
       if (capture && !capture_resolved) begin
@@ -290,6 +294,7 @@ module lpt_seq_tracker
 
   assign busy_o = end_q || sum_valid_q || next_valid_q || held_q;
 
+  assign load_count_o = load_count_q;
   assign read_committed_o = committed_q[read_channel_i];
   assign read_spec_o = spec_q[read_channel_i];
 
