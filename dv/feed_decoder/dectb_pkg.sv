@@ -47,6 +47,9 @@ package dectb_pkg;
     logic [PriceW-1:0] price;
     logic [SizeW-1:0] size;
     logic [7:0] side;
+    logic fill;
+    logic [SeqW-1:0] seq;
+    logic [LoadCountW-1:0] load_count;
     bit optional;
   } exp_record_t;
 
@@ -120,6 +123,7 @@ package dectb_pkg;
     logic [2:0] pay_start;
     logic [2:0] pay_end;
     logic sof, eof, pay, pay_first, pay_last;
+    logic line;
     logic start, done, good;
     logic [3:0] start_id, done_id;
     logic [15:0] pending, bad;
@@ -136,10 +140,10 @@ package dectb_pkg;
       if (got != 1) break;
       case (tag)
         "B": begin
-          got = $fscanf(fd, "%d %d %d %h %h %h %h %h %d %d %d %d %d", cyc, sof, eof, data,
+          got = $fscanf(fd, "%d %d %d %h %h %h %h %h %d %d %d %d %d %d", cyc, sof, eof, data,
                         frame_id, stamp, channel, kind, pay, pay_first, pay_start, pay_last,
-                        pay_end);
-          if (got != 13) $fatal(1, "bad beat line in %s", name);
+                        pay_end, line);
+          if (got != 14) $fatal(1, "bad beat line in %s", name);
           beat.cyc = cyc;
           beat.beat = '0;
           beat.beat.valid = 1'b1;
@@ -149,6 +153,7 @@ package dectb_pkg;
           beat.beat.frame_id = frame_id;
           beat.beat.stamp = stamp;
           beat.beat.channel = channel;
+          beat.beat.line = line_e'(line);
           beat.beat.kind = pay_kind_e'(kind);
           beat.beat.pay = pay;
           beat.beat.pay_first = pay_first;
@@ -204,6 +209,9 @@ package dectb_pkg;
     logic [79:0] stamp;
     logic [31:0] inst_id, price, size, rdata;
     logic [7:0] side, code, value;
+    logic fill;
+    logic [63:0] seq;
+    logic [7:0] load_count;
     logic [47:0] data;
     logic err;
     exp_record_t record;
@@ -221,9 +229,9 @@ package dectb_pkg;
       if (got != 1) break;
       case (tag)
         "T": begin
-          got = $fscanf(fd, "%d %d %h %h %h %h %h %h %h %d", cyc, kind, channel, frame_id, stamp,
-                        inst_id, price, size, side, optional);
-          if (got != 10) $fatal(1, "bad record line in %s", name);
+          got = $fscanf(fd, "%d %d %h %h %h %h %h %h %h %d %h %h %d", cyc, kind, channel, frame_id,
+                        stamp, inst_id, price, size, side, fill, seq, load_count, optional);
+          if (got != 13) $fatal(1, "bad record line in %s", name);
           record.cyc = cyc;
           record.kind = msg_kind_e'(kind);
           record.channel = channel;
@@ -233,6 +241,9 @@ package dectb_pkg;
           record.price = price;
           record.size = size;
           record.side = side;
+          record.fill = fill;
+          record.seq = seq;
+          record.load_count = load_count;
           record.optional = optional != 0;
           records[slot].push_back(record);
         end

@@ -190,7 +190,8 @@ module dectb_port
       if (trig.valid === 1'b1) begin
         expected = '{valid: 1'b1, kind: want.kind, port: PortW'(Port), channel: want.channel,
                      frame_id: want.frame_id, stamp: want.stamp, inst_id: want.inst_id,
-                     price: want.price, size: want.size, side: want.side};
+                     price: want.price, size: want.size, side: want.side, fill: want.fill,
+                     seq: want.seq, load_count: want.load_count};
         if (trig !== expected)
           report($sformatf("record %p, want %p", trig, expected));
         if (want.optional) optional_seen++;

@@ -40,6 +40,7 @@ R_KIND, R_FIELD0, R_CMD, R_STATUS, R_EXTENT, R_VALID = 0x000, 0x004, 0x018, 0x01
 R_TYPE0, R_SEQ_LO, R_SEQ_HI, R_SEQ_CMD = 0x040, 0x080, 0x084, 0x088
 R_FAULT, R_CLEAR, R_COUNT0, R_MASK0, R_SEQ0, R_CNT0 = 0x0C0, 0x0C4, 0x0D0, 0x0E0, 0x100, 0x200
 R_LEAVES, R_RESP_RESET, R_RESP_STATE = 0x028, 0x240, 0x244
+R_LOAD0 = 0x0F0
 CNT_NAMES = ["messages", "duplicates", "type_misses", "gaps", "malformed", "records",
              "bad_verdicts", "event_drops", "responses"]
 R_RECORDS = R_CNT0 + 4 * CNT_NAMES.index("records")
@@ -86,7 +87,8 @@ def extent(offsets, enables):
 
 
 class Beat:
-    __slots__ = ("sof", "eof", "data", "fid", "stamp", "ch", "kind", "pay", "pf", "ps", "pl", "pe")
+    __slots__ = ("sof", "eof", "data", "fid", "stamp", "ch", "kind", "pay", "pf", "ps", "pl", "pe",
+                 "line")
 
     def __init__(self, **kw):
         for name in self.__slots__:
@@ -194,7 +196,7 @@ class Scenario:
 
     def frame(self, payload, ch=0, fid=0, pay_start=2, header=5, tail=1, kind=UDP,
               bubbles=None, truncate=None, verdict="good", verdict_delay=1, stamp=None,
-              noise=False, gap=3):
+              noise=False, gap=3, line=0):
         """Append a frame; return its beat cycles and the cycle of its closing beat."""
         rng = self.rng
         stamp = rng.getrandbits(80) if stamp is None else stamp
@@ -234,9 +236,10 @@ class Scenario:
         for index, beat in enumerate(beats):
             if index and bubbles:
                 cycle += bubbles(index)
-            beat.kind, beat.ch, beat.fid, beat.stamp = kind, ch, fid, stamp
+            beat.kind, beat.ch, beat.fid, beat.stamp, beat.line = kind, ch, fid, stamp, line
             if noise and not beat.pf:
                 beat.ch, beat.fid, beat.stamp = rng.randrange(16), rng.randrange(16), rng.getrandbits(80)
+                beat.line = rng.randrange(2)
             if cycle in self.beats:
                 raise ModelError("two beats in cycle %d" % cycle)
             self.beats[cycle] = beat
@@ -362,6 +365,7 @@ class Model:
         self.seq_lo = self.seq_hi = 0
         self.committed = [0] * NUM_CH
         self.spec = [0] * NUM_CH
+        self.load_count = [0] * NUM_CH
         self.fault = [0] * NUM_CH
         self.fcount = [0] * NUM_CH
         self.mask = [0] * NUM_CH
@@ -530,7 +534,9 @@ class Model:
                 raise ModelError("two records in cycle %d" % when)
             if when - 1 in self.records:
                 self.coverage["records_back_to_back"] += 1
-            self.records[when] = (tmpl.kind, pkt.ch, pkt.fid, pkt.stamp) + tuple(values) + (optional,)
+            fill = 0
+            self.records[when] = (tmpl.kind, pkt.ch, pkt.fid, pkt.stamp) + tuple(values) + \
+                (fill, (S + index) & MASK64, self.load_count[ch], optional)
             if not optional:
                 self.counts[when]["records"] += 1
             else:
@@ -752,6 +758,9 @@ class Model:
         if R_MASK0 <= addr < R_MASK0 + 16:
             word = (addr - R_MASK0) // 4
             return sum(self.mask[4 * word + k] << (8 * k) for k in range(4)), 0
+        if R_LOAD0 <= addr < R_LOAD0 + 16:
+            word = (addr - R_LOAD0) // 4
+            return sum(self.load_count[4 * word + k] << (8 * k) for k in range(4)), 0
         if R_SEQ0 <= addr < R_SEQ0 + 256:
             ch, kind = (addr - R_SEQ0) // 16, (addr - R_SEQ0) % 16
             value = self.committed[ch] if kind < 8 else self.spec[ch]
@@ -814,6 +823,7 @@ class Model:
             nxt["mask"] = [(4 * word + k, (wdata >> (8 * k)) & 0xFF) for k in range(4)]
         elif addr in (R_STATUS, R_EXTENT, R_VALID, R_FAULT, R_RESP_STATE) or \
                 R_COUNT0 <= addr < R_COUNT0 + 16 or R_SEQ0 <= addr < R_SEQ0 + 256 or \
+                R_LOAD0 <= addr < R_LOAD0 + 16 or \
                 R_CNT0 <= addr < R_CNT0 + 4 * len(CNT_NAMES):
             pass
         else:
@@ -991,6 +1001,7 @@ class Model:
             if "seq_load" in nxt:
                 ch, value = nxt["seq_load"]
                 self.spec[ch] = self.committed[ch] = value
+                self.load_count[ch] = (self.load_count[ch] + 1) & 0xFF
 
             # faults
             events = set(self.fault_events.pop(cycle + 1, set()))
@@ -1075,9 +1086,9 @@ def write_files(sc, models, outdir):
             if cycle < FIRST_TRAFFIC:
                 raise ModelError("beat before the first traffic cycle")
             b = sc.beats[cycle]
-            out.write("B %d %d %d %x %x %x %x %x %d %d %d %d %d\n" % (
+            out.write("B %d %d %d %x %x %x %x %x %d %d %d %d %d %d\n" % (
                 cycle, b.sof, b.eof, b.data, b.fid, b.stamp, b.ch, b.kind, b.pay, b.pf, b.ps,
-                b.pl, b.pe))
+                b.pl, b.pe, b.line))
         for cycle in sorted(sc.vbus):
             entry = sc.vbus[cycle]
             out.write("V %d %d %x %d %x %d\n" % ((cycle,) + tuple(entry)))
@@ -1116,7 +1127,7 @@ def write_expected(sc, model, name):
         for cycle in sorted(model.records):
             r = model.records[cycle]
             optional += r[-1]
-            out.write("T %d %d %x %x %x %x %x %x %x %d\n" % ((cycle,) + r))
+            out.write("T %d %d %x %x %x %x %x %x %x %d %x %x %d\n" % ((cycle,) + r))
         for cycle in sorted(model.event_out):
             _, code, ch, fid, high = model.event_out[cycle]
             data = (high << 8) | (fid << 4) | ch
