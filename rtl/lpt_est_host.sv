@@ -21,6 +21,8 @@ module lpt_est_host
     input  logic      [NumCashPorts-1:0][TagW-1:0] epoch_i,
     input  logic      [NumCashPorts-1:0]           skip_i,
     input  logic      [NumCashPorts-1:0]           weight_miss_i,
+    input  logic      [NumCashPorts-1:0]           fill_applied_i,
+    input  logic      [NumCashPorts-1:0]           fill_refused_i,
     input  logic      [NumCashPorts-1:0]           update_i,
     input  logic      [  MaxIndices-1:0]           active_i,
     output logic                                   swap_o,
@@ -46,11 +48,17 @@ module lpt_est_host
   localparam logic [13:0] OffHostOps = 14'h018;
   localparam logic [13:0] OffSkips0 = 14'h01C;
   localparam logic [13:0] OffSkips1 = 14'h020;
+  localparam logic [13:0] OffFillsApplied0 = 14'h024;
+  localparam logic [13:0] OffFillsApplied1 = 14'h028;
+  localparam logic [13:0] OffFillsRefused0 = 14'h02C;
+  localparam logic [13:0] OffFillsRefused1 = 14'h030;
   localparam logic [13:0] OffStgSlot = 14'h040;
   localparam logic [13:0] OffStgValue = 14'h044;
   localparam logic [13:0] OffStgRecord = 14'h048;
   localparam logic [13:0] OffStgMember0 = 14'h04C;
-  localparam logic [13:0] OffStgMember3 = 14'h058;
+  localparam logic [13:0] OffStgSeqLow = 14'h05C;
+  localparam logic [13:0] OffStgSeqHigh = 14'h060;
+  localparam logic [13:0] OffStgLoadCount = 14'h064;
   localparam logic [13:0] OffCmdPrice = 14'h080;
   localparam logic [13:0] OffCmdWeight = 14'h084;
   localparam logic [13:0] OffCmdRecord = 14'h088;
@@ -70,11 +78,15 @@ module lpt_est_host
   localparam logic [13:0] OffAccBLow = 14'h10C;
   localparam logic [13:0] OffAccBMid = 14'h110;
   localparam logic [13:0] OffAccBHigh = 14'h114;
+  localparam logic [13:0] OffRdSeqLow = 14'h118;
+  localparam logic [13:0] OffRdSeqHigh = 14'h11C;
+  localparam logic [13:0] OffRdLoadCount = 14'h120;
 
   // writable bits of the staging words
   localparam logic [31:0] MaskSlot = 32'h0000_0FFF;
   localparam logic [31:0] MaskRecord = 32'h8000_1FFF;
   localparam logic [31:0] MaskMember = 32'h8007_03FF;
+  localparam logic [31:0] MaskLoadCount = 32'h0000_00FF;
 
   localparam int unsigned StatusMissBit = 8;
 
@@ -116,6 +128,9 @@ module lpt_est_host
   logic [31:0] stg_value_q;
   logic [31:0] stg_record_q;
   logic [MaxMemberships-1:0][31:0] stg_member_q;
+  logic [31:0] stg_seq_low_q;
+  logic [31:0] stg_seq_high_q;
+  logic [31:0] stg_load_count_q;
   record_t stg_record;
 
   always_comb begin
@@ -163,11 +178,11 @@ module lpt_est_host
   assign aligned = offset[1:0] == 2'b00;
   assign is_command = aligned && (offset >= OffCmdPrice) && (offset <= OffCmdAcc);
   assign is_plain = aligned && (
-      (offset <= OffSkips1) ||
-      ((offset >= OffStgSlot) && (offset <= OffStgMember3)) ||
+      (offset <= OffFillsRefused1) ||
+      ((offset >= OffStgSlot) && (offset <= OffStgLoadCount)) ||
       ((offset >= OffRdRecord) && (offset <= OffRdTag)) ||
       ((offset >= OffRdWeight0) && (offset <= OffRdWeight7)) ||
-      ((offset >= OffAccALow) && (offset <= OffAccBHigh)));
+      ((offset >= OffAccALow) && (offset <= OffRdLoadCount)));
 
   always_comb begin
     command_index = '0;
@@ -200,6 +215,8 @@ module lpt_est_host
     op_next.bank = reg_req_i.wdata[1];
     op_next.index = command_index;
     op_next.record = stg_record;
+    op_next.seq = {stg_seq_high_q, stg_seq_low_q};
+    op_next.load_count = stg_load_count_q[LoadCountW-1:0];
     case (offset)
       OffCmdPrice: op_next.kind = reg_req_i.wdata[1] ? OpReload : OpPrice;
       OffCmdWeight: op_next.kind = OpWeight;
@@ -354,6 +371,8 @@ module lpt_est_host
   logic [NumCashPorts-1:0] weight_miss_q;
   logic [NumCashPorts-1:0][CountW-1:0] updates_q;
   logic [NumCashPorts-1:0][CountW-1:0] skips_q;
+  logic [NumCashPorts-1:0][CountW-1:0] fills_applied_q;
+  logic [NumCashPorts-1:0][CountW-1:0] fills_refused_q;
   logic [CountW-1:0] host_ops_q;
   logic plain_write;
 
@@ -364,6 +383,8 @@ module lpt_est_host
       weight_miss_q <= '0;
       updates_q <= '0;
       skips_q <= '0;
+      fills_applied_q <= '0;
+      fills_refused_q <= '0;
       host_ops_q <= '0;
     end else begin
       for (int unsigned lane = 0; lane < NumCashPorts; lane++) begin
@@ -374,7 +395,9 @@ module lpt_est_host
           weight_miss_q[lane] <= 1'b0;
         end
         updates_q[lane] <= updates_q[lane] + CountW'(update_i[lane]);
-        skips_q[lane]   <= skips_q[lane] + CountW'(skip_i[lane]);
+        skips_q[lane] <= skips_q[lane] + CountW'(skip_i[lane]);
+        fills_applied_q[lane] <= fills_applied_q[lane] + CountW'(fill_applied_i[lane]);
+        fills_refused_q[lane] <= fills_refused_q[lane] + CountW'(fill_refused_i[lane]);
       end
       host_ops_q <= host_ops_q + CountW'(command_done);
     end
@@ -383,15 +406,26 @@ module lpt_est_host
   // staging writes land at the end of the acknowledge cycle
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      stg_slot_q   <= '0;
-      stg_value_q  <= '0;
+      stg_slot_q <= '0;
+      stg_value_q <= '0;
       stg_record_q <= '0;
       stg_member_q <= '0;
+      stg_seq_low_q <= '0;
+      stg_seq_high_q <= '0;
+      stg_load_count_q <= '0;
     end else if (plain_write) begin
       case (offset)
         OffStgSlot:
         stg_slot_q <= apply_strobe(stg_slot_q, reg_req_i.wdata, reg_req_i.wstrb) & MaskSlot;
         OffStgValue: stg_value_q <= apply_strobe(stg_value_q, reg_req_i.wdata, reg_req_i.wstrb);
+        OffStgSeqLow:
+        stg_seq_low_q <= apply_strobe(stg_seq_low_q, reg_req_i.wdata, reg_req_i.wstrb);
+        OffStgSeqHigh:
+        stg_seq_high_q <= apply_strobe(stg_seq_high_q, reg_req_i.wdata, reg_req_i.wstrb);
+        OffStgLoadCount:
+        stg_load_count_q <= apply_strobe(
+            stg_load_count_q, reg_req_i.wdata, reg_req_i.wstrb
+        ) & MaskLoadCount;
         OffStgRecord:
         stg_record_q <= apply_strobe(stg_record_q, reg_req_i.wdata, reg_req_i.wstrb) & MaskRecord;
         default: begin
@@ -419,12 +453,22 @@ module lpt_est_host
       OffHostOps: read_value = host_ops_q;
       OffSkips0: read_value = skips_q[0];
       OffSkips1: read_value = skips_q[1];
+      OffFillsApplied0: read_value = fills_applied_q[0];
+      OffFillsApplied1: read_value = fills_applied_q[1];
+      OffFillsRefused0: read_value = fills_refused_q[0];
+      OffFillsRefused1: read_value = fills_refused_q[1];
       OffStgSlot: read_value = stg_slot_q;
       OffStgValue: read_value = stg_value_q;
       OffStgRecord: read_value = stg_record_q;
+      OffStgSeqLow: read_value = stg_seq_low_q;
+      OffStgSeqHigh: read_value = stg_seq_high_q;
+      OffStgLoadCount: read_value = stg_load_count_q;
       OffRdRecord: read_value = {readback_q.record.constituent, 18'b0, readback_q.record.price_row};
       OffRdPrice: read_value = readback_q.price;
       OffRdTag: read_value = 32'(readback_q.tag);
+      OffRdSeqLow: read_value = readback_q.seq[31:0];
+      OffRdSeqHigh: read_value = readback_q.seq[63:32];
+      OffRdLoadCount: read_value = 32'(readback_q.load_count);
       OffAccALow: read_value = result_i[0][31:0];
       OffAccAMid: read_value = shadow_q[0][63:32];
       OffAccAHigh: read_value = 32'(shadow_q[0][AccW-1:64]);

@@ -24,7 +24,9 @@ module lpt_est_lane
     output readback_t                  readback_o,
     output logic      [      TagW-1:0] epoch_o,
     output logic                       skip_o,
-    output logic                       weight_miss_o
+    output logic                       weight_miss_o,
+    output logic                       fill_applied_o,
+    output logic                       fill_refused_o
 );
 
   localparam int unsigned NumIndices = Cfg.NumIndices;
@@ -35,13 +37,15 @@ module lpt_est_lane
   localparam int unsigned PriceAddrW = $clog2(NumPriceRows);
   localparam int unsigned SlotAddrW = $clog2(NumSlots);
   localparam int unsigned RecordW = $bits(record_t);
-  localparam int unsigned PriceWordW = TagW + PriceW;
+  localparam int unsigned PriceWordW = LoadCountW + SeqW + TagW + PriceW;
   localparam int unsigned WeightWordW = NumBanks * WeightW;
 
   typedef logic [NumBanks-1:0][WeightW-1:0] weight_word_t;
 
   typedef struct packed {
-    logic [TagW-1:0]   tag;
+    logic [LoadCountW-1:0] load_count;
+    logic [SeqW-1:0] seq;
+    logic [TagW-1:0] tag;
     logic [PriceW-1:0] price;
   } price_word_t;
 
@@ -52,6 +56,9 @@ module lpt_est_lane
     logic bank;
     logic [FrameIdW-1:0] frame_id;
     tod_t stamp;
+    logic fill;
+    logic [SeqW-1:0] seq;
+    logic [LoadCountW-1:0] load_count;
   } carry_t;
 
   function automatic logic reads_tables(input op_kind_e kind);
@@ -99,6 +106,9 @@ module lpt_est_lane
     s0_carry.bank = op_i.bank;
     s0_carry.frame_id = slot_i.frame_id;
     s0_carry.stamp = slot_i.stamp;
+    s0_carry.fill = feed && slot_i.fill;
+    s0_carry.seq = feed ? slot_i.seq : op_i.seq;
+    s0_carry.load_count = feed ? slot_i.load_count : op_i.load_count;
   end
 
   logic record_req;
@@ -224,7 +234,7 @@ module lpt_est_lane
     if (clear_i) begin
       price_ram_we = (32'(clear_addr_i) < NumPriceRows);
       price_ram_waddr = clear_addr_i[PriceAddrW-1:0];
-      price_ram_wdata = '{tag: '1, price: '0};
+      price_ram_wdata = '{load_count: '0, seq: '0, tag: '1, price: '0};
     end
   end
 
@@ -287,6 +297,14 @@ module lpt_est_lane
     end
   end
 
+  // stage 2: newer check against the word that stage 3 may forward
+  logic s3_forward_newer_q;
+
+  always_ff @(posedge clk) begin
+    s3_forward_newer_q <= (s2_carry_q.load_count != s3_carry_q.load_count) ||
+        (s2_carry_q.seq > s3_carry_q.seq);
+  end
+
   logic s3_reads_q;
   record_t s3_record_q;
   logic [MaxMemberships-1:0] s3_target_q;
@@ -314,12 +332,13 @@ module lpt_est_lane
   logic [PriceAddrW-1:0] s4_price_row_q;
   price_word_t s4_price_word_q;
   logic [PriceAddrW-1:0] s3_price_row;
+  logic forward;
   price_word_t old_word;
   weight_word_t [MaxMemberships-1:0] member_weight;
 
   assign s3_price_row = s3_record_q.price_row[PriceAddrW-1:0];
-  assign old_word = (s4_price_we_q && (s4_price_row_q == s3_price_row)) ? s4_price_word_q
-                                                                          : price_rdata;
+  assign forward = s4_price_we_q && (s4_price_row_q == s3_price_row);
+  assign old_word = forward ? s4_price_word_q : price_rdata;
 
   always_comb begin
     for (int unsigned member = 0; member < MaxMemberships; member++) begin
@@ -339,6 +358,9 @@ module lpt_est_lane
   logic price_kind;
   logic constituent;
   logic reload_skip;
+  logic stored_newer;
+  logic newer;
+  logic fill_refused;
   logic price_apply;
   logic [TagW-1:0] new_tag;
   logic fresh;
@@ -367,7 +389,14 @@ module lpt_est_lane
       (s3_carry_q.kind == OpPrice) || (s3_carry_q.kind == OpReload));
   assign constituent = s3_record_q.constituent;
   assign reload_skip = (s3_carry_q.kind == OpReload) && fresh;
-  assign price_apply = price_kind && constituent && !reload_skip;
+
+  // the read word is compared without the forward mux in front, because the
+  // compare sits on the path from the price RAM to its write enable
+  assign stored_newer = (s3_carry_q.load_count != price_rdata.load_count) ||
+      (s3_carry_q.seq > price_rdata.seq);
+  assign newer = forward ? s3_forward_newer_q : stored_newer;
+  assign fill_refused = s3_carry_q.fill && !newer;
+  assign price_apply = price_kind && constituent && !reload_skip && !fill_refused;
 
   always_comb begin
     case (s3_carry_q.kind)
@@ -379,7 +408,12 @@ module lpt_est_lane
 
   assign price_we = price_apply && !clear_i;
   assign price_waddr = s3_price_row;
-  assign price_wdata = '{tag: new_tag, price: s3_carry_q.value};
+  assign price_wdata = '{
+          load_count: s3_carry_q.load_count,
+          seq: s3_carry_q.seq,
+          tag: new_tag,
+          price: s3_carry_q.value
+      };
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -449,12 +483,15 @@ module lpt_est_lane
   assign epoch_o = epoch_q;
   assign skip_o = price_kind && constituent && reload_skip;
   assign weight_miss_o = weight_kind && !weight_apply;
+  assign fill_applied_o = price_kind && s3_carry_q.fill && constituent && !fill_refused;
+  assign fill_refused_o = price_kind && constituent && fill_refused;
 
   // stage 3: multiplier operands
   logic signed [DeltaW-1:0] delta;
   logic [MaxMemberships-1:0][NumBanks-1:0] enable;
   logic [MaxMemberships-1:0][NumBanks-1:0][WeightW-1:0] factor;
   logic [MaxIndices-1:0] touched;
+  logic fill_update;
 
   always_comb begin
     if (weight_kind) begin
@@ -463,6 +500,7 @@ module lpt_est_lane
       delta = DeltaW'($signed(s3_carry_q.value)) - DeltaW'($signed(old_word.price));
     end
     touched = '0;
+    fill_update = 1'b0;
     for (int unsigned member = 0; member < MaxMemberships; member++) begin
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
         enable[member][bank] = price_apply && s3_record_q.member[member].valid;
@@ -473,7 +511,11 @@ module lpt_est_lane
         factor[member][bank] = weight_kind ? old_word.price : member_weight[member][bank];
       end
       if ((s3_carry_q.kind == OpFeed) && price_apply && s3_record_q.member[member].valid) begin
-        touched[s3_record_q.member[member].index] = 1'b1;
+        if (s3_carry_q.fill) begin
+          fill_update = 1'b1;
+        end else begin
+          touched[s3_record_q.member[member].index] = 1'b1;
+        end
       end
     end
   end
@@ -481,6 +523,7 @@ module lpt_est_lane
   logic [MaxMemberships-1:0][NumBanks-1:0] s4_enable_q;
   logic [MaxMemberships-1:0][IndexW-1:0] s4_index_q;
   logic [MaxIndices-1:0] s4_touched_q;
+  logic s4_fill_update_q;
   logic signed [DeltaW-1:0] s4_delta_q;
   logic [MaxMemberships-1:0][NumBanks-1:0][WeightW-1:0] s4_factor_q;
   logic [FrameIdW-1:0] s4_frame_id_q;
@@ -491,10 +534,12 @@ module lpt_est_lane
       s4_host_q <= 1'b0;
       s4_enable_q <= '0;
       s4_touched_q <= '0;
+      s4_fill_update_q <= 1'b0;
     end else begin
       s4_host_q <= s3_host_q;
       s4_enable_q <= enable;
       s4_touched_q <= touched;
+      s4_fill_update_q <= fill_update;
     end
   end
 
@@ -525,6 +570,8 @@ module lpt_est_lane
       readback_q.record <= s3_record_q;
       readback_q.price <= old_word.price;
       readback_q.tag <= old_word.tag;
+      readback_q.seq <= old_word.seq;
+      readback_q.load_count <= old_word.load_count;
       readback_q.weight <= member_weight;
     end
   end
@@ -553,6 +600,8 @@ module lpt_est_lane
   logic [MaxMemberships-1:0][IndexW-1:0] s6_index_q;
   logic [MaxIndices-1:0] s5_touched_q;
   logic [MaxIndices-1:0] s6_touched_q;
+  logic s5_fill_update_q;
+  logic s6_fill_update_q;
   logic [FrameIdW-1:0] s5_frame_id_q;
   logic [FrameIdW-1:0] s6_frame_id_q;
   tod_t s5_stamp_q;
@@ -566,6 +615,8 @@ module lpt_est_lane
       s6_enable_q <= '0;
       s5_touched_q <= '0;
       s6_touched_q <= '0;
+      s5_fill_update_q <= 1'b0;
+      s6_fill_update_q <= 1'b0;
     end else begin
       s5_host_q <= s4_host_q;
       s6_host_q <= s5_host_q;
@@ -573,6 +624,8 @@ module lpt_est_lane
       s6_enable_q <= s5_enable_q;
       s5_touched_q <= s4_touched_q;
       s6_touched_q <= s5_touched_q;
+      s5_fill_update_q <= s4_fill_update_q;
+      s6_fill_update_q <= s5_fill_update_q;
     end
   end
 
@@ -594,6 +647,7 @@ module lpt_est_lane
     prod_o.trig.valid = s6_touched_q != '0;
     prod_o.trig.frame_id = s6_frame_id_q;
     prod_o.trig.stamp = s6_stamp_q;
+    prod_o.fill_update = s6_fill_update_q;
     prod_o.host = s6_host_q;
   end
 
@@ -628,6 +682,22 @@ module lpt_est_lane
   a_touched_in_range :
   assert property (@(posedge clk) disable iff (!rst_ni) (touched >> NumIndices) == '0)
   else $error("update touched an index above NumIndices");
+  a_refused_fill_keeps_row :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    fill_refused && price_kind |-> !price_we && !fresh_write && (enable == '0))
+  else $error("refused fill wrote its price row or an accumulator");
+  a_refused_fill_no_product :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    fill_refused && price_kind |=> (s4_enable_q == '0) && (s4_touched_q == '0) && !s4_fill_update_q)
+  else $error("refused fill reached the multipliers");
+  a_fill_never_triggers :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    s3_valid_q && s3_carry_q.fill |-> (touched == '0))
+  else $error("fill record raised an index update");
+  a_fill_only_feed :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    s3_valid_q && s3_carry_q.fill |-> s3_carry_q.kind == OpFeed)
+  else $error("fill flag on a host operation");
   a_offer_held :
   assert property (@(posedge clk) disable iff (!rst_ni)
     op_i.valid && !accept |=> op_i.valid && $stable(

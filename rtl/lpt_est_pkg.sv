@@ -39,6 +39,8 @@ package lpt_est_pkg;
     logic bank;
     logic [IndexW-1:0] index;
     record_t record;
+    logic [SeqW-1:0] seq;
+    logic [LoadCountW-1:0] load_count;
   } op_t;
 
   // lane products in stage 6, one per membership and bank
@@ -48,6 +50,7 @@ package lpt_est_pkg;
     logic [MaxMemberships-1:0][NumBanks-1:0][ProdW-1:0] value;
     logic [MaxIndices-1:0] touched;
     trig_frame_t trig;
+    logic fill_update;
     logic host;
   } lane_prod_t;
 
@@ -56,6 +59,8 @@ package lpt_est_pkg;
     record_t record;
     logic [PriceW-1:0] price;
     logic [TagW-1:0] tag;
+    logic [SeqW-1:0] seq;
+    logic [LoadCountW-1:0] load_count;
     logic [MaxMemberships-1:0][NumBanks-1:0][WeightW-1:0] weight;
   } readback_t;
 

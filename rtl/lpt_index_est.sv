@@ -50,7 +50,11 @@ module lpt_index_est
   logic [NumCashPorts-1:0][TagW-1:0] epoch;
   logic [NumCashPorts-1:0] skip;
   logic [NumCashPorts-1:0] weight_miss;
+  logic [NumCashPorts-1:0] fill_applied;
+  logic [NumCashPorts-1:0] fill_refused;
   logic [NumCashPorts-1:0] update;
+  logic [NumCashPorts-1:0] fill_update_q;
+  logic [NumCashPorts-1:0] fill_update_late_q;
 
   for (genvar lane = 0; lane < NumCashPorts; lane++) begin : gen_lane
     lpt_est_lane #(
@@ -73,10 +77,23 @@ module lpt_index_est
         .readback_o      (readback[lane]),
         .epoch_o         (epoch[lane]),
         .skip_o          (skip[lane]),
-        .weight_miss_o   (weight_miss[lane])
+        .weight_miss_o   (weight_miss[lane]),
+        .fill_applied_o  (fill_applied[lane]),
+        .fill_refused_o  (fill_refused[lane])
     );
 
-    assign update[lane] = lane_trig_o[lane].valid;
+    // applied fills are counted in the cycle a live update would show
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fill_update_q[lane] <= 1'b0;
+        fill_update_late_q[lane] <= 1'b0;
+      end else begin
+        fill_update_q[lane] <= prod[lane].fill_update;
+        fill_update_late_q[lane] <= fill_update_q[lane];
+      end
+    end
+
+    assign update[lane] = lane_trig_o[lane].valid || fill_update_late_q[lane];
   end
 
   // accumulators
@@ -128,6 +145,8 @@ module lpt_index_est
       .epoch_i         (epoch),
       .skip_i          (skip),
       .weight_miss_i   (weight_miss),
+      .fill_applied_i  (fill_applied),
+      .fill_refused_i  (fill_refused),
       .update_i        (update),
       .active_i        (active),
       .swap_o          (swap),
