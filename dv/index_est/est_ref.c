@@ -171,6 +171,8 @@ typedef struct {
 typedef struct {
   int32_t price;
   uint16_t tag;
+  uint64_t seq;
+  uint8_t load_count;
   int fresh; /* written by the feed since the lane's last epoch increment */
 } price_row_t;
 
@@ -194,6 +196,8 @@ void ref_est_reset(int indices, int constituents) {
     for (int r = 0; r < MAX_INDICES * MAX_CONSTITUENTS; r++) {
       prices[l][r].price = 0;
       prices[l][r].tag = 0xffff;
+      prices[l][r].seq = 0;
+      prices[l][r].load_count = 0;
       prices[l][r].fresh = 0;
     }
   }
@@ -241,27 +245,50 @@ static int apply_price(int lane, record_t *rec, int32_t price) {
   return touched;
 }
 
-/* feed update, returns the touched index mask */
-int ref_feed(int lane, int slot, int price) {
+/* a fill is newer than the row when the load counts differ or its number is higher */
+static int fill_newer(const price_row_t *row, uint64_t seq, int load_count) {
+  if (row->load_count != (uint8_t)load_count) return 1;
+  return seq > row->seq;
+}
+
+/* feed update, returns the touched index mask; outcome is 0 for a live record
+   or a non-constituent, 1 for an applied fill and 2 for a refused fill */
+int ref_feed(int lane, int slot, int price, int fill, long long seq, int load_count,
+             int *outcome) {
   record_t *rec = &records[lane][slot & 0xfff];
+  *outcome = 0;
   if (!rec->constituent) return 0;
+  price_row_t *row = &prices[lane][rec->price_row];
+  if (fill) {
+    if (!fill_newer(row, (uint64_t)seq, load_count)) {
+      *outcome = 2;
+      return 0;
+    }
+    *outcome = 1;
+  }
   int touched = apply_price(lane, rec, price);
-  prices[lane][rec->price_row].tag = epochs[lane];
-  prices[lane][rec->price_row].fresh = 1;
+  row->tag = epochs[lane];
+  row->fresh = 1;
+  row->seq = (uint64_t)seq;
+  row->load_count = (uint8_t)load_count;
   return touched;
 }
 
 /* host price write, returns 1 when a reload write was skipped */
-int ref_price(int lane, int slot, int price, int reload) {
+int ref_price(int lane, int slot, int price, int reload, long long seq, int load_count) {
   record_t *rec = &records[lane][slot & 0xfff];
   if (!rec->constituent) return 0;
   price_row_t *row = &prices[lane][rec->price_row];
   if (reload) {
     if (row->fresh) return 1;
     apply_price(lane, rec, price);
+    row->seq = (uint64_t)seq;
+    row->load_count = (uint8_t)load_count;
     return 0;
   }
   apply_price(lane, rec, price);
+  row->seq = (uint64_t)seq;
+  row->load_count = (uint8_t)load_count;
   row->tag = (uint16_t)(epochs[lane] - 1);
   row->fresh = 0;
   return 0;
@@ -302,13 +329,17 @@ int ref_read_mask(int lane, int slot) {
   return mask;
 }
 
-/* slot read: 0 record, 1 to 4 memberships, 5 price, 6 tag, 8 + 2j and 9 + 2j weights A and B */
+/* slot read: 0 record, 1 to 4 memberships, 5 price, 6 tag, 8 + 2j and 9 + 2j weights A and B,
+   16 and 17 number low and high, 18 load count */
 int ref_read_word(int lane, int slot, int which) {
   record_t *rec = &records[lane][slot & 0xfff];
   if (which == 0) return (int)(((uint32_t)rec->constituent << 31) | (uint32_t)rec->price_row);
   if (which >= 1 && which <= 4) return pack_member(rec->member[which - 1]);
   if (which == 5) return prices[lane][rec->price_row].price;
   if (which == 6) return prices[lane][rec->price_row].tag;
+  if (which == 16) return (int)(uint32_t)prices[lane][rec->price_row].seq;
+  if (which == 17) return (int)(uint32_t)(prices[lane][rec->price_row].seq >> 32);
+  if (which == 18) return prices[lane][rec->price_row].load_count;
   if (which >= 8 && which < 16) {
     member_t m = rec->member[(which - 8) / 2];
     if (!m.valid) return 0;

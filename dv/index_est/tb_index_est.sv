@@ -45,10 +45,15 @@ module tb;
   localparam logic [13:0] EsUpdates0 = 14'h010;
   localparam logic [13:0] EsHostOps = 14'h018;
   localparam logic [13:0] EsSkips0 = 14'h01C;
+  localparam logic [13:0] EsFillsApplied0 = 14'h024;
+  localparam logic [13:0] EsFillsRefused0 = 14'h02C;
   localparam logic [13:0] EsStgSlot = 14'h040;
   localparam logic [13:0] EsStgValue = 14'h044;
   localparam logic [13:0] EsStgRecord = 14'h048;
   localparam logic [13:0] EsStgMember0 = 14'h04C;
+  localparam logic [13:0] EsStgSeqLow = 14'h05C;
+  localparam logic [13:0] EsStgSeqHigh = 14'h060;
+  localparam logic [13:0] EsStgLoadCount = 14'h064;
   localparam logic [13:0] EsCmdPrice = 14'h080;
   localparam logic [13:0] EsCmdWeight = 14'h084;
   localparam logic [13:0] EsCmdRecord = 14'h088;
@@ -63,6 +68,9 @@ module tb;
   localparam logic [13:0] EsRdWeight = 14'h0E0;
   localparam logic [13:0] EsAccA = 14'h100;
   localparam logic [13:0] EsAccB = 14'h10C;
+  localparam logic [13:0] EsRdSeqLow = 14'h118;
+  localparam logic [13:0] EsRdSeqHigh = 14'h11C;
+  localparam logic [13:0] EsRdLoadCount = 14'h120;
 
   import "DPI-C" function int ref_hash(input int bank, input int id, input int seed);
   import "DPI-C" function void ref_lookup_reset(input int host_too);
@@ -87,9 +95,12 @@ module tb;
   import "DPI-C" function void ref_est_reset(input int indices, input int constituents);
   import "DPI-C" function void ref_record(input int lane, input int slot, input int record_word,
                                           input int m0, input int m1, input int m2, input int m3);
-  import "DPI-C" function int ref_feed(input int lane, input int slot, input int price);
+  import "DPI-C" function int ref_feed(input int lane, input int slot, input int price,
+                                       input int fill, input longint seq, input int load_count,
+                                       output int outcome);
   import "DPI-C" function int ref_price(input int lane, input int slot, input int price,
-                                        input int reload);
+                                        input int reload, input longint seq,
+                                        input int load_count);
   import "DPI-C" function int ref_weight(input int lane, input int slot, input int index,
                                          input int bank, input int value);
   import "DPI-C" function void ref_epoch(input int lane);
@@ -122,6 +133,9 @@ module tb;
     int bank;
     logic [FrameIdW-1:0] frame_id;
     tod_t stamp;
+    bit fill;
+    logic [SeqW-1:0] seq;
+    logic [LoadCountW-1:0] load_count;
     longint request;
   } op_t;
 
@@ -221,9 +235,11 @@ module tb;
   int exp_table_errors[Lanes] = '{0, 0};
   int exp_updates[Lanes] = '{0, 0};
   int exp_skips[Lanes] = '{0, 0};
+  int exp_fills_applied[Lanes] = '{0, 0};
+  int exp_fills_refused[Lanes] = '{0, 0};
   int exp_host_ops = 0;
   bit exp_weight_miss[Lanes] = '{0, 0};
-  int exp_read[16];
+  int exp_read[19];
   bit exp_read_done = 0;
   logic [AccW-1:0] exp_acc_reg[2];
   bit exp_acc_done = 0;
@@ -243,6 +259,9 @@ module tb;
   logic [31:0] stg_value;
   logic [31:0] stg_record;
   logic [31:0] stg_member[4];
+  logic [31:0] stg_seq_low;
+  logic [31:0] stg_seq_high;
+  logic [31:0] stg_load_count;
 
   function automatic int ring(longint n);
     return int'(((n % Ring) + Ring) % Ring);
@@ -280,6 +299,8 @@ module tb;
       exp_table_errors[l] = 0;
       exp_updates[l] = 0;
       exp_skips[l] = 0;
+      exp_fills_applied[l] = 0;
+      exp_fills_refused[l] = 0;
       exp_weight_miss[l] = 0;
       last_weight_entry[l] = -100;
       last_weight_hit[l] = 0;
@@ -304,6 +325,9 @@ module tb;
     stg_slot = '0;
     stg_value = '0;
     stg_record = '0;
+    stg_seq_low = '0;
+    stg_seq_high = '0;
+    stg_load_count = '0;
     for (int j = 0; j < 4; j++) stg_member[j] = '0;
     ref_est_reset(NumIdx, NumCon);
     ref_lookup_reset(0);
@@ -421,6 +445,9 @@ module tb;
       EsStgSlot: stg_slot = req.wdata & 32'h0000_0fff;
       EsStgValue: stg_value = req.wdata;
       EsStgRecord: stg_record = req.wdata & 32'h8000_1fff;
+      EsStgSeqLow: stg_seq_low = req.wdata;
+      EsStgSeqHigh: stg_seq_high = req.wdata;
+      EsStgLoadCount: stg_load_count = req.wdata & 32'h0000_00ff;
       EsCmdPrice, EsCmdWeight, EsCmdRecord, EsCmdRead, EsCmdEpoch, EsCmdSwap, EsCmdAcc: begin
         bit invalid = est_cmd_invalid(req.addr, req.wdata);
         if (invalid != rsp.err) begin
@@ -438,6 +465,7 @@ module tb;
         op = '{kind: OpEpoch, slot: int'(stg_slot), value: stg_value, record_word: stg_record,
                member: '{stg_member[0], stg_member[1], stg_member[2], stg_member[3]},
                index: int'(req.wdata[6:4]), bank: int'(req.wdata[1]), frame_id: '0, stamp: '0,
+               fill: 0, seq: {stg_seq_high, stg_seq_low}, load_count: stg_load_count[7:0],
                request: request};
         entry = cycle - 1;
         case (req.addr)
@@ -552,17 +580,23 @@ module tb;
       end
       case (op.kind)
         OpFeed: begin
-          result = ref_feed(l, op.slot, op.value);
-          touched |= MaxIndices'(result);
-          lane_touched[l] = MaxIndices'(result);
-          if (result != 0) begin
-            frames[l] = '{valid: 1'b1, frame_id: op.frame_id, stamp: op.stamp};
-            exp_updates[l]++;
+          int outcome;
+          result = ref_feed(l, op.slot, op.value, int'(op.fill), longint'(op.seq),
+                            int'(op.load_count), outcome);
+          if (outcome == 1) exp_fills_applied[l]++;
+          if (outcome == 2) exp_fills_refused[l]++;
+          if (result != 0) exp_updates[l]++;
+          if (!op.fill) begin
+            touched |= MaxIndices'(result);
+            lane_touched[l] = MaxIndices'(result);
+            if (result != 0) frames[l] = '{valid: 1'b1, frame_id: op.frame_id, stamp: op.stamp};
           end
         end
-        OpPrice: void'(ref_price(l, op.slot, op.value, 0));
+        OpPrice: void'(ref_price(l, op.slot, op.value, 0, longint'(op.seq), int'(op.load_count)));
         OpReload: begin
-          if (ref_price(l, op.slot, op.value, 1) != 0) exp_skips[l]++;
+          if (ref_price(l, op.slot, op.value, 1, longint'(op.seq), int'(op.load_count)) != 0) begin
+            exp_skips[l]++;
+          end
         end
         OpWeight: begin
           weight_entry_check(l, entry, op.request);
@@ -577,7 +611,7 @@ module tb;
                      op.member[3]);
         end
         OpRead: begin
-          for (int w = 0; w < 16; w++) exp_read[w] = ref_read_word(l, op.slot, w);
+          for (int w = 0; w < 19; w++) exp_read[w] = ref_read_word(l, op.slot, w);
           exp_read_done = 1;
         end
         default: ref_epoch(l);
@@ -645,6 +679,9 @@ module tb;
           expected.frame_id = trig[l].frame_id;
           expected.channel = trig[l].channel;
           expected.stamp = trig[l].stamp;
+          expected.fill = trig[l].fill;
+          expected.seq = trig[l].seq;
+          expected.load_count = trig[l].load_count;
           exp_lookups[l]++;
           if (match_count == 0) exp_misses[l]++;
           if (match_count > 1) begin
@@ -672,6 +709,9 @@ module tb;
           op.value = slot[l].price;
           op.frame_id = slot[l].frame_id;
           op.stamp = slot[l].stamp;
+          op.fill = slot[l].fill;
+          op.seq = slot[l].seq;
+          op.load_count = slot[l].load_count;
           op.request = cycle;
           if (lane_ops[l].exists(cycle)) begin
             fail($sformatf("host operation and feed update both in lane %0d cycle %0d", l, cycle));

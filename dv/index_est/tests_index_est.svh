@@ -7,6 +7,10 @@
       reg_expect(l, LkTableErrors, exp_table_errors[l], $sformatf("lane %0d TABLE_ERRORS", l));
       reg_expect(TgtEst, EsUpdates0 + 14'(4 * l), exp_updates[l], $sformatf("UPDATES%0d", l));
       reg_expect(TgtEst, EsSkips0 + 14'(4 * l), exp_skips[l], $sformatf("SKIPS%0d", l));
+      reg_expect(TgtEst, EsFillsApplied0 + 14'(4 * l), exp_fills_applied[l],
+                 $sformatf("FILLS_APPLIED%0d", l));
+      reg_expect(TgtEst, EsFillsRefused0 + 14'(4 * l), exp_fills_refused[l],
+                 $sformatf("FILLS_REFUSED%0d", l));
       reg_expect(TgtEst, EsEpoch0 + 14'(4 * l), ref_get_epoch(l), $sformatf("EPOCH%0d", l));
     end
     reg_expect(TgtEst, EsHostOps, exp_host_ops, "HOST_OPS");
@@ -48,6 +52,9 @@
     end
     reg_expect(TgtEst, EsRdPrice, exp_read[5], "RD_PRICE");
     reg_expect(TgtEst, EsRdTag, exp_read[6], "RD_TAG");
+    reg_expect(TgtEst, EsRdSeqLow, exp_read[16], "RD_SEQ_LO");
+    reg_expect(TgtEst, EsRdSeqHigh, exp_read[17], "RD_SEQ_HI");
+    reg_expect(TgtEst, EsRdLoadCount, exp_read[18], "RD_LOAD_COUNT");
     for (int w = 8; w < 16; w++) begin
       reg_expect(TgtEst, EsRdWeight + 14'(4 * (w - 8)), exp_read[w],
                  $sformatf("RD_WEIGHT_%s%0d", (w % 2) ? "B" : "A", (w - 8) / 2));
@@ -89,8 +96,8 @@
     end
     reg_expect(TgtEst, EsStatus, 1, "estimator STATUS");
     reg_expect(TgtEst, EsActive, 0, "ACTIVE");
-    for (logic [13:0] a = EsEpoch0; a <= 14'h020; a += 4) reg_expect(TgtEst, a, 0, "counter");
-    for (logic [13:0] a = EsStgSlot; a <= 14'h058; a += 4) reg_expect(TgtEst, a, 0, "staging");
+    for (logic [13:0] a = EsEpoch0; a <= 14'h030; a += 4) reg_expect(TgtEst, a, 0, "counter");
+    for (logic [13:0] a = EsStgSlot; a <= 14'h064; a += 4) reg_expect(TgtEst, a, 0, "staging");
   endtask
 
   // tests
@@ -748,7 +755,7 @@
     // unmapped offsets
     for (int t = 0; t < 3; t++) begin
       logic [13:0] holes[3] = '{14'h00C, 14'h030, 14'h3FFC};
-      if (t == TgtEst) holes = '{14'h024, 14'h0DC, 14'h3FFC};
+      if (t == TgtEst) holes = '{14'h034, 14'h0DC, 14'h3FFC};
       for (int h = 0; h < 3; h++) begin
         reg_access(t, 1'b0, holes[h], 0, rdata, err);
         if (!err) fail($sformatf("read of unmapped 0x%03h on target %0d not refused", holes[h], t));
