@@ -5,18 +5,19 @@ module lpt_hdr_groups
     localparam int unsigned AddrW = 48,
     localparam int unsigned UdpPortW = 16
 ) (
-    input  logic                clk,
-    input  logic                rst_ni,
-    input  logic                write_i,
-    input  logic [  GroupW-1:0] index_i,
-    input  logic [         1:0] word_i,
-    input  logic [        31:0] wdata_i,
-    input  logic [         3:0] wstrb_i,
-    output logic [        31:0] rdata_o,
-    input  logic [   AddrW-1:0] dest_addr_i,
-    input  logic [UdpPortW-1:0] dest_port_i,
-    output logic                hit_o,
-    output logic [   ChanW-1:0] channel_o
+    input  logic                 clk,
+    input  logic                 rst_ni,
+    input  logic                 write_i,
+    input  logic  [  GroupW-1:0] index_i,
+    input  logic  [         1:0] word_i,
+    input  logic  [        31:0] wdata_i,
+    input  logic  [         3:0] wstrb_i,
+    output logic  [        31:0] rdata_o,
+    input  logic  [   AddrW-1:0] dest_addr_i,
+    input  logic  [UdpPortW-1:0] dest_port_i,
+    output logic                 hit_o,
+    output logic  [   ChanW-1:0] channel_o,
+    output line_e                line_o
 );
 
   localparam logic [1:0] WordAddrLow = 2'd0;
@@ -36,13 +37,16 @@ module lpt_hdr_groups
   logic [NumGroups-1:0][AddrW-1:0] addr_q;
   logic [NumGroups-1:0][UdpPortW-1:0] port_q;
   logic [NumGroups-1:0][ChanW-1:0] channel_q;
+  line_e [NumGroups-1:0] line_q;
   logic [NumGroups-1:0] hit;
   logic [31:0] match_word;
   logic [31:0] read_word;
   logic [31:0] merged;
 
   // host access
-  assign match_word = {valid_q[index_i], 11'd0, channel_q[index_i], port_q[index_i]};
+  assign match_word = {
+    valid_q[index_i], 10'd0, line_q[index_i], channel_q[index_i], port_q[index_i]
+  };
 
   always_comb begin
     case (word_i)
@@ -62,12 +66,14 @@ module lpt_hdr_groups
       addr_q <= '0;
       port_q <= '0;
       channel_q <= '0;
+      line_q <= {NumGroups{LineA}};
     end else if (write_i) begin
       case (word_i)
         WordAddrLow: addr_q[index_i][31:0] <= merged;
         WordAddrHigh: addr_q[index_i][47:32] <= merged[15:0];
         WordMatch: begin
           valid_q[index_i] <= merged[31];
+          line_q[index_i] <= line_e'(merged[20]);
           channel_q[index_i] <= merged[19:16];
           port_q[index_i] <= merged[15:0];
         end
@@ -88,18 +94,23 @@ module lpt_hdr_groups
   always_comb begin
     logic [2*NumGroups-1:0] tree_hit;
     logic [2*NumGroups-1:0][ChanW-1:0] tree_channel;
+    line_e [2*NumGroups-1:0] tree_line;
     tree_hit = '0;
     tree_channel = '0;
+    tree_line = {(2 * NumGroups) {LineA}};
     for (int entry = 0; entry < NumGroups; entry++) begin
       tree_hit[NumGroups+entry] = hit[entry];
       tree_channel[NumGroups+entry] = channel_q[entry];
+      tree_line[NumGroups+entry] = line_q[entry];
     end
     for (int node = NumGroups - 1; node >= 1; node--) begin
       tree_hit[node] = tree_hit[2*node] || tree_hit[2*node+1];
       tree_channel[node] = tree_hit[2*node] ? tree_channel[2*node] : tree_channel[2*node+1];
+      tree_line[node] = tree_hit[2*node] ? tree_line[2*node] : tree_line[2*node+1];
     end
     hit_o = tree_hit[1];
     channel_o = tree_channel[1];
+    line_o = tree_line[1];
   end
 
   a_known_word :

@@ -77,9 +77,11 @@ module lpt_hdr_parser
   logic [15:0] udp_length_now;
   logic hit_now;
   logic [ChanW-1:0] channel_now;
+  line_e line_now;
   logic port_beat;
   logic hit_q;
   logic [ChanW-1:0] channel_q;
+  line_e line_q;
   logic udp_ok_q;
   logic udp_ok_now;
 
@@ -99,7 +101,8 @@ module lpt_hdr_parser
       .dest_addr_i(layout.dest_addr),
       .dest_port_i(dest_port_now),
       .hit_o      (hit_now),
-      .channel_o  (channel_now)
+      .channel_o  (channel_now),
+      .line_o     (line_now)
   );
 
   assign port_beat = examined && (beat_index == BeatW'(layout.port_beat));
@@ -154,6 +157,7 @@ module lpt_hdr_parser
   logic group_ok;
   logic udp_ok;
   logic [ChanW-1:0] channel;
+  line_e line;
   class_e decision_class;
 
   // the layout registers of a new frame settle by beat 4, and beat q is 5 or later
@@ -163,6 +167,7 @@ module lpt_hdr_parser
   assign group_ok = port_beat ? hit_now : hit_q;
   assign udp_ok = port_beat ? udp_ok_now : udp_ok_q;
   assign channel = port_beat ? channel_now : channel_q;
+  assign line = port_beat ? line_now : line_q;
 
   always_comb begin
     if (!header.checksum_ok) begin
@@ -191,6 +196,7 @@ module lpt_hdr_parser
   class_e classify_class;
   logic header_state;
   logic [ChanW-1:0] frame_channel_q;
+  line_e frame_line_q;
   logic frame_pay_q;
   logic frame_pay_now;
 
@@ -240,17 +246,21 @@ module lpt_hdr_parser
     if (!rst_ni) begin
       hit_q <= 1'b0;
       channel_q <= '0;
+      line_q <= LineA;
       udp_ok_q <= 1'b0;
       frame_channel_q <= '0;
+      frame_line_q <= LineA;
       frame_pay_q <= 1'b0;
     end else begin
       if (port_beat) begin
         hit_q <= hit_now;
         channel_q <= channel_now;
+        line_q <= line_now;
         udp_ok_q <= udp_ok_now;
       end
       if (decision_beat) begin
         frame_channel_q <= channel;
+        frame_line_q <= line;
         frame_pay_q <= frame_pay_now;
       end
     end
@@ -263,6 +273,7 @@ module lpt_hdr_parser
   logic pay_last;
   logic [2:0] pay_start;
   logic [ChanW-1:0] pay_channel;
+  line_e pay_line;
 
   assign decision_accept = decision_beat && header_state && !header.fail && accept_now;
   assign segment_accept = decision_accept && header.tcp;
@@ -273,6 +284,7 @@ module lpt_hdr_parser
   assign pay_last = pay && (beat_index == layout.last_beat);
   assign pay_start = header.tcp ? tcp_pay_start : layout.pay_start;
   assign pay_channel = header.tcp ? '0 : (state_q == FrameAccepted) ? frame_channel_q : channel;
+  assign pay_line = header.tcp ? LineA : (state_q == FrameAccepted) ? frame_line_q : line;
 
   // output register
   logic out_valid_q;
@@ -282,6 +294,7 @@ module lpt_hdr_parser
   logic [FrameIdW-1:0] out_id_q;
   tod_t out_stamp_q;
   logic [ChanW-1:0] out_channel_q;
+  line_e out_line_q;
   pay_kind_e out_kind_q;
   logic out_pay_q;
   logic out_pay_first_q;
@@ -296,6 +309,7 @@ module lpt_hdr_parser
       out_eof_q <= 1'b0;
       out_kind_q <= PayNone;
       out_channel_q <= '0;
+      out_line_q <= LineA;
       out_pay_q <= 1'b0;
       out_pay_first_q <= 1'b0;
       out_pay_start_q <= '0;
@@ -307,6 +321,7 @@ module lpt_hdr_parser
       out_eof_q <= beat_i.valid && beat_i.eof;
       out_kind_q <= !pay ? PayNone : header.tcp ? PayTcp : PayUdp;
       out_channel_q <= pay ? pay_channel : '0;
+      out_line_q <= pay ? pay_line : LineA;
       out_pay_q <= pay;
       out_pay_first_q <= pay_first;
       out_pay_start_q <= pay_first ? pay_start : '0;
@@ -328,6 +343,7 @@ module lpt_hdr_parser
   assign pbeat_o.frame_id = out_id_q;
   assign pbeat_o.stamp = out_stamp_q;
   assign pbeat_o.channel = out_channel_q;
+  assign pbeat_o.line = out_line_q;
   assign pbeat_o.kind = out_kind_q;
   assign pbeat_o.pay = out_pay_q;
   assign pbeat_o.pay_first = out_pay_first_q;
@@ -372,6 +388,11 @@ module lpt_hdr_parser
   a_classify_once :
   assert property (@(posedge clk) disable iff (!rst_ni) classify |-> header_state)
   else $error("frame classified twice");
+
+  a_line_of_payload :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    pbeat_o.line == LineB |-> pbeat_o.pay && pbeat_o.kind == PayUdp)
+  else $error("line B on a beat without udp payload");
 
   a_decision_late :
   assert property (@(posedge clk) disable iff (!rst_ni) decision_beat |-> beat_index >= BeatW'(5))

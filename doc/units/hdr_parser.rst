@@ -268,12 +268,15 @@ Group table
 -----------
 
 The table has 64 entries of {valid, destination address (48 bits), UDP
-destination port (16 bits), channel (4 bits)}, written by the host as plain
-registers. The destination address register holds frame byte 0 in bits 47:40.
-The match is made in the beat that holds the UDP destination port, against
-the table as it is in that cycle. Every valid entry whose address and port
-both equal the frame's is a hit, and the lowest-numbered hit gives the
-channel. A miss drops the frame.
+destination port (16 bits), channel (4 bits), line (1 bit)}, written by the
+host as plain registers. The destination address register holds frame byte 0
+in bits 47:40. The match is made in the beat that holds the UDP destination
+port, against the table as it is in that cycle. Every valid entry whose
+address and port both equal the frame's is a hit, and the lowest-numbered hit
+gives the channel and the line. A miss drops the frame. The line bit takes no
+part in the match. It names the feed line of the entry (0 for ``LineA``, 1
+for ``LineB``), and the two entries of a channel's lines differ in address or
+port.
 
 A host write changes an entry at the edge that ends its ``ack`` cycle, so a
 port beat in the ``ack`` cycle sees the old value and a port beat in any later
@@ -303,6 +306,9 @@ Admission have such beats.
    * - ``kind``, ``channel``
      - ``PayUdp`` and the entry's channel (``PayTcp`` and 0 for a session
        segment) where ``pay`` is set, ``PayNone`` and 0 elsewhere
+   * - ``line``
+     - the entry's line where ``pay`` is set on a UDP frame, ``LineA``
+       elsewhere (session segments included)
 
 An accepted frame with TL = 4 IHL + 8 has no payload and no ``pay`` beat.
 Lanes of the ``eof`` beat beyond ``keep`` can be marked as payload when TL
