@@ -63,6 +63,9 @@ module lpt_inst_lookup
     logic [FrameIdW-1:0] frame_id;
     logic [ChanW-1:0] channel;
     tod_t stamp;
+    logic fill;
+    logic [SeqW-1:0] seq;
+    logic [LoadCountW-1:0] load_count;
   } rec_data_t;
 
   function automatic logic [BucketW-1:0] bucket_hash(input logic [31:0] id, input logic [31:0] seed,
@@ -133,6 +136,9 @@ module lpt_inst_lookup
     s1_rec_q.frame_id <= trig_i.frame_id;
     s1_rec_q.channel <= trig_i.channel;
     s1_rec_q.stamp <= trig_i.stamp;
+    s1_rec_q.fill <= trig_i.fill;
+    s1_rec_q.seq <= trig_i.seq;
+    s1_rec_q.load_count <= trig_i.load_count;
   end
 
   // stage 1: bank read, host access and clearing
@@ -267,6 +273,9 @@ module lpt_inst_lookup
     slot_data_q.frame_id <= s2_rec_q.frame_id;
     slot_data_q.channel <= s2_rec_q.channel;
     slot_data_q.stamp <= s2_rec_q.stamp;
+    slot_data_q.fill <= s2_rec_q.fill;
+    slot_data_q.seq <= s2_rec_q.seq;
+    slot_data_q.load_count <= s2_rec_q.load_count;
     event_data_q <= {4'b0, match_slot, s2_rec_q.id};
   end
 

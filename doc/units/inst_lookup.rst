@@ -157,11 +157,14 @@ ways 0 to 3. A way matches when its ``valid`` bit is set and its ``id`` equals
      - 1 when at least one way matched
    * - ``slot``
      - ``slot`` of the first matching way, 0 on a miss
-   * - ``price``, ``frame_id``, ``channel``, ``stamp``
+   * - ``price``, ``frame_id``, ``channel``, ``stamp``, ``fill``, ``seq``,
+       ``load_count``
      - copied from the record
 
 A miss gives ``hit`` low and increments ``MISSES``. The index estimator ignores
-a result without ``hit``.
+a result without ``hit``. A fill record is looked up, counted and checked for
+table errors like a live one, so its result leaves in cycle *r* + 3 with
+``fill`` set.
 
 When two or more ways match, the first one is still taken, ``TABLE_ERRORS`` is
 incremented, and ``event_o`` carries one event in cycle *r* + 3.
