@@ -26,6 +26,8 @@ module lpt_fut_book
 
   localparam logic [1:0] SideBid = 2'd0;
   localparam logic [1:0] SideAsk = 2'd1;
+  localparam int unsigned NumSides = 2;
+  localparam int unsigned HalfSeqW = SeqW / 2;
 
   typedef struct packed {
     logic [ContractW-1:0] contract;
@@ -34,7 +36,29 @@ module lpt_fut_book
     logic [SizeW-1:0] size;
     logic [FrameIdW-1:0] frame_id;
     tod_t stamp;
+    logic fill;
+    logic [SeqW-1:0] seq;
+    logic [LoadCountW-1:0] load_count;
   } rec_t;
+
+  // halves of a 64-bit compare, combined one stage later
+  typedef struct packed {
+    logic high_greater;
+    logic high_equal;
+    logic low_greater;
+  } seq_cmp_t;
+
+  function automatic seq_cmp_t seq_compare(logic [SeqW-1:0] number, logic [SeqW-1:0] stored);
+    seq_cmp_t result;
+    result.high_greater = number[SeqW-1:HalfSeqW] > stored[SeqW-1:HalfSeqW];
+    result.high_equal   = number[SeqW-1:HalfSeqW] == stored[SeqW-1:HalfSeqW];
+    result.low_greater  = number[HalfSeqW-1:0] > stored[HalfSeqW-1:0];
+    return result;
+  endfunction
+
+  function automatic logic seq_greater(seq_cmp_t halves);
+    return halves.high_greater || (halves.high_equal && halves.low_greater);
+  endfunction
 
   // contract table
   logic [MaxContracts-1:0] table_valid_q;
@@ -54,6 +78,13 @@ module lpt_fut_book
   logic [CountW-1:0] bad_side_q;
   logic [CountW-1:0] clears_q;
   logic [CountW-1:0] clear_drops_q;
+  logic [CountW-1:0] fills_applied_q;
+  logic [CountW-1:0] fills_refused_q;
+
+  // number and load count of the record that last wrote each side
+  logic [MaxContracts-1:0][NumSides-1:0][SeqW-1:0] side_seq_q;
+  logic [MaxContracts-1:0][NumSides-1:0][LoadCountW-1:0] side_load_q;
+  logic [MaxContracts-1:0][NumSides-1:0] side_known_q;
 
   // register bus
   rsp_t rsp_q;
@@ -106,6 +137,9 @@ module lpt_fut_book
     rec_in.size = trig_i.size;
     rec_in.frame_id = trig_i.frame_id;
     rec_in.stamp = trig_i.stamp;
+    rec_in.fill = trig_i.fill;
+    rec_in.seq = trig_i.seq;
+    rec_in.load_count = trig_i.load_count;
   end
 
   // delay line
@@ -130,17 +164,59 @@ module lpt_fut_book
     end
   end
 
+  // fill number compare in r + 9, against the side as stored and against the record ahead
+  logic [ContractW-1:0] next_contract;
+  logic next_ask;
+  logic [SeqW-1:0] next_seq;
+  rec_t rec_last;
+  logic [MaxContracts-1:0] write_now;
+  logic next_same_side;
+  logic ahead_wrote_q;
+  seq_cmp_t stored_cmp_q;
+  seq_cmp_t ahead_cmp_q;
+
+  assign next_contract = rec_q[Stages-2].contract;
+  assign next_ask = rec_q[Stages-2].ask;
+  assign next_seq = rec_q[Stages-2].seq;
+  assign rec_last = rec_q[Stages-1];
+  assign next_same_side = rec_valid_q[Stages-1] && (rec_last.contract == next_contract)
+                       && (rec_last.ask == next_ask);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_wrote_q <= 1'b0;
+    end else begin
+      ahead_wrote_q <= next_same_side && write_now[rec_last.contract];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stored_cmp_q <= seq_compare(next_seq, side_seq_q[next_contract][next_ask]);
+    ahead_cmp_q  <= seq_compare(next_seq, rec_last.seq);
+  end
+
   // book update at the edge ending r + 10
   logic [MaxContracts-1:0] clear_now;
-  logic [MaxContracts-1:0] write_now;
-  rec_t rec_last;
+  logic fill_newer;
+  logic fill_refused;
+  logic last_known;
+  logic [LoadCountW-1:0] last_load;
 
-  assign rec_last  = rec_q[Stages-1];
   assign clear_now = clear_q[Stages-1] | host_clear;
+  assign last_known = side_known_q[rec_last.contract][rec_last.ask];
+  assign last_load = side_load_q[rec_last.contract][rec_last.ask];
+
+  // the side may have been written by the record ahead at the last edge, so that
+  // record's number stands in for the stored one
+  assign fill_newer = !last_known || (last_load != rec_last.load_count) || seq_greater(
+      ahead_wrote_q ? ahead_cmp_q : stored_cmp_q
+  );
+  assign fill_refused = rec_valid_q[Stages-1] && rec_last.fill && !fill_newer
+                     && !clear_now[rec_last.contract];
 
   always_comb begin
     write_now = '0;
-    if (rec_valid_q[Stages-1]) begin
+    if (rec_valid_q[Stages-1] && (!rec_last.fill || fill_newer)) begin
       write_now[rec_last.contract] = 1'b1;
     end
     write_now &= ~clear_now;
@@ -165,10 +241,39 @@ module lpt_fut_book
           end
         end
       end
-      book_upd_q <= write_now;
-      fut_trig_q.valid <= |write_now;
-      fut_trig_q.frame_id <= (|write_now) ? rec_last.frame_id : '0;
-      fut_trig_q.stamp <= (|write_now) ? rec_last.stamp : '0;
+      book_upd_q <= rec_last.fill ? '0 : write_now;
+      fut_trig_q.valid <= (|write_now) && !rec_last.fill;
+      fut_trig_q.frame_id <= ((|write_now) && !rec_last.fill) ? rec_last.frame_id : '0;
+      fut_trig_q.stamp <= ((|write_now) && !rec_last.fill) ? rec_last.stamp : '0;
+    end
+  end
+
+  // side numbers, forgotten when the book is emptied by a clear
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_known_q <= '0;
+    end else begin
+      for (int c = 0; c < NumContracts; c++) begin
+        if (clear_now[c]) begin
+          side_known_q[c] <= '0;
+        end else if (write_now[c]) begin
+          side_known_q[c][rec_last.ask] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_seq_q  <= '0;
+      side_load_q <= '0;
+    end else begin
+      for (int c = 0; c < NumContracts; c++) begin
+        if (write_now[c]) begin
+          side_seq_q[c][rec_last.ask]  <= rec_last.seq;
+          side_load_q[c][rec_last.ask] <= rec_last.load_count;
+        end
+      end
     end
   end
 
@@ -177,7 +282,7 @@ module lpt_fut_book
   assign fut_trig_o = fut_trig_q;
 
   // counters, one cycle behind their events
-  logic [4:0] count_event_q;
+  logic [6:0] count_event_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -188,6 +293,8 @@ module lpt_fut_book
       count_event_q[2] <= is_futures && match_any && !side_ok;
       count_event_q[3] <= |clear_now[NumContracts-1:0];
       count_event_q[4] <= rec_valid_q[Stages-1] && clear_now[rec_last.contract];
+      count_event_q[5] <= (|write_now) && rec_last.fill;
+      count_event_q[6] <= fill_refused;
     end
   end
 
@@ -198,12 +305,16 @@ module lpt_fut_book
       bad_side_q <= '0;
       clears_q <= '0;
       clear_drops_q <= '0;
+      fills_applied_q <= '0;
+      fills_refused_q <= '0;
     end else begin
       updates_q <= updates_q + CountW'(count_event_q[0]);
       misses_q <= misses_q + CountW'(count_event_q[1]);
       bad_side_q <= bad_side_q + CountW'(count_event_q[2]);
       clears_q <= clears_q + CountW'(count_event_q[3]);
       clear_drops_q <= clear_drops_q + CountW'(count_event_q[4]);
+      fills_applied_q <= fills_applied_q + CountW'(count_event_q[5]);
+      fills_refused_q <= fills_refused_q + CountW'(count_event_q[6]);
     end
   end
 
@@ -227,6 +338,8 @@ module lpt_fut_book
         8'h08:   reg_rdata = bad_side_q;
         8'h0C:   reg_rdata = clears_q;
         8'h10:   reg_rdata = clear_drops_q;
+        8'h14:   reg_rdata = fills_applied_q;
+        8'h18:   reg_rdata = fills_refused_q;
         default: reg_hit = 1'b0;
       endcase
     end else if (reg_in_contract && (reg_req_i.addr[1:0] == 2'b00)) begin
@@ -303,6 +416,30 @@ module lpt_fut_book
   a_built_contracts :
   assert property (@(posedge clk) disable iff (!rst_ni) (book_upd_o & ~BuiltMask) == '0)
   else $error("update of a contract that is not built");
+  for (genvar c = 0; c < MaxContracts; c++) begin : gen_refused_keeps
+    a_refused_fill_keeps_side :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+      fill_refused && rec_last.contract == ContractW'(c)
+      |=> $stable(
+        book_q[c]
+    ) && $stable(
+        side_seq_q[c]
+    ) && $stable(
+        side_load_q[c]
+    ) && $stable(
+        side_known_q[c]
+    ))
+    else $error("refused fill changed its book");
+  end
+
+  a_fill_no_trigger :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    rec_valid_q[Stages-1] && rec_last.fill |=> !fut_trig_o.valid && book_upd_o == '0)
+  else $error("fill record raised a book update");
+  a_fill_once :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    rec_valid_q[Stages-1] && rec_last.fill |-> !(fill_refused && (|write_now)))
+  else $error("fill both applied and refused");
   a_single_ack :
   assert property (@(posedge clk) disable iff (!rst_ni) rsp_q.ack |=> !rsp_q.ack)
   else $error("register request acknowledged twice");

@@ -77,16 +77,55 @@ Timing
 
 A record in cycle *r* (the decoder output, *t* + 7) changes ``book_o[c]`` at
 the edge that ends cycle *r* + 10, so the new book is on ``book_o`` from cycle
-*r* + 11 (*t* + 18). In cycle *r* + 11 ``book_upd_o[c]`` is high for one cycle
-and ``fut_trig_o`` carries ``valid`` set, the record's ``frame_id`` and its
-``stamp``. ``fut_trig_o.valid`` is high exactly when one bit of ``book_upd_o``
-is high. A record that is ignored, missed, dropped or overridden by a clear
-gives no pulse, and ``fut_trig_o`` is then all zero. At most one record arrives
+*r* + 11 (*t* + 18). For a live record, ``book_upd_o[c]`` is high for one
+cycle in cycle *r* + 11 and ``fut_trig_o`` carries ``valid`` set, the record's
+``frame_id`` and its ``stamp``. ``fut_trig_o.valid`` is high exactly when one
+bit of ``book_upd_o`` is high. A record that is ignored, missed, dropped or
+overridden by a clear gives no pulse, nor does a fill record (below), and
+``fut_trig_o`` is then all zero. At most one record arrives
 per cycle, so at most one bit of ``book_upd_o`` is set in a cycle.
 
 Records of consecutive cycles are applied in order, one per cycle, and each
 sees the book left by the one before. A table write acknowledged in cycle *w*
 applies to records of cycles *w* + 1 and later.
+
+Fill records
+^^^^^^^^^^^^
+
+Each side of each contract keeps the sequence number (``seq``, 64 bits) and
+the load count (``load_count``, 8 bits) of the record that last wrote it, and
+a known bit. A live record (``fill`` clear) writes its side as above, stores
+its number and load count and sets the known bit.
+
+A fill record (``fill`` set) is matched, checked and timed like a live record,
+but it writes its side only when it is newer than the side. It is newer when
+any of these holds:
+
+* the side's known bit is clear,
+* its load count differs from the stored one,
+* its ``seq`` is above the stored number, compared as unsigned.
+
+A newer fill record writes the side and stores its number and load count
+exactly as a live record does, and ``book_o[c]`` changes at the same edge.
+It is counted in ``UPDATES`` and ``FILLS_APPLIED``. A fill record that is not
+newer is refused. It changes no field of the book and nothing that the side
+keeps, and it is counted in ``FILLS_REFUSED``.
+
+A fill record is never a trigger. It gives no ``book_upd_o`` pulse, and
+``fut_trig_o`` stays all zero in its cycle *r* + 11, whether it is applied or
+refused, so the decision unit neither evaluates the contract nor takes a
+filter observation on it. A later live record of the contract evaluates it
+on the book that the fill left.
+
+A load count that differs counts as newer in either direction, because the
+decoder moves the count on every sequence load of the channel and a number
+stored before the load cannot be compared with one after it. Every side of
+every contract takes records from the one futures channel that publishes its
+instrument, which the feed decoder's programming rules require.
+
+The comparison of the record with the side uses the side as it stands after
+every earlier record and clear, also when the record of the cycle before
+wrote the same side.
 
 Clears
 ^^^^^^
@@ -94,11 +133,15 @@ Clears
 Bit *c* of ``clear_i`` in cycle *r* empties both halves of contract *c* (all
 four fields zero) at the edge that ends cycle *r* + 10, the same edge as a
 record of cycle *r*. The ``CLEAR`` register of a contract does the same at the
-edge that ends its acknowledge cycle. A clear does not pulse ``book_upd_o``.
+edge that ends its acknowledge cycle. A clear does not pulse ``book_upd_o``. A clear also clears the known bit of
+both sides, so the next fill record of either side is applied whatever its
+number.
 
 When a clear (from ``clear_i`` or from the register) and a record for the same
 contract reach the book at the same edge, the clear wins. The record is then
-dropped, counted in ``CLEAR_DROPS``, and gives no ``book_upd_o`` pulse.
+dropped, counted in ``CLEAR_DROPS``, and gives no ``book_upd_o`` pulse. A
+fill record dropped this way is counted in neither ``FILLS_APPLIED`` nor
+``FILLS_REFUSED``.
 
 Book states
 ^^^^^^^^^^^
@@ -113,7 +156,8 @@ Reset
 ^^^^^
 
 Reset clears the contract table (all entries invalid, IDs zero), empties every
-book and clears the counters. A record in flight during reset is lost.
+book, clears the known bit, number and load count of every side and clears
+the counters. A record in flight during reset is lost.
 
 Registers
 ^^^^^^^^^
