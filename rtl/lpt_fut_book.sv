@@ -201,6 +201,7 @@ module lpt_fut_book
   logic fill_refused;
   logic last_known;
   logic [LoadCountW-1:0] last_load;
+  seq_cmp_t last_cmp;
 
   assign clear_now = clear_q[Stages-1] | host_clear;
   assign last_known = side_known_q[rec_last.contract][rec_last.ask];
@@ -208,9 +209,8 @@ module lpt_fut_book
 
   // the side may have been written by the record ahead at the last edge, so that
   // record's number stands in for the stored one
-  assign fill_newer = !last_known || (last_load != rec_last.load_count) || seq_greater(
-      ahead_wrote_q ? ahead_cmp_q : stored_cmp_q
-  );
+  assign last_cmp = ahead_wrote_q ? ahead_cmp_q : stored_cmp_q;
+  assign fill_newer = !last_known || (last_load != rec_last.load_count) || seq_greater(last_cmp);
   assign fill_refused = rec_valid_q[Stages-1] && rec_last.fill && !fill_newer
                      && !clear_now[rec_last.contract];
 
