@@ -1,0 +1,3 @@
+rtl/lpt_pkg.sv
+rtl/lpt_fut_book.sv
+dv/fut_book/tb_fut_book.sv
