@@ -25,7 +25,7 @@ Ports
    * - ``index_upd_i[k]``
      - in
      - 1
-     - index *k* was updated by a trigger of this cycle
+     - index *k* was updated by a live record of this cycle
    * - ``lane_trig_i[p]``
      - in
      - ``trig_frame_t``
@@ -37,7 +37,7 @@ Ports
    * - ``book_upd_i[c]``
      - in
      - 1
-     - the book of contract *c* was updated by a record of this cycle
+     - the book of contract *c* was updated by a live record of this cycle
    * - ``fut_trig_i``
      - in
      - ``trig_frame_t``
@@ -49,11 +49,13 @@ Ports
    * - ``index_block_i[k]``
      - in
      - 8 bits
-     - trading on index *k* is blocked by a cash channel fault
+     - trading on index *k* is blocked by a cash channel fault or open fill
+       range
    * - ``fut_block_i[c]``
      - in
      - 8 bits
-     - trading on contract *c* is blocked by a futures channel fault
+     - trading on contract *c* is blocked by a futures channel fault or open
+       fill range
    * - ``halt_i``
      - in
      - 1
@@ -133,6 +135,13 @@ Contract *c* is evaluated in cycle *d* when either holds:
 - ``book_upd_i[c]`` is set and ``fut_trig_i.valid`` is set.
 
 A contract that is not evaluated neither fires nor re-arms.
+
+A fill record is never a trigger. The estimator raises ``index_upd_i`` and
+``lane_trig_i``, and the book raises ``book_upd_i`` and ``fut_trig_i``, only
+for live records, so a fill record starts no evaluation and no observation,
+also in a cycle in which it changed an index or a book. A contract evaluated
+in cycle *d* because of a live record uses ``index_i`` and ``book_i`` as they
+stand in *d*, with every earlier fill record applied.
 
 Contract *c* is blocked in cycle *d* when any of these holds:
 
@@ -222,6 +231,12 @@ An observation of contract *c* is taken in cycle *d* when all of these hold:
 - the book ``book_i[c]`` is two-sided and not crossed,
 - *k* is below ``NumIndices``,
 - ``index_block_i[k]`` and ``fut_block_i[c]`` are clear.
+
+``index_block_i`` and ``fut_block_i`` are the decoders' ``inhibit_o``, which
+holds the mask of every channel that has a fault or an open fill range. An
+open range therefore blocks both the fires and the observations of the
+contracts on its channel exactly as a fault does, from the same decision
+cycle, and the block lifts in the decision cycle in which ``inhibit_o`` drops.
 
 ``ENABLE``, ``halt_i`` and the cooldown do not matter. ``obs_o`` is valid in
 cycle *d* + 6 with ``contract`` *c*, ``value`` = (``bid_px`` + ``ask_px``) x

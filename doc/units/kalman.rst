@@ -133,6 +133,14 @@ in the set, because a bad verdict broadcast in cycle *d* - 1 or earlier has
 set the fault of its channel by cycle *d*, and the fault blocks the
 observation. A frame that starts after cycle *d* is not waited for.
 
+The decision unit takes an observation only at a book update by a live
+futures record, so a fill record starts no observation. A channel with an
+open fill range blocks the observations of its contracts exactly as a fault
+does, from the same decision cycle, because both reach the decision unit
+through the decoders' ``inhibit_o``. A bad verdict on a packet that the
+decoder skipped whole sets no fault while a fill window is set, and such a
+packet delivered no record, so no observation depends on it.
+
 In cycle *x* each frame of ``obs_i.wait_set`` on port *p* is treated by
 ``vsb_i[p]`` of cycle *x*:
 
