@@ -119,6 +119,42 @@ accepted and the rest are dropped. An entry that leaves the queue in cycle
 ``EVENT_DROPS`` and sets ``IRQ_STATUS.event_overflow``. Events leave the queue
 in the order in which they were placed.
 
+The log keeps ``code``, ``source`` and ``data`` as the input presents them.
+It has no list of codes and filters none, so a code is queued, dropped and
+read out like any other. The codes that the units send are listed below, and
+each unit's section gives the meaning of ``data``.
+
+.. list-table:: Event codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Unit
+   * - 0x01, 0x02, 0x03
+     - ``EvLinkDown``, ``EvLinkUp``, ``EvHiBer``
+     - receive PCS
+   * - 0x10, 0x11, 0x12
+     - ``EvSeqGap``, ``EvMalformed``, ``EvBadVerdict``
+     - feed decoder
+   * - 0x14, 0x15, 0x16
+     - ``EvRangeOpen``, ``EvRangeFilled``, ``EvRangeFault``
+     - feed decoder, with a fill window set
+   * - 0x21
+     - ``EvTableError``
+     - instrument lookup
+   * - 0x30
+     - ``EvRiskRefuse``
+     - risk gate
+   * - 0x31, 0x32, 0x33
+     - ``EvKill``, ``EvRespQueueFull``, ``EvReleaseMismatch``
+     - risk gate alerts
+   * - 0x40
+     - ``EvOrderPoisoned``
+     - order transmitter
+   * - 0x50, 0x51
+     - ``EvSegment``, ``EvSessionHalt``
+     - order session
+
 Order reports
 ^^^^^^^^^^^^^
 
