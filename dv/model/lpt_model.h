@@ -72,6 +72,34 @@ double lpt_model_kalman_accuracy(int which);
 /* the session's committed pointer (0) and halt (1) in cycle now */
 long long lpt_model_session_value(long long now, int which);
 
+/* feed lines and gap fill: the fill state of a channel in cycle now, by `which` */
+enum {
+  LPT_FILL_OPEN = 0,
+  LPT_FILL_LINE = 1,
+  LPT_FILL_LENGTH = 2,
+  LPT_FILL_LOW = 3,
+  LPT_FILL_HIGH = 4,
+  LPT_FILL_DEADLINE = 5,
+  LPT_FILL_BLOCKED = 6,
+  LPT_FILL_LOAD_COUNT = 7,
+  LPT_FILL_WINDOW = 8
+};
+long long lpt_model_fill_state(long long now, int port, int channel, int which);
+
+/* per-line decoder counters in cycle now: delivered (0), skipped (1), opened (2), fills (3), skipped bad (4) */
+long long lpt_model_line_counter(long long now, int port, int line, int id);
+
+/* fill counters in cycle now: estimator FILLS_APPLIED0/1 (0, 1), FILLS_REFUSED0/1 (2, 3), UPDATES0/1 (4, 5),
+   book FILLS_APPLIED (6) and FILLS_REFUSED (7) */
+long long lpt_model_fill_counter(long long now, int id);
+
+/* a price row after the operations of the cycles before now: price (0), number (1), load count (2) */
+long long lpt_model_price_row(long long now, int lane, int row, int which);
+
+/* a book side (0 bid, 1 ask) after the records of the cycles before now: price (0), size (1), number (2),
+   load count (3), known (4) */
+long long lpt_model_book_side(long long now, int contract, int side, int which);
+
 #ifdef __cplusplus
 }
 #endif

@@ -57,6 +57,9 @@ typedef unsigned __int128 u128;
 #define EV_SEQ_GAP 0x10
 #define EV_MALFORMED 0x11
 #define EV_BAD_VERDICT 0x12
+#define EV_RANGE_OPEN 0x14
+#define EV_RANGE_FILLED 0x15
+#define EV_RANGE_FAULT 0x16
 #define EV_TABLE_ERROR 0x21
 #define EV_RISK_REFUSE 0x30
 #define EV_KILL 0x31
@@ -187,6 +190,10 @@ typedef struct {
   int side;
   int64_t t;
   int contract;
+  int line;
+  int fill;
+  uint64_t seq;
+  int load_count;
 } record_t;
 
 typedef struct {
@@ -216,6 +223,13 @@ typedef struct {
   int32_t ask_px;
   uint32_t ask_sz;
 } book_t;
+
+/* number, load count and known bit of one book side */
+typedef struct {
+  uint64_t seq;
+  int load_count;
+  int known;
+} book_seq_t;
 
 typedef struct {
   int enable;
@@ -329,7 +343,8 @@ enum ev_type {
   EVT_HOST_END,
   EVT_SENT,
   EVT_RESP_JUDGE,
-  EVT_RESP_TOTALS
+  EVT_RESP_TOTALS,
+  EVT_FILL_BLOCK
 };
 
 /* host operation of an estimator lane */
@@ -345,6 +360,8 @@ typedef struct {
   int mask;
   record_t feed;
   int is_feed;
+  uint64_t seq;
+  int load_count;
 } lane_op_t;
 
 typedef struct {
@@ -386,12 +403,16 @@ typedef struct {
   slot_rec_t slot_rec[NUM_CASH][NUM_SLOTS];
   int32_t price[NUM_CASH][MAX_INDICES * MAX_CONSTITUENTS];
   uint16_t tag[NUM_CASH][MAX_INDICES * MAX_CONSTITUENTS];
+  uint64_t row_seq[NUM_CASH][MAX_INDICES * MAX_CONSTITUENTS];
+  uint8_t row_load_count[NUM_CASH][MAX_INDICES * MAX_CONSTITUENTS];
   int32_t weight[NUM_CASH][MAX_INDICES][MAX_CONSTITUENTS][2];
   uint16_t epoch[NUM_CASH];
   i128 acc[MAX_INDICES][2];
   int active[MAX_INDICES];
   int32_t est_stage_slot;
   int32_t est_stage_value;
+  uint64_t est_stage_seq;
+  int est_stage_load_count;
   slot_rec_t est_stage_rec;
   int64_t last_host_entry;
   int64_t index_checks;
@@ -400,6 +421,7 @@ typedef struct {
   int ct_valid[MAX_CONTRACTS];
   uint32_t ct_id[MAX_CONTRACTS];
   book_t book[MAX_CONTRACTS];
+  book_seq_t book_seq[MAX_CONTRACTS][2];
 
   /* decision */
   contract_cfg_t ct[MAX_CONTRACTS];
@@ -514,6 +536,10 @@ void back_cash_record(const record_t *rec);
 void back_fut_record(const record_t *rec);
 int back_index_blocked(int index);
 int back_contract_blocked(int contract);
+int back_channel_fault(int port, int channel);
+void back_fill_block(int port, int channel, int open);
+void fill_count(int unit, int id, int64_t from);
+int64_t fill_counter_at(int unit, int id, int64_t x);
 
 /* transmitter port shared by orders and host frames */
 int tx_port_free_for_host(int64_t x);

@@ -13,12 +13,46 @@ void tod_command(int64_t a, int set_time, int apply_offset, int load_incr);
 /* channel faults, kept per decoder */
 typedef struct {
   int fault;
+  int open;
   int count;
   int mask;
   int64_t last_event;
 } fault_t;
 
 static fault_t faults[NUM_PORTS][NUM_CHANNELS];
+
+/* counters of the feed lines and fills, each increment visible in reads from its cycle on: units 0 to 2 are the
+   decoders (line * 5 + kind), 3 the estimator and 4 the book */
+#define FILL_UNITS 5
+#define FILL_IDS 10
+static struct {
+  int64_t *from;
+  int len;
+  int cap;
+} fill_counts[FILL_UNITS][FILL_IDS];
+
+void fill_count(int unit, int id, int64_t from)
+{
+  if (unit < 0 || unit >= FILL_UNITS || id < 0 || id >= FILL_IDS)
+    return;
+  if (fill_counts[unit][id].len == fill_counts[unit][id].cap) {
+    fill_counts[unit][id].cap = fill_counts[unit][id].cap ? 2 * fill_counts[unit][id].cap : 256;
+    fill_counts[unit][id].from =
+        (int64_t *)realloc(fill_counts[unit][id].from, sizeof(int64_t) * (size_t)fill_counts[unit][id].cap);
+  }
+  fill_counts[unit][id].from[fill_counts[unit][id].len++] = from;
+}
+
+int64_t fill_counter_at(int unit, int id, int64_t x)
+{
+  int64_t n = 0;
+  if (unit < 0 || unit >= FILL_UNITS || id < 0 || id >= FILL_IDS)
+    return 0;
+  for (int i = 0; i < fill_counts[unit][id].len; i++)
+    if (fill_counts[unit][id].from[i] <= x)
+      n++;
+  return n & 0xFFFFFFFF;
+}
 
 /* estimator feed entries per lane, for host operations that wait */
 #define ENTRY_RING 64
@@ -84,6 +118,9 @@ static uint64_t released_qty[NUM_ENTRIES];
 void back_reset(void)
 {
   memset(faults, 0, sizeof faults);
+  for (int u = 0; u < FILL_UNITS; u++)
+    for (int i = 0; i < FILL_IDS; i++)
+      fill_counts[u][i].len = 0;
   for (int p = 0; p < NUM_PORTS; p++)
     for (int c = 0; c < NUM_CHANNELS; c++)
       faults[p][c].last_event = -1;
@@ -174,9 +211,21 @@ static int inhibit(int p)
 {
   int m = 0;
   for (int c = 0; c < NUM_CHANNELS; c++)
-    if (faults[p][c].fault)
+    if (faults[p][c].fault || faults[p][c].open)
       m |= faults[p][c].mask;
   return m & 0xFF;
+}
+
+/* fault bit of a channel as processed so far */
+int back_channel_fault(int p, int c)
+{
+  return faults[p][c].fault;
+}
+
+/* an open fill range blocks its channel like a fault, from the cycle given */
+void back_fill_block(int p, int c, int open)
+{
+  faults[p][c].open = open;
 }
 
 int back_index_blocked(int index)
@@ -290,6 +339,23 @@ static void lane_apply(lane_op_t *op, int64_t v)
       break;
     if (op->reload && fresh[l][r->price_row])
       break;
+
+    /* a fill writes only a row last written before the channel's last load or by an older number */
+    if (op->is_feed && op->feed.fill) {
+      int row = r->price_row;
+      if (M->row_load_count[l][row] == op->feed.load_count && op->feed.seq <= M->row_seq[l][row]) {
+        fill_count(3, 2 + l, v - 4);
+        break;
+      }
+      fill_count(3, l, v - 4);
+    }
+    if (op->is_feed) {
+      M->row_seq[l][r->price_row] = op->feed.seq;
+      M->row_load_count[l][r->price_row] = (uint8_t)op->feed.load_count;
+    } else {
+      M->row_seq[l][r->price_row] = op->seq;
+      M->row_load_count[l][r->price_row] = (uint8_t)op->load_count;
+    }
     delta = (i128)op->value - (i128)M->price[l][r->price_row];
     M->price[l][r->price_row] = op->value;
     if (op->is_feed) {
@@ -308,7 +374,9 @@ static void lane_apply(lane_op_t *op, int64_t v)
       M->acc[k][1] = wrap80(M->acc[k][1] + delta * M->weight[l][k][r->member_row[j]][1]);
       touched |= 1 << k;
     }
-    if (op->is_feed && touched) {
+    if (op->is_feed && touched)
+      fill_count(3, 4 + l, v - 4);
+    if (op->is_feed && touched && !op->feed.fill) {
       dec_inputs(v);
       decision_index_upd |= touched;
       decision_lane_trig[l].valid = 1;
@@ -426,16 +494,34 @@ static void book_record(record_t *rec, int64_t v)
 {
   int c = rec->contract;
   {
+    book_seq_t *bs = &M->book_seq[c][rec->side];
     if (decision_cycle == v && (decision_cleared >> c & 1)) {
       free(rec);
       return;
     }
+
+    /* a fill writes only a side that is forgotten, written before the channel's last load or older */
+    if (rec->fill) {
+      if (bs->known && bs->load_count == rec->load_count && rec->seq <= bs->seq) {
+        fill_count(4, 1, v + 1);
+        free(rec);
+        return;
+      }
+      fill_count(4, 0, v + 1);
+    }
+    bs->seq = rec->seq;
+    bs->load_count = rec->load_count;
+    bs->known = 1;
     if (rec->side == 0) {
       M->book[c].bid_px = rec->size ? rec->price : 0;
       M->book[c].bid_sz = rec->size;
     } else {
       M->book[c].ask_px = rec->size ? rec->price : 0;
       M->book[c].ask_sz = rec->size;
+    }
+    if (rec->fill) {
+      free(rec);
+      return;
     }
     dec_inputs(v);
     decision_book_upd |= 1 << c;
@@ -1117,6 +1203,8 @@ void back_host_write(int64_t h, int region, int instance, int offset, uint32_t d
     op->lane = (int)FIELD(ESTIMATOR_CMD_PRICE, LANE, data);
     op->slot = M->est_stage_slot & 0xFFF;
     op->value = M->est_stage_value;
+    op->seq = M->est_stage_seq;
+    op->load_count = M->est_stage_load_count;
     if (offset == REG(ESTIMATOR_CMD_PRICE)) {
       op->op = 0;
       op->reload = (int)FIELD(ESTIMATOR_CMD_PRICE, RELOAD, data);
@@ -1412,6 +1500,12 @@ static void reg_apply(reg_write_t *w, int64_t x)
       M->est_stage_slot = (int32_t)FIELD(ESTIMATOR_STG_SLOT, SLOT, d);
     } else if (off == REG(ESTIMATOR_STG_VALUE)) {
       M->est_stage_value = (int32_t)d;
+    } else if (off == REG(ESTIMATOR_STG_SEQ_LO)) {
+      M->est_stage_seq = (M->est_stage_seq & 0xFFFFFFFF00000000ull) | d;
+    } else if (off == REG(ESTIMATOR_STG_SEQ_HI)) {
+      M->est_stage_seq = (M->est_stage_seq & 0xFFFFFFFFull) | (uint64_t)d << 32;
+    } else if (off == REG(ESTIMATOR_STG_LOAD_COUNT)) {
+      M->est_stage_load_count = (int)FIELD(ESTIMATOR_STG_LOAD_COUNT, VALUE, d);
     } else if (off == REG(ESTIMATOR_STG_RECORD)) {
       M->est_stage_rec.price_row = (int)FIELD(ESTIMATOR_STG_RECORD, PRICE_ROW, d);
       M->est_stage_rec.constituent = (int)FIELD(ESTIMATOR_STG_RECORD, CONSTITUENT, d);
@@ -1431,6 +1525,7 @@ static void reg_apply(reg_write_t *w, int64_t x)
       M->ct_valid[c] = (int)FIELD(BOOK_C0_VALID, VALID, d);
     } else if (rel == REG(BOOK_C0_CLEAR) && FIELD(BOOK_C0_CLEAR, CLEAR, d)) {
       memset(&M->book[c], 0, sizeof(book_t));
+      M->book_seq[c][0].known = M->book_seq[c][1].known = 0;
       dec_touch(x);
       decision_cleared |= 1 << c;
     }
@@ -1565,6 +1660,9 @@ void back_event(event_t *ev)
   case EVT_FAULT:
     fault_event(ev->a, ev->b, x);
     break;
+  case EVT_FILL_BLOCK:
+    back_fill_block(ev->a, ev->b, (int)ev->c);
+    break;
   case EVT_FAULT_CLEAR: {
     int c = (int)(ev->d & 0xF), count = (int)(ev->d >> 8 & 0xFF);
     fault_t *f = &faults[ev->a][c];
@@ -1578,8 +1676,10 @@ void back_event(event_t *ev)
   }
   case EVT_BOOK_CLEAR:
     for (int c = 0; c < MAX_CONTRACTS; c++)
-      if (ev->a >> c & 1)
+      if (ev->a >> c & 1) {
         memset(&M->book[c], 0, sizeof(book_t));
+        M->book_seq[c][0].known = M->book_seq[c][1].known = 0;
+      }
     dec_touch(x);
     decision_cleared |= ev->a;
     break;
@@ -1746,4 +1846,52 @@ int lpt_model_tx_queue_count(long long now)
   result = locked_lpt_model_tx_queue_count(now);
   model_unlock();
   return result;
+}
+
+long long lpt_model_fill_counter(long long now, int id)
+{
+  long long value = 0;
+  model_lock();
+  if (M && id >= 0 && id < 8) {
+    if (now > M->input_cycle)
+      lpt_model_advance(now);
+    value = id < 6 ? fill_counter_at(3, id, now) : fill_counter_at(4, id - 6, now);
+  }
+  model_unlock();
+  return value;
+}
+
+long long lpt_model_price_row(long long now, int lane, int row, int which)
+{
+  long long value = 0;
+  model_lock();
+  if (M && lane >= 0 && lane < NUM_CASH && row >= 0 && row < MAX_INDICES * MAX_CONSTITUENTS) {
+    if (now > M->input_cycle)
+      lpt_model_advance(now);
+    value = which == 0 ? M->price[lane][row] : which == 1 ? (long long)M->row_seq[lane][row] : M->row_load_count[lane][row];
+  }
+  model_unlock();
+  return value;
+}
+
+long long lpt_model_book_side(long long now, int contract, int side, int which)
+{
+  long long value = 0;
+  model_lock();
+  if (M && contract >= 0 && contract < MAX_CONTRACTS && side >= 0 && side <= 1) {
+    const book_t *b = &M->book[contract];
+    const book_seq_t *q = &M->book_seq[contract][side];
+    if (now > M->input_cycle)
+      lpt_model_advance(now);
+    switch (which) {
+    case 0: value = side ? b->ask_px : b->bid_px; break;
+    case 1: value = side ? b->ask_sz : b->bid_sz; break;
+    case 2: value = (long long)q->seq; break;
+    case 3: value = q->load_count; break;
+    case 4: value = q->known; break;
+    default: break;
+    }
+  }
+  model_unlock();
+  return value;
 }

@@ -61,6 +61,7 @@ typedef struct {
   uint64_t group_addr[NUM_GROUPS];
   int group_port[NUM_GROUPS];
   int group_channel[NUM_GROUPS];
+  int group_line[NUM_GROUPS];
   int group_valid[NUM_GROUPS];
 
   /* current frame */
@@ -92,6 +93,12 @@ typedef struct {
   int packet_msg;
   int packet_pos;
   int packet_channel;
+  int packet_line;
+  uint64_t packet_f0;
+  uint64_t packet_f1;
+  int packet_fill;
+  int packet_skipped;
+  int packet_delivered;
   int packet_fid;
   int64_t packet_frame;
   tod_t packet_stamp;
@@ -115,6 +122,8 @@ typedef struct {
   int64_t capture_e4;
   uint64_t capture_value;
   int capture_fid;
+  int capture_line;
+  int capture_skipped;
 
   /* a held capture that the next packet's capture, in cycle displaced_until, applies as bad unless its verdict
      comes by then */
@@ -124,6 +133,8 @@ typedef struct {
   int64_t displaced_e4;
   uint64_t displaced_value;
   int displaced_fid;
+  int displaced_line;
+  int displaced_skipped;
   int64_t displaced_until;
 
   /* decoder open-packet window for table writes */
@@ -159,7 +170,45 @@ typedef struct {
   int link_was_up;
   int64_t link_cycle[16];
   int link_state[16];
+
+  /* capture of a fill packet, which moves lo at e + 4 */
+  int fillcap_active;
+  int fillcap_channel;
+  int fillcap_line;
+  int fillcap_fid;
+  int64_t fillcap_e4;
+  u128 fillcap_lo;
 } fport_t;
+
+/* fill range of a channel; the range is open in cycles opened to expires - 1 unless it closes before */
+typedef struct {
+  int open;
+  int line;
+  uint64_t lo;
+  uint64_t hi;
+  int64_t opened;
+  int64_t expires;
+} fill_t;
+
+#define FILL_HISTORY 16
+typedef struct {
+  int64_t from;
+  fill_t state;
+} fill_hist_t;
+
+typedef struct {
+  int64_t from;
+  uint32_t value;
+} timed_t;
+
+static fill_t fills[NUM_PORTS][NUM_CHANNELS];
+static fill_hist_t fill_hist[NUM_PORTS][NUM_CHANNELS][FILL_HISTORY];
+static int fill_hist_len[NUM_PORTS][NUM_CHANNELS];
+static timed_t window_hist[NUM_PORTS][FILL_HISTORY];
+static int window_len[NUM_PORTS];
+static timed_t load_hist[NUM_PORTS][NUM_CHANNELS][FILL_HISTORY];
+static int load_len[NUM_PORTS][NUM_CHANNELS];
+static int64_t fault_pushed[NUM_PORTS][NUM_CHANNELS];
 
 static fport_t front[NUM_PORTS];
 /* id of the next frame per port whose done the testbench removes from the broadcast, plus one */
@@ -181,6 +230,16 @@ static int rd_be16(const uint8_t *p)
 void front_reset(void)
 {
   memset(front, 0, sizeof front);
+  memset(fills, 0, sizeof fills);
+  memset(fill_hist, 0, sizeof fill_hist);
+  memset(fill_hist_len, 0, sizeof fill_hist_len);
+  memset(window_hist, 0, sizeof window_hist);
+  memset(window_len, 0, sizeof window_len);
+  memset(load_hist, 0, sizeof load_hist);
+  memset(load_len, 0, sizeof load_len);
+  for (int p = 0; p < NUM_PORTS; p++)
+    for (int c = 0; c < NUM_CHANNELS; c++)
+      fault_pushed[p][c] = -1;
   memset(drop_done, 0, sizeof drop_done);
   front_change_len = 0;
   decoder_wait_len = 0;
@@ -407,7 +466,112 @@ static void dec_event_flush(int p, int64_t upto)
 
 static void fault(int p, int channel_mask, int64_t cycle)
 {
+  for (int c = 0; c < NUM_CHANNELS; c++)
+    if ((channel_mask >> c & 1) && cycle > fault_pushed[p][c])
+      fault_pushed[p][c] = cycle;
   ev_push(cycle, PRIO_FAULT, EVT_FAULT, p, channel_mask, 0, 0, NULL);
+}
+
+/* value of a register history in cycle x */
+static uint32_t timed_at(const timed_t *h, int len, int64_t x)
+{
+  int64_t best = -1;
+  uint32_t value = 0;
+  for (int i = 0; i < len && i < FILL_HISTORY; i++)
+    if (h[i].from <= x && h[i].from >= best) {
+      best = h[i].from;
+      value = h[i].value;
+    }
+  return value;
+}
+
+static void timed_set(timed_t *h, int *len, int64_t from, uint32_t value)
+{
+  h[*len % FILL_HISTORY].from = from;
+  h[*len % FILL_HISTORY].value = value;
+  (*len)++;
+  /* keep the ring indexable as a whole once it wraps */
+  if (*len >= 2 * FILL_HISTORY)
+    *len -= FILL_HISTORY;
+}
+
+static uint32_t window_at(int p, int64_t x)
+{
+  return timed_at(window_hist[p], window_len[p], x);
+}
+
+static int load_count_at(int p, int c, int64_t x)
+{
+  return (int)timed_at(load_hist[p][c], load_len[p][c], x);
+}
+
+/* fault bit on the pins in cycle x, from the faults already applied and those still on their way */
+static int fault_at(int p, int c, int64_t x)
+{
+  return back_channel_fault(p, c) || (fault_pushed[p][c] > M->processed && fault_pushed[p][c] <= x);
+}
+
+/* the state of a channel's range from cycle `from` on, for the host's reads */
+static void fill_note(int p, int c, int64_t from)
+{
+  fill_hist_t *h = &fill_hist[p][c][fill_hist_len[p][c] % FILL_HISTORY];
+  h->from = from;
+  h->state = fills[p][c];
+  fill_hist_len[p][c]++;
+  if (fill_hist_len[p][c] >= 2 * FILL_HISTORY)
+    fill_hist_len[p][c] -= FILL_HISTORY;
+}
+
+static const fill_t *fill_state_at(int p, int c, int64_t x)
+{
+  static const fill_t none;
+  const fill_t *best = &none;
+  int64_t best_from = -1;
+  for (int i = 0; i < fill_hist_len[p][c] && i < FILL_HISTORY; i++) {
+    const fill_hist_t *h = &fill_hist[p][c][i];
+    if (h->from <= x && h->from >= best_from) {
+      best_from = h->from;
+      best = &h->state;
+    }
+  }
+  return best;
+}
+
+static int fill_open_at(int p, int c, int64_t x)
+{
+  const fill_t *fl = &fills[p][c];
+  return fl->open && fl->opened <= x && x < fl->expires;
+}
+
+/* the range is closed on the pins from cycle x, which lifts its block unless a fault holds it */
+static void fill_close(int p, int c, int64_t x)
+{
+  fills[p][c].open = 0;
+  fill_note(p, c, x);
+  ev_push(x, PRIO_FAULT, EVT_FILL_BLOCK, p, c, 0, 0, NULL);
+}
+
+static void dec_event(int p, int64_t cycle, int prio, int code, uint64_t data);
+
+/* a fault that closes the channel's range, with EvRangeFault in place of the fault's own event */
+static void range_fault(int p, int c, int64_t x, int cause, int fid, int prio)
+{
+  fill_t *fl = &fills[p][c];
+  uint64_t length = fl->open ? fl->hi - fl->lo + 1 : 0;
+  fault(p, 1 << c, x);
+  dec_event(p, x, prio, EV_RANGE_FAULT,
+            (uint64_t)c | (uint64_t)(fid & 0xF) << 4 | (uint64_t)cause << 8 | (uint64_t)fl->line << 12 |
+                (length & 0xFFFF) << 16);
+  if (fl->open)
+    fill_close(p, c, x);
+}
+
+/* a range still open in cycle x whose deadline has passed faulted at its deadline */
+static void fill_expire(int p, int c, int64_t x)
+{
+  fill_t *fl = &fills[p][c];
+  if (fl->open && fl->expires <= x)
+    range_fault(p, c, fl->expires, 1, 0, 5);
 }
 
 /* queued records leave once no later finding can drop them */
@@ -426,6 +590,7 @@ static void flush_records(int p, int64_t upto, int all)
       model_note("port %d record kind %d price %d at %lld%s", p, q->rec.kind, q->rec.price,
                  (long long)q->rec.t, drop ? " dropped" : "");
       if (!drop && M->rec_log_on) {
+        q->rec.load_count = load_count_at(p, q->rec.channel, q->rec.t);
         if (M->rec_log_len == M->rec_log_cap) {
           M->rec_log_cap = M->rec_log_cap ? 2 * M->rec_log_cap : 256;
           M->rec_log = (record_t *)realloc(M->rec_log, sizeof(record_t) * (size_t)M->rec_log_cap);
@@ -434,7 +599,12 @@ static void flush_records(int p, int64_t upto, int all)
       }
       if (!drop) {
         record_t *r = (record_t *)malloc(sizeof(record_t));
+        q->rec.load_count = load_count_at(p, q->rec.channel, q->rec.t);
         *r = q->rec;
+        if (q->packet == f->packet_id)
+          f->packet_delivered = 1;
+        if (r->fill)
+          fill_count(p, r->line * 5 + 3, r->t + 1);
         M->port[p].count_records++;
         port_count(p, PORT_RECORDS, r->t + 1);
         if (r->kind == KIND_CASH)
@@ -507,6 +677,82 @@ static void price_trigger(int p, int bi, int64_t cycle)
   f->pending_count = j;
 }
 
+/* sequence case, fill indices and range changes of a packet whose header is in */
+static void classify_packet(int p)
+{
+  fport_t *f = &front[p];
+  port_t *pt = &M->port[p];
+  int c = f->packet_channel;
+  int line = f->packet_line;
+  fill_t *fl = &fills[p][c];
+  u128 s = f->packet_s, e = f->packet_e, n = (u128)f->packet_n;
+  int64_t h = byte_cycle(p, 9);
+  uint64_t tag = (uint64_t)c | (uint64_t)(f->packet_fid & 0xF) << 4;
+  uint32_t window;
+
+  /* the range and the window as they stand in cycle h + 2 */
+  fill_expire(p, c, h + 2);
+  window = window_at(p, h + 2);
+  f->packet_f0 = 0;
+  f->packet_f1 = 0;
+  f->packet_fill = 0;
+
+  if (s == e) {
+    f->packet_k = 0;
+  } else if (s + n <= e) {
+    f->packet_k = (uint64_t)n;
+    pt->count_dups++;
+  } else if (s < e) {
+    f->packet_k = (uint64_t)(e - s);
+  } else {
+    f->packet_k = 0;
+    pt->count_gaps++;
+    port_count(p, PORT_GAPS, h + 3);
+  }
+
+  if (s > e) {
+    if (fill_open_at(p, c, h + 2)) {
+      range_fault(p, c, h + 3, 2, f->packet_fid, 0);
+    } else if (!fault_at(p, c, h + 2) && window && s - e <= 65535) {
+      fl->open = 1;
+      fl->line = line;
+      fl->lo = (uint64_t)e;
+      fl->hi = (uint64_t)(s - 1);
+      fl->opened = h + 3;
+      fl->expires = h + 3 + window;
+      fill_note(p, c, h + 3);
+      ev_push(h + 3, PRIO_FAULT, EVT_FILL_BLOCK, p, c, 1, 0, NULL);
+      fill_count(p, line * 5 + 2, h + 3);
+      dec_event(p, h + 3, 0, EV_RANGE_OPEN, tag | (uint64_t)(s - e) << 8 | (uint64_t)line << 24);
+    } else if (!fault_at(p, c, h + 2) && window) {
+      fault(p, 1 << c, h + 3);
+      dec_event(p, h + 3, 0, EV_RANGE_FAULT, tag | 4u << 8 | (uint64_t)line << 12);
+    } else {
+      fault(p, 1 << c, h + 3);
+      dec_event(p, h + 3, 0, EV_SEQ_GAP, tag | (f->packet_s & 0xFFFFFFFFFFull) << 8);
+    }
+  } else if (fill_open_at(p, c, h + 2) && line != fl->line && s <= fl->lo && fl->lo < s + n) {
+    u128 top = (u128)fl->hi + 1 - s;
+    f->packet_fill = 1;
+    f->packet_f0 = (uint64_t)(fl->lo - s);
+    f->packet_f1 = (uint64_t)(top < n ? top : n);
+  } else if (fill_open_at(p, c, h + 2) && line != fl->line && fl->lo < s) {
+    range_fault(p, c, h + 3, 3, f->packet_fid, 0);
+  }
+  f->packet_skipped = s < e && s + n <= e && !f->packet_fill;
+}
+
+/* message i is decoded live at K and above, as a fill in [F0, F1), and skipped otherwise */
+static int msg_decoded(const fport_t *f, uint64_t i)
+{
+  return i >= f->packet_k || (f->packet_f0 <= i && i < f->packet_f1);
+}
+
+static int msg_fill(const fport_t *f, uint64_t i)
+{
+  return i < f->packet_k && f->packet_f0 <= i && i < f->packet_f1;
+}
+
 /* decoder: consume the payload bytes available so far */
 static void decode_progress(int p)
 {
@@ -530,26 +776,7 @@ static void decode_progress(int p)
     f->packet_hdr = 1;
     f->packet_s = rd_le(pay, 8);
     f->packet_n = (int)rd_le(pay + 8, 2);
-    {
-      u128 s = f->packet_s, e = f->packet_e, n = (u128)f->packet_n;
-      if (s == e) {
-        f->packet_k = 0;
-      } else if (s + n <= e) {
-        f->packet_k = (uint64_t)n;
-        pt->count_dups++;
-      } else if (s < e) {
-        f->packet_k = (uint64_t)(e - s);
-      } else {
-        int64_t h = byte_cycle(p, 9);
-        f->packet_k = 0;
-        pt->count_gaps++;
-        port_count(p, PORT_GAPS, h + 3);
-        fault(p, 1 << f->packet_channel, h + 3);
-        dec_event(p, h + 3, 0, EV_SEQ_GAP,
-                  (uint64_t)f->packet_channel | (uint64_t)(f->packet_fid & 0xF) << 4 |
-                      (f->packet_s & 0xFFFFFFFFFFull) << 8);
-      }
-    }
+    classify_packet(p);
     f->packet_pos = 10;
     f->packet_msg = 0;
   }
@@ -601,11 +828,11 @@ static void decode_progress(int p)
       f->count_pending = 1;
       f->count_index = f->packet_msg;
       f->count_cycle = byte_cycle(p, j0 + 2);
-      f->count_id = (uint64_t)f->packet_msg < f->packet_k ? PORT_DUPLICATES : tp ? PORT_MESSAGES : PORT_TYPE_MISSES;
+      f->count_id = !msg_decoded(f, (uint64_t)f->packet_msg) ? PORT_DUPLICATES : tp ? PORT_MESSAGES : PORT_TYPE_MISSES;
     }
 
     /* a decoded cash or futures message waits for its key fields */
-    if (tp && (uint64_t)f->packet_msg >= f->packet_k && (tp->kind == KIND_CASH || tp->kind == KIND_FUTURES) &&
+    if (tp && msg_decoded(f, (uint64_t)f->packet_msg) && (tp->kind == KIND_CASH || tp->kind == KIND_FUTURES) &&
         f->packet_pend_done != f->packet_msg) {
       int price_last = j0 + tp->offset[FLD_PRICE] + 3;
       int key_last = price_last;
@@ -624,6 +851,9 @@ static void decode_progress(int p)
         r.fid = f->packet_fid;
         r.frame = f->packet_frame;
         r.stamp = f->packet_stamp;
+        r.line = f->packet_line;
+        r.fill = msg_fill(f, (uint64_t)f->packet_msg);
+        r.seq = f->packet_s + (uint64_t)f->packet_msg;
         if (tp->enable[FLD_ID])
           r.inst_id = (uint32_t)rd_le(pay + j0 + tp->offset[FLD_ID], 4);
         if (tp->enable[FLD_PRICE])
@@ -675,14 +905,44 @@ static void packet_end(int p)
   }
   message_count_flush(p);
   if (f->packet_mal) {
+    int c = f->packet_channel;
     pt->count_malformed++;
     port_count(p, PORT_MALFORMED, f->packet_mal_cycle + 1);
-    fault(p, 1 << f->packet_channel, f->packet_mal_cycle + 1);
-    dec_event(p, f->packet_mal_cycle + 1, 1, EV_MALFORMED,
-              (uint64_t)f->packet_channel | (uint64_t)(f->packet_fid & 0xF) << 4 |
-                  (uint64_t)(f->packet_mal_m & 0xFFFF) << 8 | (uint64_t)(f->packet_mal_cause & 0xF) << 24);
+    fill_expire(p, c, f->packet_mal_cycle);
+    if (fill_open_at(p, c, f->packet_mal_cycle)) {
+      range_fault(p, c, f->packet_mal_cycle + 1, 7, f->packet_fid, 1);
+    } else {
+      fault(p, 1 << c, f->packet_mal_cycle + 1);
+      dec_event(p, f->packet_mal_cycle + 1, 1, EV_MALFORMED,
+                (uint64_t)c | (uint64_t)(f->packet_fid & 0xF) << 4 | (uint64_t)(f->packet_mal_m & 0xFFFF) << 8 |
+                    (uint64_t)(f->packet_mal_cause & 0xF) << 24);
+    }
   }
   ch->speculative = value;
+
+  /* per-line packet counts, from the records that will still leave */
+  if (f->packet_hdr == 1) {
+    int delivered = f->packet_delivered;
+    for (int i = 0; i < f->queued && !delivered; i++) {
+      qrec_t *q = &f->queue[i];
+      if (q->packet == f->packet_id &&
+          !(f->packet_mal && f->packet_mal_m <= q->msg_index && f->packet_mal_cycle < q->rec.t))
+        delivered = 1;
+    }
+    if (delivered)
+      fill_count(p, f->packet_line * 5 + 0, f->packet_end_cycle + 5);
+    else if (f->packet_skipped)
+      fill_count(p, f->packet_line * 5 + 1, f->packet_end_cycle + 5);
+  }
+  if (f->packet_hdr == 1 && f->packet_fill) {
+    uint64_t d = f->packet_mal ? (uint64_t)f->packet_mal_m : (uint64_t)f->packet_n;
+    f->fillcap_active = 1;
+    f->fillcap_channel = f->packet_channel;
+    f->fillcap_line = f->packet_line;
+    f->fillcap_fid = f->packet_fid;
+    f->fillcap_e4 = f->packet_end_cycle + 4;
+    f->fillcap_lo = (u128)f->packet_s + d;
+  }
 
   /* a capture still unresolved gives way to this one, which decides it in its own cycle */
   displaced_resolve(p, -1);
@@ -693,6 +953,8 @@ static void packet_end(int p)
     f->displaced_e4 = f->capture_e4;
     f->displaced_value = f->capture_value;
     f->displaced_fid = f->capture_fid;
+    f->displaced_line = f->capture_line;
+    f->displaced_skipped = f->capture_skipped;
     f->displaced_until = f->packet_end_cycle + 4;
   }
   f->capture_active = 1;
@@ -701,8 +963,31 @@ static void packet_end(int p)
   f->capture_e4 = f->packet_end_cycle + 4;
   f->capture_value = value;
   f->capture_fid = f->packet_fid;
+  f->capture_line = f->packet_line;
+  f->capture_skipped = f->packet_hdr == 1 && f->packet_skipped;
   f->open_unknown = 1;
   f->packet_active = 0;
+}
+
+/* A bad verdict applied in cycle a. One on a packet skipped whole while the window is not 0 is only counted, and
+   one on a channel with an open range closes it with cause 6. */
+static void bad_verdict(int p, int c, int fid, int line, int skipped, int64_t a, int prio)
+{
+  port_t *pt = &M->port[p];
+  if (skipped && window_at(p, a)) {
+    fill_count(p, line * 5 + 4, a + 1);
+    return;
+  }
+  pt->chan[c].speculative = pt->chan[c].committed;
+  pt->count_bad_verdicts++;
+  port_count(p, PORT_BAD_VERDICTS, a + 1);
+  fill_expire(p, c, a);
+  if (fill_open_at(p, c, a)) {
+    range_fault(p, c, a + 1, 6, fid, prio);
+    return;
+  }
+  fault(p, 1 << c, a + 1);
+  dec_event(p, a + 1, prio, EV_BAD_VERDICT, (uint64_t)c | (uint64_t)(fid & 0xF) << 4);
 }
 
 /* A held capture that the next packet's capture in cycle u meets takes a bad verdict in u, unless its own verdict is
@@ -730,11 +1015,7 @@ static void displaced_resolve(int p, int64_t stepped)
     pt->chan[f->displaced_channel].committed = f->displaced_value;
     return;
   }
-  pt->chan[f->displaced_channel].speculative = pt->chan[f->displaced_channel].committed;
-  pt->count_bad_verdicts++;
-  port_count(p, PORT_BAD_VERDICTS, at + 1);
-  fault(p, 1 << f->displaced_channel, at + 1);
-  dec_event(p, at + 1, 2, EV_BAD_VERDICT, (uint64_t)f->displaced_channel | (uint64_t)(f->displaced_fid & 0xF) << 4);
+  bad_verdict(p, f->displaced_channel, f->displaced_fid, f->displaced_line, f->displaced_skipped, at, 2);
 }
 
 /* the held capture is applied once the frame's verdict is known, after one it displaced */
@@ -754,15 +1035,34 @@ static void capture_resolve(int p, int64_t stepped)
   f->capture_active = 0;
   f->open_unknown = 0;
   f->open_until = at;
-  if (good) {
+  if (good)
     pt->chan[f->capture_channel].committed = f->capture_value;
+  else
+    bad_verdict(p, f->capture_channel, f->capture_fid, f->capture_line, f->capture_skipped, at,
+                at > f->capture_e4 ? 2 : 3);
+}
+
+/* the fill packet's capture moves lo in cycle e + 4, and a range with lo past hi closes filled */
+static void fill_capture(int p)
+{
+  fport_t *f = &front[p];
+  int c = f->fillcap_channel;
+  fill_t *fl = &fills[p][c];
+  int64_t x = f->fillcap_e4;
+  if (!f->fillcap_active)
+    return;
+  f->fillcap_active = 0;
+  fill_expire(p, c, x);
+  if (!fill_open_at(p, c, x))
+    return;
+  if (f->fillcap_lo > fl->lo)
+    fl->lo = (uint64_t)f->fillcap_lo;
+  if (f->fillcap_lo > fl->hi) {
+    fill_close(p, c, x + 1);
+    dec_event(p, x + 1, 4, EV_RANGE_FILLED,
+              (uint64_t)c | (uint64_t)(f->fillcap_fid & 0xF) << 4 | (uint64_t)f->fillcap_line << 8);
   } else {
-    pt->chan[f->capture_channel].speculative = pt->chan[f->capture_channel].committed;
-    pt->count_bad_verdicts++;
-    port_count(p, PORT_BAD_VERDICTS, at + 1);
-    fault(p, 1 << f->capture_channel, at + 1);
-    dec_event(p, at + 1, at > f->capture_e4 ? 2 : 3, EV_BAD_VERDICT,
-              (uint64_t)f->capture_channel | (uint64_t)(f->capture_fid & 0xF) << 4);
+    fill_note(p, c, x + 1);
   }
 }
 
@@ -944,6 +1244,7 @@ static void parse_progress(int p)
     classify(p, 1, PORT_ACCEPTED);
     f->last_pay = e + tl - 1;
     f->packet_channel = front[p].group_channel[hit];
+    f->packet_line = front[p].group_line[hit];
   }
   if (f->last_pay < f->pay_start) {
     /* accepted without payload */
@@ -960,6 +1261,11 @@ static void parse_progress(int p)
     f->packet_e = ch->speculative;
     f->packet_ended = 0;
     f->packet_mal = 0;
+    f->packet_delivered = 0;
+    f->packet_fill = 0;
+    f->packet_skipped = 0;
+    f->packet_f0 = 0;
+    f->packet_f1 = 0;
     f->packet_msg = 0;
     f->packet_pos = 0;
     f->pending_count = 0;
@@ -1359,7 +1665,7 @@ static int decoder_idle(int p, int64_t c)
   return 1;
 }
 
-void front_dwait_apply(int p, decoder_wait_t *w);
+void front_dwait_apply(int p, decoder_wait_t *w, int64_t c);
 
 static void decoder_wait_try(int p, int64_t c)
 {
@@ -1373,7 +1679,7 @@ static void decoder_wait_try(int p, int64_t c)
     } else {
       if (!decoder_idle(p, c))
         return;
-      front_dwait_apply(p, w);
+      front_dwait_apply(p, w, c);
       decoder_applied[p] = c;
     }
     memmove(&decoder_wait[i], &decoder_wait[i + 1], sizeof(decoder_wait_t) * (size_t)(decoder_wait_len - i - 1));
@@ -1407,6 +1713,7 @@ static void apply_fchanges(int p, int64_t m)
       case CHANGE_GROUP_MATCH:
         f->group_port[c->index] = (int)FIELD(PARSER_GROUP0_MATCH, PORT, c->value);
         f->group_channel[c->index] = (int)FIELD(PARSER_GROUP0_MATCH, CHANNEL, c->value);
+        f->group_line[c->index] = (int)FIELD(PARSER_GROUP0_MATCH, LINE, c->value);
         f->group_valid[c->index] = (int)FIELD(PARSER_GROUP0_MATCH, VALID, c->value);
         break;
       }
@@ -1426,9 +1733,16 @@ static void step_port(int p, int64_t n, int valid, int sh, uint64_t payload)
   int link_up = pt->status_lock && !pt->status_hiber;
   int accepted = valid && n >= M->ready_cycle;
 
-  /* the first cycle of an outage faults every channel one cycle later, reset counting as up */
-  if (!link_up && f->link_was_up)
+  /* the first cycle of an outage faults every channel one cycle later, reset counting as up, and closes every
+     range without an event of its own */
+  if (!link_up && f->link_was_up) {
     fault(p, 0xFFFF, n + 1);
+    for (int c = 0; c < NUM_CHANNELS; c++) {
+      fill_expire(p, c, n);
+      if (fill_open_at(p, c, n))
+        fill_close(p, c, n + 1);
+    }
+  }
   f->link_was_up = link_up;
   f->link_cycle[n & 15] = n;
   f->link_state[n & 15] = link_up;
@@ -1517,8 +1831,11 @@ static void step_port(int p, int64_t n, int valid, int sh, uint64_t payload)
   /* records, captures, events and decoder waits settle */
   flush_records(p, n + 3, 0);
   capture_resolve(p, n);
+  fill_capture(p);
   if (p == FUT_PORT)
     resp_progress(n);
+  for (int c = 0; c < NUM_CHANNELS; c++)
+    fill_expire(p, c, n + 2);
   dec_event_flush(p, n + 2);
   decoder_wait_try(p, n + 2);
   pt->known = n;
@@ -1573,7 +1890,7 @@ int front_link_up(int p, int64_t c)
 }
 
 /* decoder register writes that wait */
-void front_dwait_apply(int p, decoder_wait_t *w)
+void front_dwait_apply(int p, decoder_wait_t *w, int64_t c)
 {
   port_t *pt = &M->port[p];
   switch (w->op) {
@@ -1584,6 +1901,11 @@ void front_dwait_apply(int p, decoder_wait_t *w)
   case DECODER_SEQ_CMD:
     pt->chan[w->index].committed = w->seq;
     pt->chan[w->index].speculative = w->seq;
+    timed_set(load_hist[p][w->index], &load_len[p][w->index], c + 1,
+              (load_count_at(p, w->index, c) + 1) & 0xFF);
+    fill_expire(p, w->index, c);
+    if (fill_open_at(p, w->index, c))
+      range_fault(p, w->index, c + 1, 5, 0, 6);
     break;
   case DECODER_TMPL_CMD: {
     int op = (int)FIELD(DECODER_TMPL_CMD, OP, w->value);
@@ -1728,6 +2050,9 @@ void front_host_write(int64_t h, int region, int instance, int offset, uint32_t 
         return;
       }
       wt.staging = pt->staging;
+    } else if (offset == REG(DECODER_FILL_WINDOW)) {
+      timed_set(window_hist[p], &window_len[p], q + 1, FIELD(DECODER_FILL_WINDOW, WINDOW, data));
+      return;
     } else if (offset == REG(DECODER_SEQ_LOAD_LO)) {
       pt->seq_load = (pt->seq_load & 0xFFFFFFFF00000000ull) | data;
       return;
@@ -1753,4 +2078,47 @@ void front_host_write(int64_t h, int region, int instance, int offset, uint32_t 
     decoder_wait[decoder_wait_len++] = wt;
     return;
   }
+}
+
+/* fill state, blocking and load count of a channel as the host reads them in cycle now */
+long long lpt_model_fill_state(long long now, int port, int channel, int which)
+{
+  long long value = 0;
+  model_lock();
+  if (M && port >= 0 && port < NUM_PORTS && channel >= 0 && channel < NUM_CHANNELS) {
+    const fill_t *fl;
+    int open;
+    if (now > M->input_cycle)
+      lpt_model_advance(now);
+    fl = fill_state_at(port, channel, now);
+    open = fl->open && fl->opened <= now && now < fl->expires;
+    switch (which) {
+    case LPT_FILL_OPEN: value = open; break;
+    case LPT_FILL_LINE: value = fl->line; break;
+    case LPT_FILL_LENGTH: value = open ? (long long)((fl->hi - fl->lo + 1) & 0xFFFF) : 0; break;
+    case LPT_FILL_LOW: value = (long long)fl->lo; break;
+    case LPT_FILL_HIGH: value = (long long)fl->hi; break;
+    case LPT_FILL_DEADLINE: value = open ? fl->expires - now : 0; break;
+    case LPT_FILL_BLOCKED: value = open || back_channel_fault(port, channel); break;
+    case LPT_FILL_LOAD_COUNT: value = load_count_at(port, channel, now); break;
+    case LPT_FILL_WINDOW: value = window_at(port, now); break;
+    default: break;
+    }
+  }
+  model_unlock();
+  return value;
+}
+
+/* per-line counters of a decoder in cycle now */
+long long lpt_model_line_counter(long long now, int port, int line, int id)
+{
+  long long value = 0;
+  model_lock();
+  if (M && port >= 0 && port < NUM_PORTS && line >= 0 && line <= 1 && id >= 0 && id < 5) {
+    if (now > M->input_cycle)
+      lpt_model_advance(now);
+    value = fill_counter_at(port, line * 5 + id, now);
+  }
+  model_unlock();
+  return value;
 }
