@@ -193,7 +193,8 @@ package lpt_tb_lines_pkg;
           quiet = lag + 2;
         end else if (loss_permille > 0 && rng.chance(loss_permille)) begin
           int burst = 1;
-          int line = rng.below(2);
+          // the leading line loses three times in four, so that most losses open a range
+          int line = rng.chance(750) ? lead : 1 - lead;
           if (burst_permille > 0 && rng.chance(burst_permille)) burst = 2 + rng.below(burst_max - 1);
           if (i + burst > last) burst = last - i + 1;
           for (int k = 0; k < burst; k++) lost[line].push_back(i + k);

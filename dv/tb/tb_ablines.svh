@@ -30,6 +30,11 @@ bit ab_trading = 1;
 
 task automatic ab_start(input int window, input int ports = 2);
   trading_start();
+  ab_setup_lines(window, ports);
+endtask
+
+// group entries of line B, masks of channel 0, fault clears and the window
+task automatic ab_setup_lines(input int window, input int ports);
   for (int p = 0; p < NumPorts; p++) begin
     logic [47:0] mac = lpt_tb_lines_pkg::lpt_tb_ab_feed::group_address(p, 1);
     reg_write("parser", "GROUP1_ADDR_LO", mac[31:0], p);

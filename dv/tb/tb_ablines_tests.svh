@@ -331,6 +331,7 @@ task automatic test_review_ab4_filter();
   reg_write64("decision", "C0_SELL_THR", KalNever);
   ab_trading = 0;
   reg_write("kalman", "FREEZE", 0);
+  ab_both(0, '{cash(CashIdA, 501)});
   ab_both(FutPort, '{futures(0, 1001, 50), futures(1, 1011, 40)}, 0, 300);
   kal_checkpoint(0, "AB-4 before the range");
 

@@ -832,6 +832,7 @@ endtask
 `include "tb_stream.svh"
 `include "tb_ablines.svh"
 `include "tb_ablines_tests.svh"
+`include "tb_ablines_more.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -974,6 +975,11 @@ task automatic run_test(input string name);
     "ab_bad_open": test_ab_bad_open_fill(0);
     "ab_bad_fill": test_ab_bad_open_fill(1);
     "ab_window_write": test_ab_window_write();
+    "ab_reset_mid_fill": test_ab_reset_mid_fill();
+    "ab_futures": test_ab_futures();
+    "ab_fill_swap": test_ab_fill_swap();
+    "ab_fill_live_same_cycle": test_ab_fill_live_same_cycle();
+    "ab_random": test_ab_random();
     default: begin
       bit known;
       run_trading_test(name, known);
