@@ -37,7 +37,7 @@ module lpt_est_lane
   localparam int unsigned PriceAddrW = $clog2(NumPriceRows);
   localparam int unsigned SlotAddrW = $clog2(NumSlots);
   localparam int unsigned RecordW = $bits(record_t);
-  localparam int unsigned PriceWordW = LoadCountW + SeqW + TagW + PriceW;
+  localparam int unsigned PriceWordW = LoadCountW + TagW + PriceW;
   localparam int unsigned WeightWordW = NumBanks * WeightW;
 
   typedef logic [NumBanks-1:0][WeightW-1:0] weight_word_t;
@@ -238,6 +238,8 @@ module lpt_est_lane
     end
   end
 
+  // the number is kept in an array of its own, so that the reduced build
+  // keeps both arrays of a lane in flip-flops
   lpt_ram_1r1w #(
       .Depth(NumPriceRows),
       .Width(PriceWordW)
@@ -245,10 +247,23 @@ module lpt_est_lane
       .clk    (clk),
       .re_i   (s2_reads_q),
       .raddr_i(s2_price_row),
-      .rdata_o(price_rdata),
+      .rdata_o({price_rdata.load_count, price_rdata.tag, price_rdata.price}),
       .we_i   (price_ram_we),
       .waddr_i(price_ram_waddr),
-      .wdata_i(price_ram_wdata)
+      .wdata_i({price_ram_wdata.load_count, price_ram_wdata.tag, price_ram_wdata.price})
+  );
+
+  lpt_ram_1r1w #(
+      .Depth(NumPriceRows),
+      .Width(SeqW)
+  ) u_seq (
+      .clk    (clk),
+      .re_i   (s2_reads_q),
+      .raddr_i(s2_price_row),
+      .rdata_o(price_rdata.seq),
+      .we_i   (price_ram_we),
+      .waddr_i(price_ram_waddr),
+      .wdata_i(price_ram_wdata.seq)
   );
 
   logic [MaxIndices-1:0] drain;
