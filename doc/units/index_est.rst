@@ -61,7 +61,8 @@ Tables
      - constituent flag, price row, memberships 0 to 3
    * - price
      - ``NumIndices`` x ``NumConstituents``, by price row
-     - 32-bit signed price in ticks, 16-bit reload tag, fresh flag
+     - 32-bit signed price in ticks, 16-bit reload tag, 64-bit sequence
+       number, 8-bit load count, fresh flag
    * - weight of index *k*
      - ``NumConstituents``, by member row
      - bank A and bank B weight, signed Q16.16
@@ -97,8 +98,9 @@ tables in the order of their entry cycles.
    * - *e* + 2
      - price row and weight rows read
    * - *e* + 3
-     - price row and fresh flag written, reload decided, epoch incremented
-       and fresh flags cleared, weight merged, read-back values taken
+     - fill and reload decided, price row and fresh flag written, epoch
+       incremented and fresh flags cleared, weight merged, read-back values
+       taken
    * - *e* + 4, *e* + 5
      - products formed in two stages
    * - *e* + 6
@@ -111,6 +113,9 @@ tables in the order of their entry cycles.
 An operation in cycle *e* + 3 sees the price row and weights as left by every
 earlier operation of its lane, whatever their distance. Forwarding inside the
 lane gives the newest value when two operations on one row follow each other.
+The value seen is the row as the earlier operation left it, with every field
+as written, or as it stood when the earlier operation wrote nothing (a refused
+fill, a skipped reload, an operation on a record that is not a constituent).
 
 Feed updates
 ^^^^^^^^^^^^
@@ -123,7 +128,8 @@ trigger in cycle *t* enters in *t* + 10 and is seen by the decision unit in
 If the record is not a constituent, the update changes nothing and raises no
 output. Otherwise, with *p_old* the price of its price row:
 
-- the price row takes the new price ``slot_i.price``, its tag takes the
+- the price row takes the new price ``slot_i.price``, the sequence number
+  ``slot_i.seq`` and the load count ``slot_i.load_count``, its tag takes the
   lane's current epoch and its fresh flag is set;
 - for every valid membership *j* in index *k*, and for each bank *b*, the
   product (``slot_i.price`` - *p_old*) x weight(*j*, *b*) is added to
@@ -132,13 +138,47 @@ output. Otherwise, with *p_old* the price of its price row:
 
 The update touches index *k* when its record is a constituent with a valid
 membership in *k*, whether or not the price changed. In cycle *s* + 8,
-``index_upd_o[k]`` is set for every index touched by a feed update of either
-lane, and ``lane_trig_o[l]`` is valid with the record's ``frame_id`` and
-``stamp`` when the update of lane *l* touched any index. Otherwise every field
+``index_upd_o[k]`` is set for every index touched by a live feed update
+(``slot_i.fill`` clear) of either lane, and ``lane_trig_o[l]`` is valid with
+the record's ``frame_id`` and ``stamp`` when the live update of lane *l*
+touched any index. Otherwise every field
 of ``lane_trig_o[l]`` is zero. A constituent record
 with no valid membership writes its price row and raises no output. Both lanes
 can touch the same index in one cycle, and both products are added in that
 cycle.
+
+Fill records
+^^^^^^^^^^^^
+
+A feed update with ``slot_i.fill`` set is a fill record. The feed decoder
+sends it for a message that fills a gap of its channel, so it can be older
+than the price already in the row. A fill record of a constituent is
+applied when it is newer than its price row, which is the case when
+
+- the row's load count differs from ``slot_i.load_count``, or
+- ``slot_i.seq`` is above the row's sequence number, compared as unsigned
+  64-bit values.
+
+An applied fill writes the row and changes the accumulators exactly as a live
+record does, in the same cycles, and sets the row's fresh flag, so a later
+reload of the row is skipped. A fill that is not newer is refused. It writes
+nothing, so the price, number, load count, tag and fresh flag of the row
+are kept, and it adds nothing to any accumulator. The check is made in cycle
+*e* + 3 against the row as the earlier operations of the lane left it.
+
+A fill record is never a trigger. It raises no ``index_upd_o`` bit and no
+``lane_trig_o``, whether it is applied or refused, while a live record of the
+other lane in the same cycle raises its outputs as usual. A fill record of a
+record that is not a constituent changes nothing and is counted neither as
+applied nor as refused.
+
+The load count goes up by one on every sequence load of the channel, so a
+number stored before the last load is taken as older whatever its value. The
+count is 8 bits wide and wraps. A row that was not written while its channel
+was loaded a multiple of 256 times has the load count of the current load
+again, and a fill of that row is then decided by the number alone. Every
+instrument of a lane's rows must be published on one channel, because numbers
+of different channels are not comparable.
 
 Accumulator output
 ^^^^^^^^^^^^^^^^^^
@@ -174,10 +214,12 @@ fields and the staging registers are read in cycle *q*.
      - Staging
      - Action
    * - ``CMD_PRICE``
-     - ``STG_SLOT``, ``STG_VALUE``
+     - ``STG_SLOT``, ``STG_VALUE``, ``STG_SEQ_LO``, ``STG_SEQ_HI``,
+       ``STG_LOAD_COUNT``
      - price write of the slot's price row, like a feed update
    * - ``CMD_PRICE`` with ``reload``
-     - ``STG_SLOT``, ``STG_VALUE``
+     - ``STG_SLOT``, ``STG_VALUE``, ``STG_SEQ_LO``, ``STG_SEQ_HI``,
+       ``STG_LOAD_COUNT``
      - price write skipped if the feed has written the row since the lane's
        last epoch increment
    * - ``CMD_WEIGHT``
@@ -197,17 +239,19 @@ Price write
   The operation acts like a feed update of the slot with price ``STG_VALUE``
   and changes the accumulators in the same way, but raises no
   ``index_upd_o`` or ``lane_trig_o``. A record that is not a constituent
-  changes nothing. The row's tag is set to the epoch minus one (modulo
-  2^16) and its fresh flag is cleared, so the row counts as not written by the
-  feed in this epoch.
+  changes nothing. The row takes the sequence number ``STG_SEQ_HI`` and
+  ``STG_SEQ_LO`` and the load count ``STG_LOAD_COUNT``, against which later
+  fill records are checked. The row's tag is set to the epoch minus one
+  (modulo 2^16) and its fresh flag is cleared, so the row counts as not
+  written by the feed in this epoch.
 
 Reload price write
   The row's fresh flag is read in cycle *e* + 3. If the record is a
   constituent and the flag is set, the feed has written the row since the
   lane's last epoch increment, and the operation changes nothing and
-  increments ``SKIPS<l>``. Otherwise it writes the price and updates the
-  accumulators like a price write, and leaves the tag and the flag
-  unchanged.
+  increments ``SKIPS<l>``. Otherwise it writes the price, sequence number
+  and load count and updates the accumulators like a price write, and leaves
+  the tag and the flag unchanged.
 
 Weight write
   The operation finds the record's valid membership *j* in index
@@ -227,7 +271,8 @@ Record write
 
 Slot read
   ``RD_RECORD`` and ``RD_MEMBER<j>`` take the record read in cycle *e*.
-  ``RD_PRICE`` and ``RD_TAG`` take the price row, and ``RD_WEIGHT_A<j>`` and
+  ``RD_PRICE``, ``RD_TAG``, ``RD_SEQ_LO``, ``RD_SEQ_HI`` and ``RD_LOAD_COUNT``
+  take the price row, and ``RD_WEIGHT_A<j>`` and
   ``RD_WEIGHT_B<j>`` the weights of each valid membership, as seen in cycle
   *e* + 3. The weights of a membership without its valid bit read 0. The
   price row is read whether or not the record is a constituent.
@@ -361,8 +406,8 @@ Reset and initialization
 Reset sets both accumulators of every index to zero, makes bank A active, sets
 both epochs to 0 and clears the fresh flags, counters, flags and staging
 registers. After
-reset the unit writes every slot record to zero, every price row to price 0
-with tag 0xFFFF and every weight row to zero, in max(4,096, ``NumIndices`` x
+reset the unit writes every slot record to zero, every price row to price 0,
+tag 0xFFFF, sequence number 0 and load count 0, and every weight row to zero, in max(4,096, ``NumIndices`` x
 ``NumConstituents``) cycles, and then sets ``init_done_o`` and
 ``STATUS.init_done``. Prices and weights are then zero, so the accumulators
 are exact. While the tables are being cleared, ``slot_i`` is ignored and
@@ -392,8 +437,11 @@ acknowledged and ignored, and a read of a command register returns 0. An
 access to an offset that is not in the table is acknowledged with ``err``.
 Counters are 32 bits wide and wrap. ``HOST_OPS`` counts every command that is
 acknowledged without ``err``, and a read in the cycle after its acknowledge
-includes it. ``SKIPS<l>`` includes a skipped reload from cycle *e* + 4. ``UPDATES<l>`` counts the feed updates of lane
-*l* that raise ``lane_trig_o[l]``.
+includes it. ``SKIPS<l>``, ``FILLS_APPLIED<l>`` and ``FILLS_REFUSED<l>``
+include their operation from cycle *e* + 4. ``UPDATES<l>`` counts the feed
+updates of lane *l* that raise ``lane_trig_o[l]`` and the applied fill records
+of the lane that touch an index, each from cycle *e* + 9. Refused fills are
+not counted there.
 
 The ``ACC_*`` registers change only at the end of an accumulator read. A read
 of ``ACC_A_LO`` or ``ACC_B_LO`` also latches the upper words of that bank,

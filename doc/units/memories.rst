@@ -129,7 +129,7 @@ to the grid with fewer macros. The candidates are listed below.
    * - ``fakeregfile_128x64``
      - 128 x 64
      - one read, one write (``lpt_ram_1r1w``)
-     - price rows
+     - price rows and their sequence numbers
 
 .. list-table:: Macros of the default build
    :header-rows: 1
@@ -151,7 +151,11 @@ to the grid with fewer macros. The candidates are listed below.
      - ``fakeram_256x64``
      - 2 x 1
    * - price rows (2)
-     - 2,048 x 48
+     - 2,048 x 56
+     - ``fakeregfile_128x64``
+     - 16 x 1
+   * - price row sequence numbers (2)
+     - 2,048 x 64
      - ``fakeregfile_128x64``
      - 16 x 1
    * - report queue
@@ -167,11 +171,11 @@ to the grid with fewer macros. The candidates are listed below.
      - ``fakeregfile_32x46``
      - 1 x 4
 
-The reduced build (1 index, 64 constituents) keeps its weight tables and price
-rows in flip-flops, because 64 x 64 and 64 x 48 are at most 4,096 bits, and
-uses the other macros of the table above. The widest
-tested price array, 8,192 x 48, takes 64 ``fakeregfile_128x64`` macros with a
-64-way read multiplexer.
+The reduced build (1 index, 64 constituents) keeps its weight tables, price
+rows and sequence numbers in flip-flops, because 64 x 64 and 64 x 56 are at
+most 4,096 bits, and uses the other macros of the table above. The widest
+tested price arrays, 8,192 x 56 and 8,192 x 64, take 64
+``fakeregfile_128x64`` macros each with a 64-way read multiplexer.
 
 Macro pins
 ^^^^^^^^^^
