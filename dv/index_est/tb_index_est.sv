@@ -249,8 +249,11 @@ module tb;
   int host_ops_seen = 0;
   int same_cycle_index = 0;
   int swap_with_update = 0;
+  int swap_with_fill = 0;
+  int same_cycle_fill = 0;
   int host_in_run = 0;
   logic [MaxIndices-1:0] lane_touched[Lanes];
+  logic [MaxIndices-1:0] lane_fill_touched[Lanes];
 
   // staging shadows
   logic [31:0] lk_way_id[Lanes][4];
@@ -566,6 +569,7 @@ module tb;
     touched = '0;
     frames = '0;
     lane_touched = '{'0, '0};
+    lane_fill_touched = '{'0, '0};
     for (int l = 0; l < Lanes; l++) begin
       op_t op;
       int result;
@@ -586,7 +590,9 @@ module tb;
           if (outcome == 1) exp_fills_applied[l]++;
           if (outcome == 2) exp_fills_refused[l]++;
           if (result != 0) exp_updates[l]++;
-          if (!op.fill) begin
+          if (op.fill) begin
+            lane_fill_touched[l] = MaxIndices'(result);
+          end else begin
             touched |= MaxIndices'(result);
             lane_touched[l] = MaxIndices'(result);
             if (result != 0) frames[l] = '{valid: 1'b1, frame_id: op.frame_id, stamp: op.stamp};
@@ -730,9 +736,15 @@ module tb;
       if (swap_at.exists(cycle - 2)) begin
         shown_bank ^= MaxIndices'(swap_at[cycle-2]);
         if (touched & MaxIndices'(swap_at[cycle-2])) swap_with_update++;
+        if ((lane_fill_touched[0] | lane_fill_touched[1]) & MaxIndices'(swap_at[cycle-2])) begin
+          swap_with_fill++;
+        end
         swap_at.delete(cycle - 2);
       end
       if ((lane_touched[0] & lane_touched[1]) != 0) same_cycle_index++;
+      if (((lane_touched[0] & lane_fill_touched[1]) | (lane_fill_touched[0] & lane_touched[1])) != 0) begin
+        same_cycle_fill++;
+      end
       for (int k = 0; k < MaxIndices; k++) begin
         logic [AccW-1:0] expected = (k < NumIdx) ? model_acc(k, int'(shown_bank[k])) : '0;
         if ($isunknown(index_acc[k])) begin
@@ -763,6 +775,9 @@ module tb;
   entry_t pool[Lanes][$];
   entry_t hot[Lanes][$];
   int hot_rate = 0;
+  int fill_rate = 0;
+  logic [SeqW-1:0] live_seq[Lanes] = '{'0, '0};
+  logic [LoadCountW-1:0] live_load_count[Lanes] = '{'0, '0};
 
   function automatic int random_price();
     case ($urandom_range(9))
@@ -817,7 +832,22 @@ module tb;
     end else begin
       return '0;
     end
-    return make_record(lane, entry.id, random_price());
+    if (fill_rate == 0) return make_record(lane, entry.id, random_price());
+    return sequenced_record(lane, entry.id, $urandom_range(99) < fill_rate);
+  endfunction
+
+  function automatic trig_t sequenced_record(int lane, int id, bit fill);
+    trig_t record = make_record(lane, id, random_price());
+    live_seq[lane] += SeqW'($urandom_range(1, 3));
+    if ($urandom_range(199) == 0) live_load_count[lane]++;
+    record.seq = live_seq[lane];
+    record.load_count = live_load_count[lane];
+    if (fill) begin
+      record.fill = 1'b1;
+      record.seq = live_seq[lane] - SeqW'($urandom_range(40)) + SeqW'($urandom_range(8));
+      if ($urandom_range(9) == 0) record.load_count = live_load_count[lane] - 1'b1;
+    end
+    return record;
   endfunction
 
   always @(posedge clk) begin
@@ -991,6 +1021,12 @@ module tb;
     est_stage(EsStgSlot, slot_number, stg_slot);
     est_stage(EsStgValue, price, stg_value);
     reg_write(TgtEst, EsCmdPrice, {30'h0, reload, lane[0]});
+  endtask
+
+  task automatic est_stage_seq(logic [SeqW-1:0] seq, logic [LoadCountW-1:0] load_count);
+    est_stage(EsStgSeqLow, seq[31:0], stg_seq_low);
+    est_stage(EsStgSeqHigh, seq[63:32], stg_seq_high);
+    est_stage(EsStgLoadCount, 32'(load_count), stg_load_count);
   endtask
 
   // a constituent of random memberships, placed and loaded in the safe order

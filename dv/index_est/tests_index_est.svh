@@ -45,6 +45,10 @@
     logic [31:0] value;
     est_stage(EsStgSlot, slot_number, stg_slot);
     reg_write(TgtEst, EsCmdRead, lane);
+    read_check();
+  endtask
+
+  task automatic read_check();
     while (!exp_read_done) @(posedge clk);
     reg_expect(TgtEst, EsRdRecord, exp_read[0], "RD_RECORD");
     for (int j = 0; j < 4; j++) begin
@@ -1086,6 +1090,239 @@
     acc_read_all();
   endtask
 
+  // fill records of the feed lines
+
+  function automatic trig_t make_fill(int lane, int id, logic [SeqW-1:0] seq,
+                                     logic [LoadCountW-1:0] load_count, bit fill = 1);
+    trig_t record = make_record(lane, id, random_price());
+    record.fill = fill;
+    record.seq = seq;
+    record.load_count = load_count;
+    return record;
+  endfunction
+
+  // one record alone, with the outcome that the newer rule gives
+  task automatic fill_case(int lane, entry_t row, logic [SeqW-1:0] seq,
+                           logic [LoadCountW-1:0] load_count, bit fill, bit applied, string what);
+    int applied_before = exp_fills_applied[lane];
+    int refused_before = exp_fills_refused[lane];
+    trig_queue[lane].push_back(make_fill(lane, row.id, seq, load_count, fill));
+    wait_quiet();
+    if (!fill) return;
+    if (applied && (exp_fills_applied[lane] != applied_before + 1 ||
+                    exp_fills_refused[lane] != refused_before)) begin
+      fail($sformatf("lane %0d %s: reference did not apply the fill", lane, what));
+    end
+    if (!applied && (exp_fills_refused[lane] != refused_before + 1 ||
+                     exp_fills_applied[lane] != applied_before)) begin
+      fail($sformatf("lane %0d %s: reference did not refuse the fill", lane, what));
+    end
+  endtask
+
+  // a record of the row d cycles before a hole in a run of records of another row
+  task automatic hole_after(int lane, entry_t other, trig_t record, int d);
+    for (int i = 0; i < 20; i++) trig_queue[lane].push_back(make_record(lane, other.id, random_price()));
+    trig_queue[lane].push_back(record);
+    for (int i = 1; i < d; i++) trig_queue[lane].push_back(make_record(lane, other.id, random_price()));
+    trig_queue[lane].push_back('0);
+    for (int i = 0; i < 6; i++) trig_queue[lane].push_back(make_record(lane, other.id, random_price()));
+  endtask
+
+  // a hole in a run of records of another row, and a record of the row d cycles after it
+  task automatic hole_before(int lane, entry_t other, trig_t record, int d);
+    for (int i = 0; i < 20; i++) trig_queue[lane].push_back(make_record(lane, other.id, random_price()));
+    trig_queue[lane].push_back('0);
+    for (int i = 1; i < d; i++) trig_queue[lane].push_back(make_record(lane, other.id, random_price()));
+    trig_queue[lane].push_back(record);
+    for (int i = 0; i < 6; i++) trig_queue[lane].push_back(make_record(lane, other.id, random_price()));
+  endtask
+
+  task automatic test_fills();
+    int in_run_before;
+    int commands = 0;
+    wait_ready();
+    build(per_lane_default(), 0);
+    for (int l = 0; l < Lanes; l++) begin
+      entry_t row = constituents[l][0];
+      entry_t other = constituents[l][1];
+      int index;
+      void'(member_index(l, row.slot, index));
+
+      // the newer rule
+      fill_case(l, row, 100, 1, 0, 1, "live record");
+      fill_case(l, row, 90, 1, 1, 0, "older number");
+      fill_case(l, row, 100, 1, 1, 0, "equal number");
+      fill_case(l, row, 101, 1, 1, 1, "newer number");
+      fill_case(l, row, 50, 2, 1, 1, "other load count, lower number");
+      fill_case(l, row, 64'h8000_0000_0000_0000, 2, 1, 1, "number above 2^63");
+      fill_case(l, row, 64'h7fff_ffff_ffff_ffff, 2, 1, 0, "number below the stored one unsigned");
+      fill_case(l, row, 64'h0000_0005_0000_0000, 2, 0, 1, "live record");
+      fill_case(l, row, 64'h0000_0004_ffff_ffff, 2, 1, 0, "lower high word");
+      fill_case(l, row, 64'h0000_0005_0000_0001, 2, 1, 1, "higher low word");
+      fill_case(l, row, 64'h0000_0005_0000_0000, 2, 1, 0, "older after an applied fill");
+      fill_case(l, row, 64'h0000_0005_0000_0000, 0, 1, 1, "load count wrapped back");
+      slot_read(l, row.slot);
+
+      // a host price write gives the number that later fills are checked against
+      est_stage_seq(500, 3);
+      est_price(l, row.slot, random_price(), 0);
+      wait_quiet();
+      slot_read(l, row.slot);
+      fill_case(l, row, 400, 3, 1, 0, "older than the host number");
+      fill_case(l, row, 501, 3, 1, 1, "newer than the host number");
+
+      // a reload writes its number only when it is not skipped
+      reg_write(TgtEst, EsCmdEpoch, l);
+      est_stage_seq(10, 3);
+      est_price(l, row.slot, random_price(), 1);
+      wait_quiet();
+      fill_case(l, row, 11, 3, 1, 1, "newer than the reload number");
+      est_stage_seq(1000, 3);
+      est_price(l, row.slot, random_price(), 1);
+      wait_quiet();
+      fill_case(l, row, 12, 3, 1, 1, "newer than the row after a skipped reload");
+      slot_read(l, row.slot);
+
+      // a fill at distance 1 to 4 after a live record and after a refused fill
+      for (int d = 1; d <= 4; d++) begin
+        logic [SeqW-1:0] base = 64'h100 * d;
+        trig_queue[l].push_back(make_fill(l, row.id, base + 10, 4, 0));
+        for (int i = 1; i < d; i++) trig_queue[l].push_back(make_record(l, other.id, random_price()));
+        trig_queue[l].push_back(make_fill(l, row.id, base + 5, 4));
+        for (int i = 1; i < d; i++) trig_queue[l].push_back(make_record(l, other.id, random_price()));
+        trig_queue[l].push_back(make_fill(l, row.id, base + 9, 4));
+        for (int i = 1; i < d; i++) trig_queue[l].push_back(make_record(l, other.id, random_price()));
+        trig_queue[l].push_back(make_fill(l, row.id, base + 11, 4));
+        for (int i = 1; i < d; i++) trig_queue[l].push_back(make_record(l, other.id, random_price()));
+        trig_queue[l].push_back(make_fill(l, row.id, base + 11, 4));
+        for (int i = 1; i < d; i++) trig_queue[l].push_back(make_record(l, other.id, random_price()));
+        trig_queue[l].push_back(make_fill(l, row.id, base + 12, 4));
+        for (int i = 1; i < d; i++) trig_queue[l].push_back(make_record(l, other.id, random_price()));
+        trig_queue[l].push_back(make_fill(l, row.id, base + 12, 5));
+        for (int i = 1; i < d; i++) trig_queue[l].push_back(make_record(l, other.id, random_price()));
+        trig_queue[l].push_back(make_fill(l, row.id, base + 13, 5));
+        wait_quiet();
+      end
+
+      // review case AB-2: a refused fill, then a host operation of the row 1 to 3 cycles later
+      in_run_before = host_in_run;
+      for (int kind = 0; kind < 5; kind++) begin
+        for (int d = 1; d <= 3; d++) begin
+          trig_queue[l].push_back(make_fill(l, row.id, 64'h1_0000, 6, 0));
+          wait_quiet();
+          est_stage(EsStgSlot, row.slot, stg_slot);
+          est_stage(EsStgValue, (kind == 2 || kind == 3) ? random_weight() : random_price(), stg_value);
+          est_stage_seq(64'h2_0000 + d, 6);
+          hole_after(l, other, make_fill(l, row.id, 64'h100, 6), d);
+          wait_cycles(6);
+          case (kind)
+            0: reg_write(TgtEst, EsCmdPrice, {30'h0, 1'b0, l[0]});
+            1: reg_write(TgtEst, EsCmdPrice, {30'h0, 1'b1, l[0]});
+            2: reg_write(TgtEst, EsCmdWeight, {25'h0, index[2:0], 2'b0, 1'b0, l[0]});
+            3: reg_write(TgtEst, EsCmdWeight, {25'h0, index[2:0], 2'b0, 1'b1, l[0]});
+            default: reg_write(TgtEst, EsCmdRead, l);
+          endcase
+          commands++;
+          wait_quiet();
+          if (kind == 4) read_check();
+        end
+      end
+
+      // a host price write with a number, then a fill of the row 1 to 3 cycles later
+      for (int d = 1; d <= 3; d++) begin
+        for (int newer = 0; newer < 3; newer++) begin
+          est_stage(EsStgSlot, row.slot, stg_slot);
+          est_stage(EsStgValue, random_price(), stg_value);
+          est_stage_seq(64'h3_0000 * (d + 1), 7);
+          hole_before(l, other, make_fill(l, row.id, 64'h3_0000 * (d + 1) - 1 + newer, 7), d);
+          wait_cycles(6);
+          reg_write(TgtEst, EsCmdPrice, {30'h0, 1'b0, l[0]});
+          commands++;
+          wait_quiet();
+        end
+      end
+      cover_point(host_in_run - in_run_before >= commands / 2, "host operations inside runs of records");
+      commands = 0;
+    end
+    cover_point(exp_fills_applied[0] > 0 && exp_fills_refused[0] > 0, "lane 0 fills applied and refused");
+    cover_point(exp_fills_applied[1] > 0 && exp_fills_refused[1] > 0, "lane 1 fills applied and refused");
+
+    // a fill and a live record of one index in the same cycle, from the two lanes
+    for (int k = 0; k < NumIdx; k++) begin
+      entry_t pick[2];
+      bit found[2] = '{0, 0};
+      for (int l = 0; l < Lanes; l++) begin
+        for (int i = 2; i < constituents[l].size() && !found[l]; i++) begin
+          if (in_index(l, constituents[l][i].slot, k)) begin
+            pick[l] = constituents[l][i];
+            found[l] = 1;
+          end
+        end
+      end
+      if (!found[0] || !found[1]) continue;
+      for (int i = 0; i < 12; i++) begin
+        int fill_lane = i % 2;
+        logic [LoadCountW-1:0] load_count = (i % 4 < 2) ? 8'(10 + i) : 8'(0);
+        trig_queue[fill_lane].push_back(make_fill(fill_lane, pick[fill_lane].id, 64'(i), load_count));
+        trig_queue[1 - fill_lane].push_back(make_fill(1 - fill_lane, pick[1 - fill_lane].id,
+                                                      64'(100 + i), 0, 0));
+      end
+      wait_quiet();
+    end
+    cover_point(same_cycle_fill > 0, "fill and live record of one index in one cycle");
+    check_counters();
+    acc_read_all();
+  endtask
+
+  task automatic test_fill_random();
+    int swaps_before = swap_with_fill;
+    wait_ready();
+    build(per_lane_default(), 4);
+    for (int l = 0; l < Lanes; l++) begin
+      for (int i = 0; i < 4 && i < constituents[l].size(); i++) hot[l].push_back(constituents[l][i]);
+    end
+    hot_rate = 40;
+    fill_rate = 50;
+    traffic_rate = '{100, 100};
+    traffic_on = '{1, 1};
+
+    // swaps over fills
+    for (int i = 0; i < 60; i++) begin
+      reg_write(TgtEst, EsCmdSwap, (i % 4 == 0) ? 32'hff : 32'($urandom_range(255)));
+      wait_cycles($urandom_range(12));
+    end
+    cover_point(swap_with_fill > swaps_before, "fill in the swap cycle");
+
+    // host operations among fills, price writes with numbers near the feed's
+    for (int i = 0; i < 400; i++) begin
+      int l = $urandom_range(1);
+      entry_t c = constituents[l][$urandom_range(constituents[l].size() - 1)];
+      int index;
+      // a lane fed in every cycle would hold its host operations for ever
+      if (i % 50 == 0) traffic_rate = '{$urandom_range(60, 99), $urandom_range(60, 99)};
+      case ($urandom_range(7))
+        0, 1: begin
+          est_stage_seq(live_seq[l] - SeqW'($urandom_range(20)) + SeqW'($urandom_range(20)),
+                        live_load_count[l]);
+          est_price(l, c.slot, random_price(), $urandom_range(1));
+        end
+        2: reg_write(TgtEst, EsCmdEpoch, l);
+        3, 4: begin
+          if (member_index(l, c.slot, index) >= 0) est_weight(l, c.slot, index, $urandom_range(1), random_weight());
+        end
+        5: slot_read(l, c.slot);
+        6: acc_read($urandom_range(NumIdx - 1));
+        default: reg_write(TgtEst, EsCmdSwap, $urandom_range(255));
+      endcase
+    end
+    traffic_on = '{0, 0};
+    wait_quiet();
+    cover_point(exp_fills_applied[0] > 0 && exp_fills_refused[0] > 0, "lane 0 fills applied and refused");
+    cover_point(exp_fills_applied[1] > 0 && exp_fills_refused[1] > 0, "lane 1 fills applied and refused");
+    check_counters();
+    acc_read_all();
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "smoke": test_smoke();
@@ -1105,6 +1342,8 @@
       "epoch_wrap": test_epoch_wrap();
       "weight_bound": test_weight_bound();
       "fresh_reset": test_fresh_reset();
+      "fills": test_fills();
+      "fill_random": test_fill_random();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
