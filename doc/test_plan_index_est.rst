@@ -14,7 +14,7 @@ Expected values come from a reference model in C (``est_ref.c``), reached
 through DPI-C and written from the unit specifications. It holds the hash
 functions, a host-side cuckoo placement, the bucket contents as written
 through the registers, the slot records, price rows with their reload tags,
-both weight banks, the epochs and the exact 80-bit accumulators of both banks
+sequence numbers and load counts, both weight banks, the epochs and the exact 80-bit accumulators of both banks
 of every index. After every operation the model recomputes each accumulator
 from its prices and weights, and the run fails if the incremental value
 differs from the recomputation.
@@ -40,8 +40,9 @@ and checks the following in every cycle.
        operation with entry cycle eight or more cycles earlier, zero above
        ``NumIndices``
    * - ``index_upd_o``, ``lane_trig_o``
-     - indices touched by feed updates that entered eight cycles earlier,
-       frame ID and time stamp of each lane's update
+     - indices touched by live feed updates that entered eight cycles
+       earlier, frame ID and time stamp of each lane's update, nothing for a
+       fill record
    * - host operation entry
      - the first cycle at or after the request plus one without a feed update
        in the lane, derived from the acknowledge cycle
@@ -165,6 +166,22 @@ started from random register values.
    * - ``random``
      - all four
      - random traffic with every host operation and bucket rewrites
+   * - ``fills``
+     - all four
+     - fill records applied and refused by number (equal, lower, higher,
+       above 2^63, in each half of the number) and by load count, price and
+       reload writes with a number followed by older and newer fills, fills
+       1 to 4 cycles after a live record, an applied fill and a refused fill,
+       a refused fill followed 1 to 3 cycles later by a price, reload or
+       weight write or a slot read of the row, a price write followed 1 to 3
+       cycles later by an older, equal or newer fill, and fills and live
+       records of one index in the same cycle from the two lanes
+   * - ``fill_random``
+     - default, reduced, large
+     - full-rate traffic with half of the records fills around the live
+       numbers of each lane and occasional load count changes, swaps over
+       fills, then every host operation with price writes whose numbers lie
+       near the live ones
 
 Review cases
 ~~~~~~~~~~~~
@@ -182,6 +199,8 @@ Review cases
      - ``epoch_wrap``
    * - CR-7
      - ``weight_bound``
+   * - AB-2
+     - ``fills`` (refused fill followed by a host write of the row)
 
 Limits
 ~~~~~~

@@ -1204,7 +1204,7 @@
         wait_quiet();
       end
 
-      // review case AB-2: a refused fill, then a host operation of the row 1 to 3 cycles later
+      // a refused fill, then a host operation of the row 1 to 3 cycles later
       in_run_before = host_in_run;
       for (int kind = 0; kind < 5; kind++) begin
         for (int d = 1; d <= 3; d++) begin
