@@ -129,6 +129,9 @@ every state change from triggers of cycles *t* and earlier on every port and
 none from later cycles, because every update reaches the index accumulators
 and the futures book in cycle *t* + 18 of its own trigger. When triggers of one
 cycle on several ports lead to one order, the order names the lowest port.
+A fill record reaches the index accumulators and the book in the cycles of a
+live record but is never a trigger, so it leads to no decision and no filter
+observation of its own.
 
 .. list-table:: Fixed offsets
    :header-rows: 1
@@ -279,6 +282,14 @@ Errors
        sequence is restored and its fault is set
    * - sequence gap, malformed packet
      - the channel's fault is set and the event is logged
+   * - sequence gap on a channel of a port with a non-zero fill window
+     - the channel's fill range opens and is logged, the packet is decoded at
+       once and the channel is blocked as for a fault until the other line
+       fills the range, which lifts the block without a fault. The channel
+       faults and the range closes when the window expires, on a second gap,
+       on a message lost on both lines, on a gap over 65,535 messages, on a
+       sequence load of the channel, and on a bad verdict of a frame that
+       delivered a record or changed the channel's sequence state
    * - channel fault on a cash channel
      - trading is blocked on every index in the channel's index mask until
        the host reloads prices and clears the fault

@@ -115,6 +115,31 @@ A frame that ends early (loss of lock, or a Start without Terminate) is closed
 by an ``eof`` beat with ``keep`` zero. A Terminate in lane 0 also closes the
 frame with a ``keep``-zero beat.
 
+The payload beats also carry ``line``, the feed line of the group entry that
+accepted the frame. It is ``LineA`` on every other beat.
+
+Fill records
+------------
+
+A trigger record (``trig_t``) carries its message's sequence number
+(``seq``), the channel's load count (``load_count``) and a ``fill`` flag. The
+lookup copies all three into its result (``slot_t``). A fill record passes the
+lookup, the estimator and the book in exactly the cycles of a live record,
+so the latencies above hold for both and L is unchanged.
+
+The estimator and the book keep the number and load count of the record that
+last wrote each price row and each book side. A live record always writes.
+A fill record writes only when it is newer than the row or side, and
+otherwise changes nothing. The book compares the two 64-bit numbers in two
+halves in cycle *r* + 9, against the side as stored and against the record
+one cycle ahead, and takes the result that applies in cycle *r* + 10, the
+cycle of its write, so the compare does not chain with the write.
+
+Only live records raise ``index_upd_o``, ``lane_trig_o``, ``book_upd_o`` and
+``fut_trig_o``, so a fill record starts no decision and no filter
+observation. The decoders' ``inhibit_o`` includes the channels with an open
+fill range and blocks fires and observations in the decision stage.
+
 Verdicts
 --------
 
