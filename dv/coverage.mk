@@ -21,12 +21,14 @@ COV_IE_SIM := $(COV_IE_DIR)/obj/Vtb
 COV_KALMAN_DIR := $(COV_BUILD)/kalman
 COV_KALMAN_SIM := $(COV_KALMAN_DIR)/obj/Vtb
 COV_KALMAN_SEEDS ?= $(shell seq 1 12)
+COV_FB_DIR := $(COV_BUILD)/fut_book
+COV_FB_SIM := $(COV_FB_DIR)/obj/Vtb
 
 COV_DATA = $(COV_TB_DIR)/merged.dat $(COV_BUILD)/feed_decoder.dat $(COV_IE_DIR)/merged.dat \
-  $(COV_BUILD)/order_tx/verilator/coverage.dat $(COV_KALMAN_DIR)/merged.dat
+  $(COV_BUILD)/order_tx/verilator/coverage.dat $(COV_KALMAN_DIR)/merged.dat $(COV_FB_DIR)/merged.dat
 
 .PHONY: coverage coverage-tb coverage-tb-images coverage-tb-runs coverage-units coverage-feed-decoder \
-  coverage-index-est coverage-order-tx coverage-kalman coverage-report
+  coverage-index-est coverage-order-tx coverage-kalman coverage-fut-book coverage-report
 
 # top-level images first, then their runs beside the unit testbenches, whose builds leave cores idle
 coverage:
@@ -35,7 +37,8 @@ coverage:
 	$(MAKE) --no-print-directory coverage-report
 
 coverage-units:
-	@$(MAKE) --no-print-directory coverage-feed-decoder coverage-index-est coverage-order-tx coverage-kalman
+	@$(MAKE) --no-print-directory coverage-feed-decoder coverage-index-est coverage-order-tx coverage-kalman \
+	  coverage-fut-book
 
 # $(call cov_run_list,commands file,status file): each line of the commands file is one run, COV_JOBS at a time
 define cov_run_list
@@ -153,6 +156,23 @@ coverage-kalman: $(COV_KALMAN_SIM)
 	done
 	@$(call cov_run_list,$(COV_KALMAN_DIR)/commands.txt,$(COV_KALMAN_DIR)/status.txt)
 	@$(VERILATOR_COVERAGE) --write $(COV_KALMAN_DIR)/merged.dat $(COV_KALMAN_DIR)/*.*.dat > $(COV_KALMAN_DIR)/merge.log 2>&1
+
+# futures book testbench
+$(COV_FB_SIM): $(shell grep -E '^(rtl|dv)/' $(FUT_BOOK_FILES))
+	@mkdir -p $(@D)
+	$(VERILATOR) $(COV_VERILATOR_FLAGS) -j $(COV_BUILD_JOBS) --top-module tb -Mdir $(@D) -o Vtb -f $(FUT_BOOK_FILES) \
+	  > $(COV_FB_DIR)/build.log 2>&1 || { tail -n 40 $(COV_FB_DIR)/build.log; exit 1; }
+
+coverage-fut-book: $(COV_FB_SIM)
+	@rm -f $(COV_FB_DIR)/*.dat $(COV_FB_DIR)/commands.txt
+	@for seed in $(FUT_BOOK_SEEDS); do \
+	  echo "$(COV_FB_SIM) +seed=$$seed +cycles=$(FUT_BOOK_CYCLES) $(call COV_RANDOM_START,$$seed) \
+	    +verilator+coverage+file+$(COV_FB_DIR)/fut_book.$$seed.dat > $(COV_FB_DIR)/fut_book.$$seed.log 2>&1; \
+	    echo \$$? fut_book.$$seed $(COV_FB_DIR)/fut_book.$$seed.log >> $(COV_FB_DIR)/status.txt" \
+	    >> $(COV_FB_DIR)/commands.txt; \
+	done
+	@$(call cov_run_list,$(COV_FB_DIR)/commands.txt,$(COV_FB_DIR)/status.txt)
+	@$(VERILATOR_COVERAGE) --write $(COV_FB_DIR)/merged.dat $(COV_FB_DIR)/*.*.dat > $(COV_FB_DIR)/merge.log 2>&1
 
 # every run merged, then the figures of each file and unit of the default build and the cover points
 coverage-report:
