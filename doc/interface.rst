@@ -286,10 +286,12 @@ Errors
      - the channel's fill range opens and is logged, the packet is decoded at
        once and the channel is blocked as for a fault until the other line
        fills the range, which lifts the block without a fault. The channel
-       faults and the range closes when the window expires, on a second gap,
-       on a message lost on both lines, on a gap over 65,535 messages, on a
-       sequence load of the channel, and on a bad verdict of a frame that
-       delivered a record or changed the channel's sequence state
+       faults, and the range closes, when the window expires, on a second
+       gap, on a message lost on both lines, on a sequence load of the
+       channel and on a bad verdict of a frame that delivered a record or
+       changed the channel's sequence state. A bad verdict on a copy skipped
+       whole is only counted. A gap of more than 65,535 messages opens no
+       range and faults the channel at once.
    * - channel fault on a cash channel
      - trading is blocked on every index in the channel's index mask until
        the host reloads prices and clears the fault
