@@ -435,6 +435,21 @@ module lpt_inst_lookup
   a_no_spurious_result :
   assert property (@(posedge clk) disable iff (!rst_ni) slot_o.valid |-> $past(look, 3))
   else $error("lookup result without a record");
+  a_fill_carried :
+  assert property (@(posedge clk) disable iff (!rst_ni) slot_o.valid |-> slot_o.fill == $past(
+      trig_i.fill, 3
+  ))
+  else $error("lookup result lost the record's fill flag");
+  a_seq_carried :
+  assert property (@(posedge clk) disable iff (!rst_ni) slot_o.valid |-> slot_o.seq == $past(
+      trig_i.seq, 3
+  ))
+  else $error("lookup result lost the record's sequence number");
+  a_load_count_carried :
+  assert property (@(posedge clk) disable iff (!rst_ni) slot_o.valid |-> slot_o.load_count == $past(
+      trig_i.load_count, 3
+  ))
+  else $error("lookup result lost the record's load count");
   a_host_slot_free :
   assert property (@(posedge clk) disable iff (!rst_ni) host_go_q |-> !s1_valid_q && init_done_q)
   else $error("host bucket access met a lookup");
