@@ -2662,6 +2662,524 @@ static void test_event_order(void)
   EXPECT(lpt_model_session_counter(now, PORT_EVENT_DROPS) == drops + 2, "two events dropped");
 }
 
+
+/* feed lines A and B on port 0 (udp ports 5000 and 5001) and port 2 (6000 and 6001), channel 0 */
+static void lines_setup(int window)
+{
+  setup_engine();
+  M->rec_log_on = 1;
+  host(A(PARSER, 0, GROUP1_ADDR_LO), (uint32_t)cash_mac);
+  host(A(PARSER, 0, GROUP1_ADDR_HI), (uint32_t)(cash_mac >> 32));
+  host(A(PARSER, 0, GROUP1_MATCH), 5001u | 0u << 16 | 1u << 20 | 1u << 31);
+  host(A(PARSER, 2, GROUP1_ADDR_LO), (uint32_t)fut_mac);
+  host(A(PARSER, 2, GROUP1_ADDR_HI), (uint32_t)(fut_mac >> 32));
+  host(A(PARSER, 2, GROUP1_MATCH), 6001u | 0u << 16 | 1u << 20 | 1u << 31);
+  host(A(DECODER, 0, FILL_WINDOW), (uint32_t)window);
+  host(A(DECODER, 2, FILL_WINDOW), (uint32_t)window);
+  run(20);
+}
+
+/* queue one cash packet of line `line` on port 0, a bad fcs if asked, and return its start block */
+static int64_t send_line(int line, uint64_t seq, int count, const msg_t *msgs, int n, int bad_fcs)
+{
+  frame_t f;
+  uint8_t pay[1500];
+  int len = 10;
+  int64_t s;
+  le(pay, seq, 8);
+  le(pay + 8, (uint64_t)count, 2);
+  for (int i = 0; i < n; i++) {
+    memset(pay + len, 0x33, (size_t)msgs[i].len);
+    le(pay + len, (uint64_t)msgs[i].len, 2);
+    pay[len + 2] = (uint8_t)msgs[i].type;
+    if (msgs[i].type == 0x10) {
+      le(pay + len + 4, 1001, 4);
+      le(pay + len + 8, (uint32_t)msgs[i].price, 4);
+    }
+    len += msgs[i].len;
+  }
+  udp_frame(&f, cash_mac, 5000 + line, pay, len);
+  if (bad_fcs)
+    f.b[f.n - 1] ^= 0x01;
+  s = now + stream_len[0];
+  queue_frame(0, &f);
+  return s;
+}
+
+/* decoder events of a port in arrival order */
+typedef struct {
+  int code;
+  uint64_t data;
+  long long cycle;
+} dev_t;
+
+static int decoder_events(int p, dev_t *out, int max)
+{
+  long long beats[16], cyc;
+  int count, n = 0;
+  while (lpt_model_next_event(now, beats, &count, &cyc)) {
+    if ((beats[0] >> 8 & 0xF) != EV_SRC_DECODER + p || n == max)
+      continue;
+    out[n].code = (int)(beats[0] >> 16 & 0xFF);
+    out[n].data = (uint64_t)beats[2];
+    out[n].cycle = cyc;
+    n++;
+  }
+  return n;
+}
+
+/* decoder cycle of the beat holding payload byte j of a packet started at s */
+static int64_t dec_cycle(int64_t s, int j)
+{
+  return pay_block(s, j) + 4;
+}
+
+#define FS(x, which) lpt_model_fill_state((x), 0, 0, (which))
+#define LC(x, line, id) lpt_model_line_counter((x), 0, (line), (id))
+
+/* open, fill with skipped, fill and live messages, shrink from below, close filled, the rule for packets skipped
+   whole, and the window write */
+static void test_fill_range(void)
+{
+  msg_t m[4] = {{12, 0x10, 0}, {12, 0x10, 0}, {12, 0x10, 0}, {12, 0x10, 0}};
+  dev_t ev[16];
+  int n, base, fault_count;
+  int64_t s, h, e;
+
+  lines_setup(1000);
+  n = decoder_events(0, ev, 16);
+
+  /* in order on line A: expected 1, two live records */
+  m[0].price = 11;
+  m[1].price = 12;
+  base = M->rec_log_len;
+  send_line(0, 1, 2, m, 2, 0);
+  run(80);
+  EXPECT(M->rec_log_len == base + 2 && !M->rec_log[base].fill && M->rec_log[base].seq == 1 &&
+             M->rec_log[base + 1].seq == 2 && M->rec_log[base].line == 0 && M->rec_log[base].load_count == 1,
+         "live records carry line A, numbers 1 and 2 and load count 1");
+
+  /* line A jumps to 6: range [3, 5] opens in h + 3, every message live */
+  m[0].price = 16;
+  m[1].price = 17;
+  base = M->rec_log_len;
+  s = send_line(0, 6, 2, m, 2, 0);
+  h = dec_cycle(s, 9);
+  run(80);
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 1 && ev[0].code == EV_RANGE_OPEN && ev[0].cycle == h + 3 && (ev[0].data & 0xF) == 0 &&
+             (ev[0].data >> 8) == 3,
+         "EvRangeOpen with gap length 3 and line A in h + 3 (%d events, code %02x, cycle %lld, want %lld)", n,
+         n ? ev[0].code : 0, n ? ev[0].cycle : 0, (long long)(h + 3));
+  EXPECT(M->rec_log_len == base + 2 && !M->rec_log[base].fill && M->rec_log[base + 1].seq == 7,
+         "the opening packet decodes live");
+  EXPECT(!FS(h + 2, LPT_FILL_OPEN) && FS(h + 3, LPT_FILL_OPEN) && FS(h + 3, LPT_FILL_LOW) == 3 &&
+             FS(h + 3, LPT_FILL_HIGH) == 5 && FS(h + 3, LPT_FILL_LENGTH) == 3 && FS(h + 3, LPT_FILL_LINE) == 0 &&
+             FS(h + 3, LPT_FILL_DEADLINE) == 1000 && FS(h + 4, LPT_FILL_DEADLINE) == 999,
+         "fill state from h + 3");
+  EXPECT(FS(now, LPT_FILL_BLOCKED) && back_index_blocked(0) && !lpt_model_fault(now, 0, 0),
+         "an open range blocks index 0 without a fault");
+  EXPECT(LC(h + 2, 0, 2) == 0 && LC(h + 3, 0, 2) == 1 && LC(now, 1, 2) == 0, "CNT_OPENED_A from h + 3");
+  EXPECT(M->port[0].chan[0].speculative == 8, "expected number 8 after the open");
+  fault_count = lpt_model_fault_count(now, 0, 0);
+
+  /* line B from 2 with three messages: 2 skipped, 3 and 4 fill, lo moves to 5 */
+  m[0].price = 22;
+  m[1].price = 23;
+  m[2].price = 24;
+  base = M->rec_log_len;
+  send_line(1, 2, 3, m, 3, 0);
+  run(80);
+  EXPECT(M->rec_log_len == base + 2 && M->rec_log[base].fill && M->rec_log[base].seq == 3 &&
+             M->rec_log[base].price == 23 && M->rec_log[base + 1].fill && M->rec_log[base + 1].seq == 4 &&
+             M->rec_log[base].line == 1,
+         "messages 3 and 4 fill, message 2 is skipped");
+  EXPECT(FS(now, LPT_FILL_OPEN) && FS(now, LPT_FILL_LOW) == 5 && FS(now, LPT_FILL_LENGTH) == 1,
+         "the range shrinks from below to [5, 5]");
+  EXPECT(LC(now, 1, 3) == 2 && LC(now, 1, 0) == 1 && LC(now, 0, 0) == 2, "CNT_FILLS_B and CNT_DELIVERED");
+  EXPECT(M->price[0][0] == 17 && lpt_model_fill_counter(now, 2) == 2 && lpt_model_fill_counter(now, 0) == 0,
+         "fills 3 and 4 are older than the row's number 7 and are refused");
+
+  /* line B from 5 with four messages: 5 fills, 6 and 7 skipped, 8 live, and the range closes filled */
+  m[0].price = 25;
+  m[1].price = 26;
+  m[2].price = 27;
+  m[3].price = 28;
+  base = M->rec_log_len;
+  s = send_line(1, 5, 4, m, 4, 0);
+  e = dec_cycle(s, 10 + 48 - 1);
+  run(80);
+  EXPECT(M->rec_log_len == base + 2 && M->rec_log[base].fill && M->rec_log[base].seq == 5 &&
+             !M->rec_log[base + 1].fill && M->rec_log[base + 1].seq == 8 && M->rec_log[base + 1].price == 28,
+         "one packet with skipped, fill and live messages");
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 1 && ev[0].code == EV_RANGE_FILLED && ev[0].cycle == e + 5 && (ev[0].data >> 8) == 1,
+         "EvRangeFilled of line B in e + 5 (%d events, cycle %lld, want %lld)", n, n ? ev[0].cycle : 0,
+         (long long)(e + 5));
+  EXPECT(FS(e + 4, LPT_FILL_OPEN) && !FS(e + 5, LPT_FILL_OPEN) && !FS(now, LPT_FILL_BLOCKED) && !back_index_blocked(0),
+         "the block lifts in e + 5");
+  EXPECT(M->price[0][0] == 28 && M->port[0].chan[0].speculative == 9, "the live message writes, expected 9");
+  EXPECT(lpt_model_fault_count(now, 0, 0) == fault_count, "a filled range gives no fault");
+
+  /* skipped whole with a bad fcs while the window is 1000: counted only */
+  send_line(0, 3, 2, m, 2, 1);
+  run(80);
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 0 && !lpt_model_fault(now, 0, 0) && lpt_model_fault_count(now, 0, 0) == fault_count,
+         "a bad verdict on a packet skipped whole sets no fault and logs nothing");
+  EXPECT(LC(now, 0, 1) == 1 && LC(now, 0, 4) == 1, "CNT_SKIPPED_A and CNT_SKIPPED_BAD_A");
+
+  /* the same with a window of 0: the release behaviour */
+  host(A(DECODER, 0, FILL_WINDOW), 0);
+  run(10);
+  send_line(0, 3, 2, m, 2, 1);
+  run(80);
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 1 && ev[0].code == EV_BAD_VERDICT && lpt_model_fault(now, 0, 0), "window 0: bad verdict faults");
+  EXPECT(LC(now, 0, 1) == 2 && LC(now, 0, 4) == 1, "still skipped whole, not counted as a skipped bad verdict");
+  clear_faults(0);
+  run(10);
+
+  /* an open range keeps filling after a write of 0, and then no range opens */
+  host(A(DECODER, 0, FILL_WINDOW), 1000);
+  run(10);
+  m[0].type = 0x99;
+  m[0].len = 16;
+  s = send_line(0, 11, 1, m, 1, 0);
+  run(80);
+  h = dec_cycle(s, 9);
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 1 && ev[0].code == EV_RANGE_OPEN && FS(now, LPT_FILL_OPEN) && FS(now, LPT_FILL_LOW) == 9 &&
+             FS(now, LPT_FILL_HIGH) == 10,
+         "range [9, 10]");
+  host(A(DECODER, 0, FILL_WINDOW), 0);
+  run(10);
+  EXPECT(FS(now, LPT_FILL_DEADLINE) == h + 3 + 1000 - now, "the range keeps its deadline after a write of 0");
+  m[0].type = 0x10;
+  m[0].len = 12;
+  m[1].type = 0x10;
+  m[1].len = 12;
+  send_line(1, 9, 2, m, 2, 0);
+  run(80);
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 1 && ev[0].code == EV_RANGE_FILLED && !FS(now, LPT_FILL_OPEN), "filled after the window write");
+  s = send_line(0, 20, 1, m, 1, 0);
+  run(80);
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 1 && ev[0].code == EV_SEQ_GAP && !FS(now, LPT_FILL_OPEN) && lpt_model_fault(now, 0, 0),
+         "window 0: a gap faults as in the release");
+  clear_faults(0);
+  run(10);
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* open a range [e, e + 1] on line A with one type miss, and return the start block */
+static int64_t open_two(uint64_t e)
+{
+  msg_t miss = {16, 0x99, 0};
+  return send_line(0, e + 2, 1, &miss, 1, 0);
+}
+
+static int range_fault_cause(const dev_t *ev, int n, int *index)
+{
+  for (int i = 0; i < n; i++)
+    if (ev[i].code == EV_RANGE_FAULT) {
+      *index = i;
+      return (int)(ev[i].data >> 8 & 0xF);
+    }
+  return 0;
+}
+
+/* range faults of causes 1 to 8, each with the fault, the event and the range closed */
+static void test_fill_faults(void)
+{
+  msg_t m[2] = {{12, 0x10, 40}, {5, 0x10, 0}};
+  dev_t ev[16];
+  int n, i = 0, count;
+  uint64_t e = 1;
+  int64_t s, h, o;
+
+  lines_setup(1000);
+  decoder_events(0, ev, 16);
+
+  /* cause 4: a gap above 65,535 opens nothing */
+  count = lpt_model_fault_count(now, 0, 0);
+  s = send_line(0, e + 70000, 1, m, 1, 0);
+  h = dec_cycle(s, 9);
+  run(80);
+  e += 70001;
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 1 && range_fault_cause(ev, n, &i) == 4 && ev[i].cycle == h + 3 && (ev[i].data >> 12 & 1) == 0 &&
+             (ev[i].data >> 16) == 0,
+         "cause 4 in h + 3 with length 0");
+  EXPECT(lpt_model_fault(now, 0, 0) && !FS(now, LPT_FILL_OPEN) && lpt_model_fault_count(now, 0, 0) == count + 1,
+         "cause 4 faults without a range");
+  clear_faults(0);
+  run(10);
+
+  /* cause 2: a second gap */
+  open_two(e);
+  run(80);
+  e += 3;
+  s = send_line(0, e + 2, 1, m, 1, 0);
+  h = dec_cycle(s, 9);
+  run(80);
+  e += 3;
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 2 && range_fault_cause(ev, n, &i) == 2 && ev[i].cycle == h + 3 && (ev[i].data >> 16) == 2 &&
+             (ev[i].data >> 12 & 1) == 0,
+         "cause 2 in h + 3 with the unfilled length 2");
+  EXPECT(lpt_model_fault(now, 0, 0) && !FS(h + 3, LPT_FILL_OPEN) && FS(h + 2, LPT_FILL_OPEN), "cause 2 closes");
+  clear_faults(0);
+  run(10);
+
+  /* cause 3: line B brings a number above lo */
+  open_two(e);
+  run(80);
+  s = send_line(1, e + 1, 1, m, 1, 0);
+  h = dec_cycle(s, 9);
+  run(80);
+  e += 3;
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 2 && range_fault_cause(ev, n, &i) == 3 && ev[i].cycle == h + 3 && (ev[i].data >> 16) == 2 &&
+             (ev[i].data >> 12 & 1) == 0,
+         "cause 3 in h + 3 with the range's line A");
+  EXPECT(lpt_model_fault(now, 0, 0) && !FS(now, LPT_FILL_OPEN), "cause 3 closes");
+  clear_faults(0);
+  run(10);
+
+  /* cause 6: a bad verdict on an in-order packet */
+  open_two(e);
+  run(80);
+  e += 3;
+  send_line(0, e, 1, m, 1, 1);
+  run(80);
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 2 && range_fault_cause(ev, n, &i) == 6 && (ev[i].data >> 16) == 2, "cause 6 in place of EvBadVerdict");
+  EXPECT(lpt_model_fault(now, 0, 0) && !FS(now, LPT_FILL_OPEN), "cause 6 closes");
+  clear_faults(0);
+  run(10);
+
+  /* cause 7: a malformed packet (message 1 of length 5), then its own bad verdict as in the release */
+  open_two(e);
+  run(80);
+  e += 3;
+  send_line(0, e, 2, m, 2, 0);
+  run(80);
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 3 && range_fault_cause(ev, n, &i) == 7 && i == 1 && ev[2].code == EV_BAD_VERDICT,
+         "cause 7 in place of EvMalformed, then EvBadVerdict (%d events)", n);
+  EXPECT(lpt_model_fault(now, 0, 0) && !FS(now, LPT_FILL_OPEN), "cause 7 closes");
+  clear_faults(0);
+  run(10);
+
+  /* cause 5: a sequence load of the channel, which also counts a load */
+  EXPECT(FS(now, LPT_FILL_LOAD_COUNT) == 1, "one load by the setup");
+  open_two(e);
+  run(80);
+  host(A(DECODER, 0, SEQ_LOAD_LO), 500);
+  host(A(DECODER, 0, SEQ_CMD), 0);
+  run(20);
+  e = 500;
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 2 && range_fault_cause(ev, n, &i) == 5 && (ev[i].data >> 4 & 0xF) == 0 && (ev[i].data >> 16) == 2,
+         "cause 5 with frame ID 0");
+  EXPECT(lpt_model_fault(now, 0, 0) && !FS(now, LPT_FILL_OPEN) && FS(now, LPT_FILL_LOAD_COUNT) == 2,
+         "cause 5 closes and the load count is 2");
+  clear_faults(0);
+  run(10);
+
+  /* cause 1: a window of 50 passes */
+  host(A(DECODER, 0, FILL_WINDOW), 50);
+  run(10);
+  s = open_two(e);
+  o = dec_cycle(s, 9) + 3;
+  count = lpt_model_fault_count(now, 0, 0);
+  run(120);
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 2 && range_fault_cause(ev, n, &i) == 1 && ev[i].cycle == o + 50 && (ev[i].data >> 4 & 0xF) == 0 &&
+             (ev[i].data >> 16) == 2,
+         "cause 1 in o + W with frame ID 0 (cycle %lld, want %lld)", n ? ev[i].cycle : 0, (long long)(o + 50));
+  EXPECT(FS(o, LPT_FILL_DEADLINE) == 50 && FS(o + 49, LPT_FILL_DEADLINE) == 1 && FS(o + 49, LPT_FILL_OPEN) &&
+             !FS(o + 50, LPT_FILL_OPEN),
+         "deadline counts from W to 1");
+  EXPECT(lpt_model_fault(now, 0, 0) && lpt_model_fault_count(now, 0, 0) == count + 1, "cause 1 is a fault event");
+  clear_faults(0);
+  run(10);
+
+  /* cause 8: link loss closes the range with no decoder event */
+  e += 3;
+  host(A(DECODER, 0, FILL_WINDOW), 1000);
+  run(10);
+  open_two(e);
+  run(80);
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 1 && ev[0].code == EV_RANGE_OPEN && FS(now, LPT_FILL_OPEN), "range open before the outage");
+  for (int k = 0; k < 40; k++) {
+    stream[0][stream_len[0]].sh = 3;
+    stream[0][stream_len[0]].payload = 0x1E;
+    stream[0][stream_len[0]++].gap_after = 0;
+  }
+  run(200);
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 0 && !FS(now, LPT_FILL_OPEN) && lpt_model_fault(now, 0, 0), "link loss closes without an event");
+  clear_faults(0);
+  run(10);
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* price row numbers: host writes with a number, refused and applied fills, and fills that start no decision */
+static void test_fill_rows(void)
+{
+  msg_t m[1] = {{12, 0x10, 11}};
+  msg_t miss = {16, 0x99, 0};
+  unsigned char order[LPT_MODEL_FRAME_MAX];
+  int length, pad, inverted;
+  int64_t tx, t;
+
+  lines_setup(1000);
+  send_line(0, 1, 1, m, 1, 0);
+  run(80);
+  EXPECT(lpt_model_price_row(now, 0, 0, 1) == 1 && lpt_model_price_row(now, 0, 0, 2) == 1, "live write of 1");
+
+  /* a host price write stores its number and load count */
+  host(A(ESTIMATOR, 0, STG_SEQ_LO), 1000);
+  host(A(ESTIMATOR, 0, STG_SEQ_HI), 0);
+  host(A(ESTIMATOR, 0, STG_LOAD_COUNT), 1);
+  host(A(ESTIMATOR, 0, STG_VALUE), 50);
+  host(A(ESTIMATOR, 0, CMD_PRICE), 0);
+  run(20);
+  EXPECT(M->price[0][0] == 50 && lpt_model_price_row(now, 0, 0, 1) == 1000, "host write of 1000");
+
+  /* range [2, 3], then a fill of 2 older than 1000 is refused */
+  send_line(0, 4, 1, &miss, 1, 0);
+  run(80);
+  m[0].price = 33;
+  send_line(1, 2, 1, m, 1, 0);
+  run(80);
+  EXPECT(M->price[0][0] == 50 && lpt_model_fill_counter(now, 2) == 1 && lpt_model_price_row(now, 0, 0, 1) == 1000,
+         "an older fill changes nothing");
+
+  /* a host write and a weight write of the same row after the refused fill */
+  host(A(ESTIMATOR, 0, STG_SEQ_LO), 1001);
+  host(A(ESTIMATOR, 0, STG_VALUE), 60);
+  host(A(ESTIMATOR, 0, CMD_PRICE), 0);
+  host(A(ESTIMATOR, 0, STG_VALUE), 0x20000);
+  host(A(ESTIMATOR, 0, CMD_WEIGHT), 0);
+  run(30);
+  EXPECT(M->acc[0][0] == (i128)60 * 0x20000, "accumulator is 60 times weight 2.0");
+
+  /* fill of 3 closes the range, a load makes the count 2, and a fill of 5 with count 2 is applied */
+  m[0].price = 34;
+  send_line(1, 3, 1, m, 1, 0);
+  run(80);
+  EXPECT(!FS(now, LPT_FILL_OPEN) && M->price[0][0] == 60, "refused fill of 3 still closes the range");
+  host(A(DECODER, 0, SEQ_LOAD_LO), 5);
+  host(A(DECODER, 0, SEQ_CMD), 0);
+  run(20);
+  EXPECT(!lpt_model_fault(now, 0, 0) && FS(now, LPT_FILL_LOAD_COUNT) == 2, "a load without a range, count 2");
+  send_line(0, 8, 1, &miss, 1, 0);
+  run(80);
+  m[0].price = 35;
+  send_line(1, 5, 1, m, 1, 0);
+  run(80);
+  EXPECT(M->price[0][0] == 35 && lpt_model_price_row(now, 0, 0, 1) == 5 && lpt_model_price_row(now, 0, 0, 2) == 2 &&
+             lpt_model_fill_counter(now, 0) == 1,
+         "a fill with another load count is applied");
+  EXPECT(M->acc[0][0] == (i128)35 * 0x20000, "the applied fill moves the accumulator");
+
+  /* a fill of 6 at 200 would fire if live, but starts no decision */
+  m[0].price = 200;
+  send_line(1, 6, 1, m, 1, 0);
+  run(80);
+  EXPECT(M->price[0][0] == 200 && lpt_model_fill_counter(now, 0) == 2, "fill of 6 applied");
+  EXPECT(!take_order(&tx, &pad, &inverted, order, &length), "a fill starts no decision");
+  EXPECT(lpt_model_fill_counter(now, 4) == 3, "UPDATES0 counts two applied fills and the live record");
+
+  /* range [7, 7] closes after the fill of 7, and the next live record fires on a fair value of 2 x 201 */
+  send_line(1, 7, 1, m, 1, 0);
+  run(80);
+  EXPECT(!FS(now, LPT_FILL_OPEN) && !back_index_blocked(0), "range closed");
+  m[0].price = 201;
+  t = dec_cycle(send_line(0, 9, 1, m, 1, 0), 21) - 4;
+  run(80);
+  EXPECT(take_order(&tx, &pad, &inverted, order, &length) && tx == t + LAT_TOTAL, "live record fires at t + 29");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* futures packet of line `line` and channel group port on port 2, messages {side, price, size} of contract 5001 */
+static void send_fut_line(int udp_port, uint64_t seq, int n, const int *side, const int32_t *price,
+                          const uint32_t *size, int type, int bad_fcs)
+{
+  frame_t f;
+  uint8_t pay[512];
+  memset(pay, 0, sizeof pay);
+  le(pay, seq, 8);
+  le(pay + 8, (uint64_t)n, 2);
+  for (int m = 0; m < n; m++) {
+    uint8_t *msg = pay + 10 + 16 * m;
+    le(msg, 16, 2);
+    msg[2] = (uint8_t)type;
+    msg[3] = (uint8_t)side[m];
+    le(msg + 4, 5001, 4);
+    le(msg + 8, (uint32_t)price[m], 4);
+    le(msg + 12, size[m], 4);
+  }
+  udp_frame(&f, fut_mac, udp_port, pay, 10 + 16 * n);
+  if (bad_fcs)
+    f.b[f.n - 1] ^= 0x01;
+  queue_frame(2, &f);
+}
+
+/* book sides: refused fill, a fault pulse of another channel forgets the side, then an older fill is applied */
+static void test_fill_book(void)
+{
+  int side[1] = {0};
+  int32_t price[1];
+  uint32_t size[1];
+
+  lines_setup(1000);
+  host(A(PARSER, 2, GROUP2_ADDR_LO), (uint32_t)fut_mac);
+  host(A(PARSER, 2, GROUP2_ADDR_HI), (uint32_t)(fut_mac >> 32));
+  host(A(PARSER, 2, GROUP2_MATCH), 6002u | 1u << 16 | 1u << 31);
+  host(A(DECODER, 2, MASK_0), 0x0101u);
+  run(20);
+  EXPECT(lpt_model_book_side(now, 0, 0, 2) == 1 && lpt_model_book_side(now, 0, 0, 4) == 1, "bid of 1 known");
+
+  /* line A jumps from 3 to 5, range [3, 4], live bid 98 x 4 of 5 */
+  price[0] = 98;
+  size[0] = 4;
+  send_fut_line(6000, 5, 1, side, price, size, 0x20, 0);
+  run(80);
+  EXPECT(M->book[0].bid_px == 98 && lpt_model_book_side(now, 0, 0, 2) == 5, "live bid of 5");
+
+  /* fill bid of 3 is refused */
+  price[0] = 97;
+  size[0] = 1;
+  send_fut_line(6001, 3, 1, side, price, size, 0x20, 0);
+  run(80);
+  EXPECT(M->book[0].bid_px == 98 && M->book[0].bid_sz == 4 && lpt_model_fill_counter(now, 7) == 1,
+         "older fill refused by the bid side");
+
+  /* a bad verdict on channel 1 pulses contract 0 and forgets both sides */
+  send_fut_line(6002, 0, 1, side, price, size, 0x99, 1);
+  run(80);
+  EXPECT(lpt_model_fault(now, 2, 1) && M->book[0].bid_sz == 0 && lpt_model_book_side(now, 0, 0, 4) == 0,
+         "fault pulse of channel 1 empties the book and forgets the bid");
+  EXPECT(FS(now, LPT_FILL_OPEN) == 0 && lpt_model_fill_state(now, 2, 0, LPT_FILL_OPEN), "channel 0 range still open");
+
+  /* fill bid of 4 is older than 5 but the side is forgotten */
+  price[0] = 96;
+  size[0] = 2;
+  send_fut_line(6001, 4, 1, side, price, size, 0x20, 0);
+  run(80);
+  EXPECT(M->book[0].bid_px == 96 && M->book[0].bid_sz == 2 && lpt_model_book_side(now, 0, 0, 2) == 4 &&
+             lpt_model_book_side(now, 0, 0, 4) == 1 && lpt_model_fill_counter(now, 6) == 1,
+         "fill applied to a forgotten side");
+  EXPECT(!lpt_model_fill_state(now, 2, 0, LPT_FILL_OPEN), "range of port 2 closed filled");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
 int main(int argc, char **argv)
 {
   if (argc == 3 && !strcmp(argv[1], "replay"))
@@ -2699,6 +3217,10 @@ int main(int argc, char **argv)
   test_session_reuse();
   test_event_order();
   test_port_counters();
+  test_fill_range();
+  test_fill_faults();
+  test_fill_rows();
+  test_fill_book();
   failures += kal_selftest();
   if (failures) {
     printf("%d checks failed\n", failures);
