@@ -524,7 +524,7 @@ static void fill_note(int p, int c, int64_t from)
 
 static const fill_t *fill_state_at(int p, int c, int64_t x)
 {
-  static const fill_t none;
+  static const fill_t none = {0, 0, 0, 0, 0, 0};
   const fill_t *best = &none;
   int64_t best_from = -1;
   for (int i = 0; i < fill_hist_len[p][c] && i < FILL_HISTORY; i++) {

@@ -2711,9 +2711,9 @@ typedef struct {
   int code;
   uint64_t data;
   long long cycle;
-} dev_t;
+} decoder_event_t;
 
-static int decoder_events(int p, dev_t *out, int max)
+static int decoder_events(int p, decoder_event_t *out, int max)
 {
   long long beats[16], cyc;
   int count, n = 0;
@@ -2742,7 +2742,7 @@ static int64_t dec_cycle(int64_t s, int j)
 static void test_fill_range(void)
 {
   msg_t m[4] = {{12, 0x10, 0}, {12, 0x10, 0}, {12, 0x10, 0}, {12, 0x10, 0}};
-  dev_t ev[16];
+  decoder_event_t ev[16];
   int n, base, fault_count;
   int64_t s, h, e;
 
@@ -2880,7 +2880,7 @@ static int64_t open_two(uint64_t e)
   return send_line(0, e + 2, 1, &miss, 1, 0);
 }
 
-static int range_fault_cause(const dev_t *ev, int n, int *index)
+static int range_fault_cause(const decoder_event_t *ev, int n, int *index)
 {
   for (int i = 0; i < n; i++)
     if (ev[i].code == EV_RANGE_FAULT) {
@@ -2894,7 +2894,7 @@ static int range_fault_cause(const dev_t *ev, int n, int *index)
 static void test_fill_faults(void)
 {
   msg_t m[2] = {{12, 0x10, 40}, {5, 0x10, 0}};
-  dev_t ev[16];
+  decoder_event_t ev[16];
   int n, i = 0, count;
   uint64_t e = 1;
   int64_t s, h, o;
