@@ -266,6 +266,108 @@ cycle of a stop and while the stream is stopped, and the held capture's entry
 then ends. A capture whose verdict is known in its cycle, while another one is
 held, applies its verdict at once. The testbench compares every bit of each read.
 
+Feed lines and gap fill
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The parser model takes the line of each group entry with its channel, and
+every packet carries the line of the entry that accepted it. The decoder
+model keeps the fill state of each channel (open bit, *lo*, *hi*, line, the
+opening cycle *o* and the deadline cycle *o* + *W*) and classifies each packet
+when its header is in, against the range and the window as they stand in
+cycle *h* + 2 and the fault bit as set on the pins in that cycle. The
+classification gives *F0*, *F1* and *K*, so every message is skipped, decoded
+as a fill or decoded live, and fill and live messages are counted in
+``CNT_MESSAGES`` or ``CNT_TYPE_MISSES`` while skipped ones are duplicates.
+Records carry the line, the fill flag, the number *S* + *i* and the load
+count of the record's cycle.
+
+The front end runs a few cycles ahead of the back end, so the model keeps the
+window, the load counts and the fill state as histories by cycle and answers
+a read of cycle *x* from them. A range whose deadline falls in cycle *x* is
+faulted when the front end reaches cycle *x* - 2, or earlier when a packet, a
+capture, a verdict, a finding or a sequence load of the channel reaches a
+cycle at or after the deadline. A range is open in the cycles *o* to
+*o* + *W* - 1 unless it closes before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Cycle
+   * - range opens, ``EvRangeOpen``, block, ``CNT_OPENED``
+     - *o* = *h* + 3
+   * - *lo* moved by a fill packet's capture
+     - read from *e* + 5
+   * - range closes filled, ``EvRangeFilled``, block lifted
+     - *e* + 5
+   * - range fault of cause 1
+     - *o* + *W*
+   * - range fault of causes 2, 3 and 4
+     - *h* + 3
+   * - range fault of cause 5
+     - the cycle after the sequence load is applied
+   * - range fault of cause 6
+     - the cycle after the bad verdict is applied
+   * - range fault of cause 7
+     - the cycle of the finding plus 1
+   * - range closed by link loss, without an event
+     - *n* + 1
+   * - ``CNT_DELIVERED``, ``CNT_SKIPPED``
+     - *e* + 5
+   * - ``CNT_FILLS``
+     - the cycle after the record is on ``trig_o``
+   * - ``CNT_SKIPPED_BAD``
+     - the cycle after the verdict is applied
+   * - load count
+     - the cycle after the sequence load is applied
+
+A bad verdict on a packet skipped whole is only counted when the window of
+the cycle in which it is applied is not 0. Any other bad verdict restores the
+sequence copy and counts as before, and one applied while the channel's range
+is open faults with cause 6 in place of ``EvBadVerdict``. A malformed packet
+of a channel with an open range faults with cause 7 in place of
+``EvMalformed`` and is still counted in ``CNT_MALFORMED``, and its own bad
+verdict then follows as in release 1.0. The range events take the priorities
+of the events section, and deadlines of several channels in one cycle leave
+the lowest channel's event.
+
+The back end blocks a channel from the cycle its range opens to the cycle it
+closes, through the same mask as a fault. Each estimator price row keeps the
+number and load count of its last write. A live record always writes them, a
+fill writes only when the load counts differ or its number is above the row's,
+and a host price write (plain or reload, when it writes) stores ``STG_SEQ``
+and ``STG_LOAD_COUNT``. An applied fill is a feed update in every other
+respect, so it sets the row's tag and fresh flag. Each book side keeps number,
+load count and a known bit, a live record always writes it, a fill writes a
+side that is not known, has another load count or holds a lower number, and a
+clear by a fault pulse or by the host forgets both sides. A fill record takes
+the lane and book stages of a live record, changes the state that later
+decisions read, and starts no decision and no filter observation.
+
+The model reads the following points of the specification in its own way,
+and the testbench depends on them.
+
+- The fault that "no fault" refers to in the open and gap too long cases is
+  the fault bit on the pins in cycle *h* + 2. A fault clear that is still
+  waiting to be judged at that point is not seen.
+- A fill packet's capture moves *lo* in *e* + 4 only when its bad verdict is
+  not applied in that cycle. A bad verdict applied in *e* + 4 finds the range
+  still open and faults with cause 6, and no ``EvRangeFilled`` is logged.
+- ``EvRangeFilled`` is on ``event_o`` in *e* + 5, together with the lifted
+  block.
+- Cause 5 applies only to a channel with an open range. A sequence load of a
+  channel without one changes no fault, as in release 1.0, and still counts a
+  load.
+- ``CNT_SKIPPED`` counts packets skipped whole whatever the window, and a
+  packet that delivered a record is never counted as skipped.
+- ``FILL_STATE.LENGTH`` and ``FILL_DEADLINE`` read 0 while no range is open,
+  and ``FILL_LOW`` keeps the last *lo*.
+- ``FILLS_APPLIED<l>``, ``FILLS_REFUSED<l>`` and ``UPDATES<l>`` of the
+  estimator are read from *e* + 4 of the lane operation, as ``SKIPS<l>``, and
+  the book's ``FILLS_APPLIED`` and ``FILLS_REFUSED`` from the cycle after the
+  book write. ``UPDATES<l>`` counts the live records and the applied fills
+  that touched an index.
+
 Arithmetic
 ~~~~~~~~~~
 
@@ -504,6 +606,31 @@ The SystemVerilog import of each function uses the types below. ``frame`` and
    * - ``lpt_model_recv_ptr``
      - ``longint now``
      - the session's committed receive pointer in cycle ``now``
+   * - ``lpt_model_fill_state``
+     - ``longint now``, ``int port``, ``int channel``, ``int which``
+     - fill state of a channel in cycle ``now``: open (``which`` 0), line (1),
+       unfilled length (2), *lo* (3), *hi* (4), deadline counter (5), blocked
+       (6), load count (7), and the port's ``FILL_WINDOW`` (8)
+   * - ``lpt_model_line_counter``
+     - ``longint now``, ``int port``, ``int line``, ``int id``
+     - ``CNT_DELIVERED``, ``CNT_SKIPPED``, ``CNT_OPENED``, ``CNT_FILLS`` or
+       ``CNT_SKIPPED_BAD`` (``id`` 0 to 4) of a line (0 for A) as a read in
+       cycle ``now`` returns it
+   * - ``lpt_model_fill_counter``
+     - ``longint now``, ``int id``
+     - the estimator's ``FILLS_APPLIED0``, ``FILLS_APPLIED1``,
+       ``FILLS_REFUSED0``, ``FILLS_REFUSED1``, ``UPDATES0`` and ``UPDATES1``
+       (``id`` 0 to 5) and the book's ``FILLS_APPLIED`` and ``FILLS_REFUSED``
+       (6 and 7) in cycle ``now``
+   * - ``lpt_model_price_row``
+     - ``longint now``, ``int lane``, ``int row``, ``int which``
+     - price (``which`` 0), number (1) and load count (2) of a price row after
+       the operations of the cycles before ``now``
+   * - ``lpt_model_book_side``
+     - ``longint now``, ``int contract``, ``int side``, ``int which``
+     - price (``which`` 0), size (1), number (2), load count (3) and known bit
+       (4) of a book side (0 bid, 1 ask) after the records of the cycles
+       before ``now``
 
 ``frame`` holds the whole frame from the destination address through the FCS,
 ``length`` bytes. ``tx_cycle`` is the cycle in which the start block is on
@@ -571,8 +698,12 @@ Not modelled
 
 The model predicts no register read other than the fault state, the
 transmitter queue count, the basis filter's snapshots, state, interval,
-innovation, observation status and counters, and the order session's
-counters and ``RESP_STATE`` named in the table above, and no interrupt. The double
+innovation, observation status and counters, the order session's counters
+and ``RESP_STATE``, and the fill state, line counters, fill counters, price
+row numbers and book sides named in the table above, and no interrupt. The
+decoder counters of ports 0 and 1 other than the line counters are not
+modelled. A range of a packet whose own malformed finding sets the fault
+before the range would open is still opened by the model. The double
 filter does not saturate its innovation, so it departs from the fixed-point
 filter when an observation lies more than 2^31 ticks from the level.
 A holder that captures a frame ID after the ID has been reused takes a bad
@@ -753,3 +884,30 @@ before it is trusted.
        an update with zero covariance that moves the level by the drift alone,
        and the DR-7 case (gain near 1/32, observation 15 LSB above the level)
        converging with the double filter
+   * - fill range
+     - window 1000 with lines A and B on channel 0: line A jumps from 3 to 6
+       and opens [3, 5] in *h* + 3 with ``EvRangeOpen``, the block and
+       ``CNT_OPENED_A``, line B from 2 skips 2 and fills 3 and 4 (refused by
+       the price row of number 7), line B from 5 fills 5, skips 6 and 7,
+       decodes 8 live and closes the range in *e* + 5 with ``EvRangeFilled``,
+       a packet skipped whole with a bad FCS is only counted, and with the
+       window at 0 the same packet faults with ``EvBadVerdict``. A range
+       opened before a window write of 0 keeps its deadline and fills, and a
+       later gap faults with ``EvSeqGap``
+   * - fill faults
+     - causes 4, 2 and 3 in *h* + 3 and cause 1 in *o* + *W* (window 50,
+       deadline 50 in *o* and 1 in *o* + 49), causes 6, 7 (with the
+       packet's own ``EvBadVerdict`` after it) and 5 (frame ID 0, load count
+       2) by their events, each with its line and unfilled length, and a
+       link outage that closes the range without a decoder event. The cycles
+       of causes 5, 6 and 7 are not checked
+   * - fill rows
+     - a host price write of number 1000 refuses the older fill of 2, a host
+       price write and a weight write of that row then give 60 x 2.0, a
+       sequence load makes the load count 2 without a fault, so a fill of 5
+       below the row's 1001 is applied, a fill at 200 starts no decision and
+       the live record after the range closes fires at *t* + 29
+   * - fill book
+     - a fill bid older than the live bid is refused, a bad verdict on
+       channel 1, whose mask holds the contract, empties the book and
+       forgets the sides, and an older fill bid is then applied
