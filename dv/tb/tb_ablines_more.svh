@@ -117,7 +117,9 @@ task automatic test_ab_futures();
   reg_expect("book", "C0_BID_SZ", 45);
   reg_expect("book", "C0_ASK_PX", 1012);
   reg_expect("book", "C0_ASK_SZ", 35);
-  reg_expect("decoder", "CNT_RESPONSES", 0, FutPort, 32'h0);
+  // one fill response in each of the three in-order segments
+  reg_expect("decoder", "CNT_RESPONSES", 3, FutPort);
+  session_model_counters("futures lines");
 
   ab_both(0, '{cash(CashIdA, 500)});
   ab_both(0, '{cash(CashIdA, 545)});

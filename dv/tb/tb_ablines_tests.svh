@@ -332,7 +332,8 @@ task automatic test_review_ab4_filter();
   ab_trading = 0;
   reg_write("kalman", "FREEZE", 0);
   ab_both(0, '{cash(CashIdA, 501)});
-  ab_both(FutPort, '{futures(0, 1001, 50), futures(1, 1011, 40)}, 0, 300);
+  // one record a packet, so that each packet gives one observation
+  ab_both(FutPort, '{futures(0, 1001, 50)}, 0, 300);
   kal_checkpoint(0, "AB-4 before the range");
 
   lost = ab_packet(0, '{cash(CashIdA, 509)});
@@ -340,7 +341,7 @@ task automatic test_review_ab4_filter();
   opener = ab_put(0, next, 0);
   ab_settle(0, 100);
   reg_read("kalman", "TAKEN", taken);
-  for (int i = 0; i < 5; i++) ab_both(FutPort, '{futures(0, 1001 + i, 50), futures(1, 1012 + i, 40)}, 0, 80);
+  for (int i = 0; i < 5; i++) ab_both(FutPort, '{futures(i % 2, (i % 2) ? 1012 + i : 1001 + i, 50)}, 0, 80);
   reg_read("kalman", "TAKEN", after);
   if (after != taken) fail($sformatf("AB-4: %0d observations taken during the range", after - taken));
   ab_expect_open(0, 0, 1, lost.seq, "AB-4 range after the book updates");
@@ -351,7 +352,7 @@ task automatic test_review_ab4_filter();
   ab_skipped(dup);
   ab_settle(0, 100);
   ab_block(ab_open_cycle(opener), ab_filled_cycle(fill));
-  ab_both(FutPort, '{futures(0, 1003, 50), futures(1, 1013, 40)}, 0, 300);
+  ab_both(FutPort, '{futures(0, 1003, 50)}, 0, 300);
   reg_read("kalman", "TAKEN", after);
   if (after != taken + 1) fail($sformatf("AB-4: %0d observations after the fill, expected 1", after - taken));
   kal_checkpoint(0, "AB-4 after the fill");
