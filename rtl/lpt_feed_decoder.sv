@@ -98,6 +98,7 @@ module lpt_feed_decoder
   logic beat_eof;
   logic [63:0] beat_data;
   logic [ChanW-1:0] beat_channel;
+  line_e beat_line;
   logic [FrameIdW-1:0] beat_frame;
   tod_t beat_stamp;
   logic start;
@@ -122,6 +123,10 @@ module lpt_feed_decoder
   // extraction stage to sequence tracker
   logic skip_valid;
   logic [CountW-1:0] skip;
+  logic [CountW-1:0] fill_first;
+  logic [CountW-1:0] fill_end;
+  logic delivered;
+  logic [1:0] count_fills;
   logic extract_busy;
   logic [ChanW-1:0] packet_channel;
   logic [FrameIdW-1:0] packet_frame;
@@ -144,16 +149,33 @@ module lpt_feed_decoder
   logic [SeqW-1:0] seq_committed;
   logic [SeqW-1:0] seq_spec;
   logic [NumChannels-1:0][LoadCountW-1:0] load_count;
-  logic gap;
-  logic [ChanW-1:0] gap_channel;
-  logic [FrameIdW-1:0] gap_frame;
-  logic [39:0] gap_seq;
+  logic [NumChannels-1:0][SeqW-1:0] seq_expected;
+  logic compare_fault;
+  logic compare_event;
+  logic [7:0] compare_code;
+  logic [39:0] compare_data;
+  logic [ChanW-1:0] compare_channel;
+  logic [FrameIdW-1:0] compare_frame;
+  logic open;
+  logic [SeqW-1:0] open_low;
+  logic [SeqW-1:0] open_high;
+  line_e open_line;
+  logic update;
+  logic [ChanW-1:0] update_channel;
+  logic [SeqW-1:0] update_low;
+  logic update_passes;
+  line_e update_line;
+  logic [FrameIdW-1:0] update_frame;
   logic held_bad;
   logic [ChanW-1:0] held_channel;
   logic [FrameIdW-1:0] held_frame;
   logic capture_bad;
   logic [ChanW-1:0] capture_channel;
   logic [FrameIdW-1:0] capture_frame;
+  logic [1:0] count_delivered;
+  logic [1:0] count_skipped;
+  logic [1:0][1:0] count_skipped_bad;
+  logic [1:0] count_opened;
   logic tracker_busy;
 
   // faults
@@ -169,8 +191,22 @@ module lpt_feed_decoder
   logic count_gap;
   logic count_malformed;
   logic [1:0] count_bad;
-  logic [1:0] count_drop;
+  logic [4:0] count_drop;
   logic idle;
+
+  // fill ranges
+  logic [FillWindowW-1:0] window;
+  logic [NumChannels-1:0] hit;
+  logic [NumChannels-1:0] fill_open;
+  logic [NumChannels-1:0] fill_open_next;
+  logic [NumChannels-1:0][SeqW-1:0] fill_low;
+  logic [NumChannels-1:0][SeqW-1:0] fill_high;
+  logic [NumChannels-1:0] fill_line;
+  logic [NumChannels-1:0][FillWindowW-1:0] fill_deadline;
+  logic [NumChannels-1:0][FillLenW-1:0] fill_length;
+  logic [NumChannels-1:0] expire;
+  logic opened;
+  logic filled;
 
   lpt_tmpl_table u_tmpl_table (
       .clk              (clk),
@@ -233,6 +269,7 @@ module lpt_feed_decoder
       .beat_eof_o     (beat_eof),
       .beat_data_o    (beat_data),
       .beat_channel_o (beat_channel),
+      .beat_line_o    (beat_line),
       .beat_frame_o   (beat_frame),
       .beat_stamp_o   (beat_stamp),
       .start_o        (start),
@@ -268,6 +305,7 @@ module lpt_feed_decoder
       .beat_eof_i       (beat_eof),
       .beat_data_i      (beat_data),
       .beat_channel_i   (beat_channel),
+      .beat_line_i      (beat_line),
       .beat_frame_i     (beat_frame),
       .beat_stamp_i     (beat_stamp),
       .start_i          (start),
@@ -295,6 +333,12 @@ module lpt_feed_decoder
       .tmpl_extent_i    (read_extent),
       .skip_valid_i     (skip_valid),
       .skip_i           (skip),
+      .fill_first_i     (fill_first),
+      .fill_end_i       (fill_end),
+      .fill_open_i      (fill_open[packet_channel]),
+      .fill_low_i       (fill_low[packet_channel]),
+      .fill_high_i      (fill_high[packet_channel]),
+      .expected_i       (seq_expected[packet_channel]),
       .trig_o           (trig_o),
       .busy_o           (extract_busy),
       .channel_o        (packet_channel),
@@ -305,48 +349,105 @@ module lpt_feed_decoder
       .packet_end_o     (packet_end),
       .packet_done_o    (packet_done),
       .packet_header_o  (packet_header),
+      .delivered_o      (delivered),
       .count_message_o  (count_message),
       .count_duplicate_o(count_duplicate),
       .count_miss_o     (count_miss),
-      .count_record_o   (count_record)
+      .count_record_o   (count_record),
+      .count_fill_o     (count_fills)
   );
 
   lpt_seq_tracker u_seq_tracker (
-      .clk              (clk),
-      .rst_ni           (rst_ni),
-      .first_i          (beat_first),
-      .first_channel_i  (beat_channel),
-      .header_done_i    (header_done),
-      .seq_i            (seq),
-      .count_i          (count),
-      .channel_i        (packet_channel),
-      .frame_i          (packet_frame),
-      .skip_valid_o     (skip_valid),
-      .skip_o           (skip),
-      .end_i            (packet_end),
-      .done_i           (packet_done),
-      .header_ok_i      (packet_header),
-      .vbus_i           (vbus_i),
-      .vsb_i            (vsb_i),
-      .load_i           (seq_load),
-      .load_channel_i   (seq_load_channel),
-      .load_value_i     (seq_load_value),
-      .load_count_o     (load_count),
-      .gap_o            (gap),
-      .gap_channel_o    (gap_channel),
-      .gap_frame_o      (gap_frame),
-      .gap_seq_o        (gap_seq),
-      .held_bad_o       (held_bad),
-      .held_channel_o   (held_channel),
-      .held_frame_o     (held_frame),
-      .capture_bad_o    (capture_bad),
-      .capture_channel_o(capture_channel),
-      .capture_frame_o  (capture_frame),
-      .busy_o           (tracker_busy),
-      .read_channel_i   (seq_read_channel),
-      .read_committed_o (seq_committed),
-      .read_spec_o      (seq_spec)
+      .clk                (clk),
+      .rst_ni             (rst_ni),
+      .first_i            (beat_first),
+      .first_channel_i    (beat_channel),
+      .first_line_i       (beat_line),
+      .header_done_i      (header_done),
+      .seq_i              (seq),
+      .count_i            (count),
+      .channel_i          (packet_channel),
+      .frame_i            (packet_frame),
+      .skip_valid_o       (skip_valid),
+      .skip_o             (skip),
+      .fill_first_o       (fill_first),
+      .fill_end_o         (fill_end),
+      .end_i              (packet_end),
+      .done_i             (packet_done),
+      .header_ok_i        (packet_header),
+      .delivered_i        (delivered),
+      .vbus_i             (vbus_i),
+      .vsb_i              (vsb_i),
+      .load_i             (seq_load),
+      .load_channel_i     (seq_load_channel),
+      .load_value_i       (seq_load_value),
+      .load_count_o       (load_count),
+      .window_i           (window),
+      .fault_i            (fault),
+      .fill_open_i        (fill_open),
+      .fill_low_i         (fill_low),
+      .fill_high_i        (fill_high),
+      .fill_line_i        (fill_line),
+      .fault_o            (compare_fault),
+      .gap_count_o        (count_gap),
+      .event_o            (compare_event),
+      .event_code_o       (compare_code),
+      .event_data_o       (compare_data),
+      .compare_channel_o  (compare_channel),
+      .compare_frame_o    (compare_frame),
+      .open_o             (open),
+      .open_low_o         (open_low),
+      .open_high_o        (open_high),
+      .open_line_o        (open_line),
+      .update_o           (update),
+      .update_channel_o   (update_channel),
+      .update_low_o       (update_low),
+      .update_passes_o    (update_passes),
+      .update_line_o      (update_line),
+      .update_frame_o     (update_frame),
+      .held_bad_o         (held_bad),
+      .held_channel_o     (held_channel),
+      .held_frame_o       (held_frame),
+      .capture_bad_o      (capture_bad),
+      .capture_channel_o  (capture_channel),
+      .capture_frame_o    (capture_frame),
+      .delivered_count_o  (count_delivered),
+      .skipped_count_o    (count_skipped),
+      .skipped_bad_count_o(count_skipped_bad),
+      .busy_o             (tracker_busy),
+      .read_channel_i     (seq_read_channel),
+      .read_committed_o   (seq_committed),
+      .read_spec_o        (seq_spec),
+      .expected_o         (seq_expected)
   );
+
+  lpt_feed_fill u_fill (
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .open_i          (open),
+      .open_channel_i  (compare_channel),
+      .open_low_i      (open_low),
+      .open_high_i     (open_high),
+      .open_line_i     (open_line),
+      .window_i        (window),
+      .update_i        (update),
+      .update_channel_i(update_channel),
+      .update_low_i    (update_low),
+      .update_passes_i (update_passes),
+      .hit_i           (hit),
+      .open_o          (fill_open),
+      .open_next_o     (fill_open_next),
+      .low_o           (fill_low),
+      .high_o          (fill_high),
+      .line_o          (fill_line),
+      .deadline_o      (fill_deadline),
+      .length_o        (fill_length),
+      .expire_o        (expire),
+      .opened_o        (opened),
+      .filled_o        (filled)
+  );
+
+  assign count_opened = {opened && open_line == LineB, opened && open_line == LineA};
 
   lpt_feed_faults #(
       .Port(Port)
@@ -354,10 +455,13 @@ module lpt_feed_decoder
       .clk                (clk),
       .rst_ni             (rst_ni),
       .link_up_i          (link_up_i),
-      .gap_i              (gap),
-      .gap_channel_i      (gap_channel),
-      .gap_frame_i        (gap_frame),
-      .gap_seq_i          (gap_seq),
+      .compare_fault_i    (compare_fault),
+      .compare_event_i    (compare_event),
+      .compare_code_i     (compare_code),
+      .compare_data_i     (compare_data),
+      .compare_open_i     (open),
+      .compare_channel_i  (compare_channel),
+      .compare_frame_i    (compare_frame),
       .malformed_i        (malformed),
       .malformed_channel_i(packet_channel),
       .malformed_frame_i  (packet_frame),
@@ -373,6 +477,18 @@ module lpt_feed_decoder
       .capture_bad_i      (capture_bad),
       .capture_channel_i  (capture_channel),
       .capture_frame_i    (capture_frame),
+      .load_i             (seq_load),
+      .load_channel_i     (seq_load_channel),
+      .fill_open_i        (fill_open),
+      .fill_open_next_i   (fill_open_next),
+      .fill_line_i        (fill_line),
+      .fill_length_i      (fill_length),
+      .expire_i           (expire),
+      .filled_i           (filled),
+      .filled_channel_i   (update_channel),
+      .filled_frame_i     (update_frame),
+      .filled_line_i      (update_line),
+      .hit_o              (hit),
       .clear_i            (clear),
       .clear_channel_i    (clear_channel),
       .clear_count_i      (clear_count),
@@ -386,7 +502,6 @@ module lpt_feed_decoder
       .fault_pulse_o      (fault_pulse_o),
       .event_o            (event_o),
       .bad_o              (bad_o),
-      .gap_count_o        (count_gap),
       .malformed_count_o  (count_malformed),
       .bad_count_o        (count_bad),
       .drop_count_o       (count_drop)
@@ -399,64 +514,75 @@ module lpt_feed_decoder
       .req_t(req_t),
       .rsp_t(rsp_t)
   ) u_regs (
-      .clk               (clk),
-      .rst_ni            (rst_ni),
-      .reg_req_i         (reg_req_i),
-      .reg_rsp_o         (reg_rsp_o),
-      .idle_i            (idle),
-      .stage_kind_o      (stage_kind),
-      .stage_enable_o    (stage_enable),
-      .stage_start_o     (stage_start),
-      .stage_code_i      (stage_code),
-      .stage_extent_i    (stage_extent),
-      .stage_last_i      (stage_last),
-      .load_o            (tmpl_load),
-      .load_ok_o         (load_ok),
-      .load_kind_o       (load_kind),
-      .load_enable_o     (load_enable),
-      .load_start_o      (load_start),
-      .load_last_o       (load_last),
-      .load_extent_o     (load_extent),
-      .invalidate_o      (tmpl_invalidate),
-      .cmd_index_o       (cmd_index),
-      .type_write_o      (type_write),
-      .type_index_o      (type_index),
-      .type_value_o      (type_value),
-      .type_valid_o      (type_valid),
-      .tmpl_valid_i      (tmpl_valid),
-      .type_value_i      (type_values),
-      .type_valid_i      (type_valids),
-      .readback_index_o  (readback_index),
-      .readback_kind_i   (readback_kind),
-      .readback_enable_i (readback_enable),
-      .readback_start_i  (readback_start),
-      .seq_load_o        (seq_load),
-      .seq_load_channel_o(seq_load_channel),
-      .seq_load_value_o  (seq_load_value),
-      .seq_read_channel_o(seq_read_channel),
-      .seq_committed_i   (seq_committed),
-      .seq_spec_i        (seq_spec),
-      .clear_o           (clear),
-      .clear_channel_o   (clear_channel),
-      .clear_count_o     (clear_count),
-      .mask_write_o      (mask_write),
-      .mask_word_o       (mask_word),
-      .mask_data_o       (mask_data),
-      .fault_i           (fault),
-      .fault_count_i     (fault_count),
-      .mask_i            (mask),
-      .load_count_i      (load_count),
-      .resp_reset_o      (resp_reset),
-      .resp_state_i      (resp_state),
-      .count_message_i   (count_message),
-      .count_duplicate_i (count_duplicate),
-      .count_miss_i      (count_miss),
-      .count_gap_i       (count_gap),
-      .count_malformed_i (count_malformed),
-      .count_record_i    (count_record),
-      .count_bad_i       (count_bad),
-      .count_drop_i      (count_drop),
-      .count_response_i  (resp_o.valid)
+      .clk                (clk),
+      .rst_ni             (rst_ni),
+      .reg_req_i          (reg_req_i),
+      .reg_rsp_o          (reg_rsp_o),
+      .idle_i             (idle),
+      .stage_kind_o       (stage_kind),
+      .stage_enable_o     (stage_enable),
+      .stage_start_o      (stage_start),
+      .stage_code_i       (stage_code),
+      .stage_extent_i     (stage_extent),
+      .stage_last_i       (stage_last),
+      .load_o             (tmpl_load),
+      .load_ok_o          (load_ok),
+      .load_kind_o        (load_kind),
+      .load_enable_o      (load_enable),
+      .load_start_o       (load_start),
+      .load_last_o        (load_last),
+      .load_extent_o      (load_extent),
+      .invalidate_o       (tmpl_invalidate),
+      .cmd_index_o        (cmd_index),
+      .type_write_o       (type_write),
+      .type_index_o       (type_index),
+      .type_value_o       (type_value),
+      .type_valid_o       (type_valid),
+      .tmpl_valid_i       (tmpl_valid),
+      .type_value_i       (type_values),
+      .type_valid_i       (type_valids),
+      .readback_index_o   (readback_index),
+      .readback_kind_i    (readback_kind),
+      .readback_enable_i  (readback_enable),
+      .readback_start_i   (readback_start),
+      .seq_load_o         (seq_load),
+      .seq_load_channel_o (seq_load_channel),
+      .seq_load_value_o   (seq_load_value),
+      .seq_read_channel_o (seq_read_channel),
+      .seq_committed_i    (seq_committed),
+      .seq_spec_i         (seq_spec),
+      .clear_o            (clear),
+      .clear_channel_o    (clear_channel),
+      .clear_count_o      (clear_count),
+      .mask_write_o       (mask_write),
+      .mask_word_o        (mask_word),
+      .mask_data_o        (mask_data),
+      .fault_i            (fault),
+      .fault_count_i      (fault_count),
+      .mask_i             (mask),
+      .load_count_i       (load_count),
+      .window_o           (window),
+      .fill_open_i        (fill_open),
+      .fill_line_i        (fill_line),
+      .fill_length_i      (fill_length),
+      .fill_low_i         (fill_low),
+      .fill_deadline_i    (fill_deadline),
+      .resp_reset_o       (resp_reset),
+      .resp_state_i       (resp_state),
+      .count_message_i    (count_message),
+      .count_duplicate_i  (count_duplicate),
+      .count_miss_i       (count_miss),
+      .count_gap_i        (count_gap),
+      .count_malformed_i  (count_malformed),
+      .count_record_i     (count_record),
+      .count_bad_i        (count_bad),
+      .count_drop_i       (count_drop),
+      .count_response_i   (resp_o.valid),
+      .count_delivered_i  (count_delivered),
+      .count_skipped_i    (count_skipped),
+      .count_opened_i     (count_opened),
+      .count_fills_i      (count_fills),
+      .count_skipped_bad_i(count_skipped_bad)
   );
 
   // order responses on the futures port only

@@ -20,6 +20,7 @@ module lpt_feed_extract
     input logic                       beat_eof_i,
     input logic        [        63:0] beat_data_i,
     input logic        [   ChanW-1:0] beat_channel_i,
+    input line_e                      beat_line_i,
     input logic        [FrameIdW-1:0] beat_frame_i,
     input tod_t                       beat_stamp_i,
     input logic                       start_i,
@@ -50,9 +51,17 @@ module lpt_feed_extract
     input  logic      [NumKeys-1:0][OffW-1:0] tmpl_end_i,
     input  logic      [   OffW-1:0]           tmpl_extent_i,
 
-    // messages below the skip count are duplicates
+    // messages below the skip count are skipped, those from fill_first up to fill_end are fills
     input logic              skip_valid_i,
     input logic [CountW-1:0] skip_i,
+    input logic [CountW-1:0] fill_first_i,
+    input logic [CountW-1:0] fill_end_i,
+
+    // fill range and expected number of the packet's channel
+    input logic            fill_open_i,
+    input logic [SeqW-1:0] fill_low_i,
+    input logic [SeqW-1:0] fill_high_i,
+    input logic [SeqW-1:0] expected_i,
 
     output trig_t trig_o,
 
@@ -66,12 +75,14 @@ module lpt_feed_extract
     output logic                packet_end_o,
     output logic [  CountW-1:0] packet_done_o,
     output logic                packet_header_o,
+    output logic                delivered_o,
 
     // counter pulses
-    output logic count_message_o,
-    output logic count_duplicate_o,
-    output logic count_miss_o,
-    output logic count_record_o
+    output logic       count_message_o,
+    output logic       count_duplicate_o,
+    output logic       count_miss_o,
+    output logic       count_record_o,
+    output logic [1:0] count_fill_o
 );
 
   localparam int unsigned KeyId = 0;
@@ -99,6 +110,8 @@ module lpt_feed_extract
   logic drop_q;
   logic [CountW-1:0] drop_index_q;
   logic [ChanW-1:0] channel_q;
+  line_e line_q;
+  logic delivered_q;
   logic [FrameIdW-1:0] frame_q;
   tod_t stamp_q;
   logic in_packet;
@@ -114,6 +127,8 @@ module lpt_feed_extract
   logic [NumContexts-1:0] trigger;
   logic [NumContexts-1:0] kill;
   logic [NumContexts-1:0] emit;
+  logic [NumContexts-1:0] live;
+  logic [NumContexts-1:0] fill;
   logic [NumContexts-1:0] free;
   logic alloc;
   logic alloc_slot;
@@ -189,7 +204,10 @@ module lpt_feed_extract
       if (!ctx_q[slot].valid) begin
         kill[slot] = 1'b0;
       end
-      emit[slot] = trigger[slot] && !kill[slot] && skip_valid_i && ctx_q[slot].index >= skip_i;
+      live[slot] = ctx_q[slot].index >= skip_i;
+      fill[slot] = ctx_q[slot].index >= fill_first_i && ctx_q[slot].index < fill_end_i;
+      emit[slot] = trigger[slot] && !kill[slot] && skip_valid_i &&
+          (live[slot] || (fill[slot] && fill_open_i));
       free[slot] = !ctx_q[slot].valid || trigger[slot] || kill[slot];
 
       if (ctx_q[slot].valid && step) begin
@@ -260,7 +278,7 @@ module lpt_feed_extract
         trig_d.price = ctx_q[slot].enable[KeyPrice] ? ctx_u[slot].value[KeyPrice] : '0;
         trig_d.size = ctx_q[slot].enable[KeySize] ? ctx_u[slot].value[KeySize] : '0;
         trig_d.side = ctx_q[slot].enable[KeySide] ? ctx_u[slot].value[KeySide][31:24] : '0;
-        trig_d.fill = 1'b0;
+        trig_d.fill = !live[slot];
         trig_d.seq = msg_seq[slot];
         trig_d.load_count = load_count_i[channel_q];
       end
@@ -275,6 +293,8 @@ module lpt_feed_extract
       drop_q <= 1'b0;
       drop_index_q <= '0;
       channel_q <= '0;
+      line_q <= LineA;
+      delivered_q <= 1'b0;
       frame_q <= '0;
       stamp_q <= '0;
       prev_q <= '0;
@@ -287,6 +307,7 @@ module lpt_feed_extract
 
       if (beat_first_i) begin
         channel_q <= beat_channel_i;
+        line_q <= beat_line_i;
         frame_q <= beat_frame_i;
         stamp_q <= beat_stamp_i;
         drop_q <= 1'b0;
@@ -295,6 +316,11 @@ module lpt_feed_extract
         open_q <= 1'b0;
       end else if (beat_first_i) begin
         open_q <= 1'b1;
+      end
+      if (trig_d.valid) begin
+        delivered_q <= 1'b1;
+      end else if (beat_first_i) begin
+        delivered_q <= 1'b0;
       end
       if (found) begin
         drop_q <= 1'b1;
@@ -332,10 +358,15 @@ module lpt_feed_extract
   end
 
   // counters, once the skip count is known
-  assign count_duplicate_o = count_valid_q[CountDelay-1] && count_index_q[CountDelay-1] < skip_i;
+  assign count_duplicate_o = count_valid_q[CountDelay-1] && count_index_q[CountDelay-1] < skip_i &&
+      !(count_index_q[CountDelay-1] >= fill_first_i && count_index_q[CountDelay-1] < fill_end_i);
   assign count_message_o = count_valid_q[CountDelay-1] && !count_duplicate_o && count_hit_q[CountDelay-1];
   assign count_miss_o = count_valid_q[CountDelay-1] && !count_duplicate_o && !count_hit_q[CountDelay-1];
   assign count_record_o = trig_q.valid;
+  assign count_fill_o = {
+    trig_q.valid && trig_q.fill && line_q == LineB, trig_q.valid && trig_q.fill && line_q == LineA
+  };
+  assign delivered_o = delivered_q;
 
   a_one_record :
   assert property (@(posedge clk) disable iff (!rst_ni) !(emit[0] && emit[1]))
@@ -357,6 +388,17 @@ module lpt_feed_extract
   a_skip_known_1 :
   assert property (@(posedge clk) disable iff (!rst_ni) trigger[1] && !kill[1] |-> skip_valid_i)
   else $error("record before the sequence decision");
+  for (genvar slot = 0; slot < NumContexts; slot++) begin : gen_checks
+    a_fill_inside :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+      emit[slot] && !live[slot]
+        |-> fill_open_i && fill_low_i <= msg_seq[slot] && msg_seq[slot] <= fill_high_i)
+    else $error("fill record outside the open range");
+    a_live_above :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+      emit[slot] && live[slot] |-> {1'b0, seq_i} + (SeqW + 1)'(ctx_q[slot].index) >= {1'b0, expected_i})
+    else $error("live record below the expected number");
+  end
   a_count_after_skip :
   assert property (@(posedge clk) disable iff (!rst_ni)
     count_valid_q[CountDelay-1] |-> skip_valid_i)

@@ -4,17 +4,23 @@ module lpt_feed_faults
     parameter int unsigned Port = 0,
     localparam int unsigned CountW = 16,
     localparam int unsigned MaskW = 8,
-    localparam int unsigned FaultCountW = 8
+    localparam int unsigned FaultCountW = 8,
+    localparam int unsigned DropW = 5
 ) (
     input logic clk,
     input logic rst_ni,
     input logic link_up_i,
 
+    // sequence compare
+    input logic                compare_fault_i,
+    input logic                compare_event_i,
+    input logic [         7:0] compare_code_i,
+    input logic [        39:0] compare_data_i,
+    input logic                compare_open_i,
+    input logic [   ChanW-1:0] compare_channel_i,
+    input logic [FrameIdW-1:0] compare_frame_i,
+
     // fault events
-    input logic                gap_i,
-    input logic [   ChanW-1:0] gap_channel_i,
-    input logic [FrameIdW-1:0] gap_frame_i,
-    input logic [        39:0] gap_seq_i,
     input logic                malformed_i,
     input logic [   ChanW-1:0] malformed_channel_i,
     input logic [FrameIdW-1:0] malformed_frame_i,
@@ -30,6 +36,20 @@ module lpt_feed_faults
     input logic                capture_bad_i,
     input logic [   ChanW-1:0] capture_channel_i,
     input logic [FrameIdW-1:0] capture_frame_i,
+    input logic                load_i,
+    input logic [   ChanW-1:0] load_channel_i,
+
+    // fill ranges
+    input  logic  [NumChannels-1:0]               fill_open_i,
+    input  logic  [NumChannels-1:0]               fill_open_next_i,
+    input  logic  [NumChannels-1:0]               fill_line_i,
+    input  logic  [NumChannels-1:0][FillLenW-1:0] fill_length_i,
+    input  logic  [NumChannels-1:0]               expire_i,
+    input  logic                                  filled_i,
+    input  logic  [      ChanW-1:0]               filled_channel_i,
+    input  logic  [   FrameIdW-1:0]               filled_frame_i,
+    input  line_e                                 filled_line_i,
+    output logic  [NumChannels-1:0]               hit_o,
 
     // host
     input  logic                                    clear_i,
@@ -46,13 +66,19 @@ module lpt_feed_faults
     output logic   [MaskW-1:0] fault_pulse_o,
     output event_t             event_o,
     output vflag_t             bad_o,
-    output logic               gap_count_o,
     output logic               malformed_count_o,
     output logic   [      1:0] bad_count_o,
-    output logic   [      1:0] drop_count_o
+    output logic   [DropW-1:0] drop_count_o
 );
 
-  localparam int unsigned NumSources = 4;
+  localparam int unsigned NumSources = 7;
+  localparam int unsigned SourceW = $clog2(NumSources + 1);
+
+  // range fault causes in the event data
+  localparam logic [3:0] CauseDeadline = 4'd1;
+  localparam logic [3:0] CauseLoad = 4'd5;
+  localparam logic [3:0] CauseVerdict = 4'd6;
+  localparam logic [3:0] CauseMalformed = 4'd7;
 
   logic [NumChannels-1:0] fault_q;
   logic [NumChannels-1:0] fault_d;
@@ -70,9 +96,10 @@ module lpt_feed_faults
   logic [NumSources-1:0][47:0] source_data;
   event_t event_q;
   event_t event_d;
-  logic [2:0] sources;
-  logic [1:0] drop_d;
-  logic [1:0] drop_q;
+  logic [SourceW-1:0] sources;
+  logic [DropW-1:0] expiries;
+  logic [DropW-1:0] drop_d;
+  logic [DropW-1:0] drop_q;
   logic link_q;
   logic outage;
   logic malformed;
@@ -80,10 +107,18 @@ module lpt_feed_faults
   logic [FrameIdW-1:0] malformed_frame;
   logic [CountW-1:0] malformed_index;
   logic [3:0] malformed_cause;
+  logic [ChanW-1:0] expire_channel;
+  logic load_close;
   vflag_t bad_q;
+
+  function automatic logic [39:0] range_fault(logic [3:0] cause, logic line,
+                                              logic [FillLenW-1:0] length);
+    return {16'd0, length, 3'd0, line, cause};
+  endfunction
 
   // an outage is one event at its first cycle, and the link counts as up in reset
   assign outage = !link_up_i && link_q;
+  assign load_close = load_i && fill_open_i[load_channel_i];
 
   // packet and response stream findings never meet, the packet's wins if they do
   always_comb begin
@@ -97,11 +132,17 @@ module lpt_feed_faults
   // fault events per channel
   always_comb begin
     for (int channel = 0; channel < NumChannels; channel++) begin
-      hit[channel] = outage ||
-          (gap_i && gap_channel_i == ChanW'(channel)) ||
+      hit[channel] = outage || expire_i[channel] ||
+          (compare_fault_i && compare_channel_i == ChanW'(channel)) ||
           (malformed_i && malformed_channel_i == ChanW'(channel)) ||
           (held_bad_i && held_channel_i == ChanW'(channel)) ||
-          (capture_bad_i && capture_channel_i == ChanW'(channel));
+          (capture_bad_i && capture_channel_i == ChanW'(channel)) ||
+          (load_close && load_channel_i == ChanW'(channel));
+    end
+  end
+
+  always_comb begin
+    for (int channel = 0; channel < NumChannels; channel++) begin
       fault_d[channel] = hit[channel] || fault_q[channel];
       if (clear_i && clear_channel_i == ChanW'(channel) && !hit[channel] && link_up_i &&
           clear_count_i == fault_count_q[channel]) begin
@@ -116,10 +157,11 @@ module lpt_feed_faults
       end
     end
 
+    // an open range blocks its channel like a fault, without a pulse
     inhibit_d = '0;
     pulse_d   = '0;
     for (int channel = 0; channel < NumChannels; channel++) begin
-      if (fault_d[channel]) begin
+      if (fault_d[channel] || fill_open_next_i[channel]) begin
         inhibit_d |= mask_d[channel];
       end
       if (hit[channel]) begin
@@ -150,20 +192,81 @@ module lpt_feed_faults
     end
   end
 
-  // events, highest source first
+  // lowest expiring channel
   always_comb begin
-    source_valid = {capture_bad_i, held_bad_i, malformed, gap_i};
-    source_code[0] = EvSeqGap;
-    source_data[0] = {gap_seq_i, gap_frame_i, gap_channel_i};
+    expire_channel = '0;
+    expiries = '0;
+    for (int channel = NumChannels - 1; channel >= 0; channel--) begin
+      if (expire_i[channel]) begin
+        expire_channel = ChanW'(channel);
+      end
+    end
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      expiries = expiries + DropW'(expire_i[channel]);
+    end
+  end
+
+  // events, highest source first, and a fault on an open range reports the range
+  always_comb begin
+    source_valid = {
+      load_close,
+      expire_i != '0,
+      filled_i,
+      capture_bad_i,
+      held_bad_i,
+      malformed,
+      compare_event_i && !(compare_open_i && hit[compare_channel_i])
+    };
+    source_code[0] = compare_code_i;
+    source_data[0] = {compare_data_i, compare_frame_i, compare_channel_i};
     source_code[1] = EvMalformed;
     source_data[1] = {20'd0, malformed_cause, malformed_index, malformed_frame, malformed_channel};
+    if (malformed_i && fill_open_i[malformed_channel_i]) begin
+      source_code[1] = EvRangeFault;
+      source_data[1] = {
+        range_fault(
+          CauseMalformed, fill_line_i[malformed_channel_i], fill_length_i[malformed_channel_i]
+        ),
+        malformed_frame,
+        malformed_channel
+      };
+    end
     source_code[2] = EvBadVerdict;
     source_data[2] = {40'd0, held_frame_i, held_channel_i};
+    if (fill_open_i[held_channel_i]) begin
+      source_code[2] = EvRangeFault;
+      source_data[2] = {
+        range_fault(CauseVerdict, fill_line_i[held_channel_i], fill_length_i[held_channel_i]),
+        held_frame_i,
+        held_channel_i
+      };
+    end
     source_code[3] = EvBadVerdict;
     source_data[3] = {40'd0, capture_frame_i, capture_channel_i};
+    if (fill_open_i[capture_channel_i]) begin
+      source_code[3] = EvRangeFault;
+      source_data[3] = {
+        range_fault(CauseVerdict, fill_line_i[capture_channel_i], fill_length_i[capture_channel_i]),
+        capture_frame_i,
+        capture_channel_i
+      };
+    end
+    source_code[4] = EvRangeFilled;
+    source_data[4] = {39'd0, filled_line_i, filled_frame_i, filled_channel_i};
+    source_code[5] = EvRangeFault;
+    source_data[5] = {
+      range_fault(CauseDeadline, fill_line_i[expire_channel], fill_length_i[expire_channel]),
+      4'd0,
+      expire_channel
+    };
+    source_code[6] = EvRangeFault;
+    source_data[6] = {
+      range_fault(CauseLoad, fill_line_i[load_channel_i], fill_length_i[load_channel_i]),
+      4'd0,
+      load_channel_i
+    };
 
     event_d = '0;
-    drop_d = '0;
     for (int source = NumSources - 1; source >= 0; source--) begin
       if (source_valid[source]) begin
         event_d.valid  = 1'b1;
@@ -172,12 +275,18 @@ module lpt_feed_faults
         event_d.data   = source_data[source];
       end
     end
+
+    // every expiry past the first is a dropped event of its own
     sources = '0;
     for (int source = 0; source < NumSources; source++) begin
-      sources = sources + 3'(source_valid[source]);
+      sources = sources + SourceW'(source_valid[source]);
     end
+    drop_d = '0;
     if (sources != '0) begin
-      drop_d = 2'(sources - 3'd1);
+      drop_d = DropW'(sources) - 1'b1;
+    end
+    if (expiries > DropW'(1)) begin
+      drop_d = drop_d + expiries - 1'b1;
     end
   end
 
@@ -197,19 +306,19 @@ module lpt_feed_faults
   assign fault_o = fault_q;
   assign fault_count_o = fault_count_q;
   assign mask_o = mask_q;
+  assign hit_o = hit;
   assign inhibit_o = inhibit_q;
   assign fault_pulse_o = pulse_q;
   assign event_o = event_q;
   assign bad_o = bad_q;
-  assign gap_count_o = gap_i;
   assign malformed_count_o = malformed;
   assign bad_count_o = 2'(held_bad_i) + 2'(capture_bad_i);
   assign drop_count_o = drop_q;
 
   a_inhibit_matches :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    (inhibit_q & ~inhibit_d) != '0 |-> clear_i || mask_write_i)
-  else $error("inhibit dropped without a clear or a mask write");
+    (inhibit_q & ~inhibit_d) != '0 |-> clear_i || mask_write_i || filled_i)
+  else $error("inhibit dropped without a clear, a mask write or a filled range");
   a_one_finding :
   assert property (@(posedge clk) disable iff (!rst_ni) !(malformed_i && resp_malformed_i))
   else $error("packet and response findings in one cycle");
@@ -221,5 +330,8 @@ module lpt_feed_faults
   a_pulse_sets_fault :
   assert property (@(posedge clk) disable iff (!rst_ni) (pulse_q & ~inhibit_q) == '0)
   else $error("fault pulse outside the inhibit");
+  a_open_without_fault :
+  assert property (@(posedge clk) disable iff (!rst_ni) (fault_q & fill_open_i) == '0)
+  else $error("open range on a faulted channel");
 
 endmodule

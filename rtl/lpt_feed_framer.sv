@@ -19,15 +19,16 @@ module lpt_feed_framer
     output logic busy_o,
 
     // beat of the extraction stage
-    output logic                beat_valid_o,
-    output logic                beat_pay_o,
-    output logic                beat_first_o,
-    output logic                beat_pay_last_o,
-    output logic                beat_eof_o,
-    output logic [        63:0] beat_data_o,
-    output logic [   ChanW-1:0] beat_channel_o,
-    output logic [FrameIdW-1:0] beat_frame_o,
-    output tod_t                beat_stamp_o,
+    output logic                 beat_valid_o,
+    output logic                 beat_pay_o,
+    output logic                 beat_first_o,
+    output logic                 beat_pay_last_o,
+    output logic                 beat_eof_o,
+    output logic  [        63:0] beat_data_o,
+    output logic  [   ChanW-1:0] beat_channel_o,
+    output line_e                beat_line_o,
+    output logic  [FrameIdW-1:0] beat_frame_o,
+    output tod_t                 beat_stamp_o,
 
     // framing results of that beat
     output logic                     start_o,
@@ -312,6 +313,7 @@ module lpt_feed_framer
   always_ff @(posedge clk) begin
     beat_data_o <= pbeat_i.data;
     beat_channel_o <= pbeat_i.channel;
+    beat_line_o <= pbeat_i.line;
     beat_frame_o <= pbeat_i.frame_id;
     beat_stamp_o <= pbeat_i.stamp;
     start_index_o <= msg_count_q;

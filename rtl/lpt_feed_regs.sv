@@ -66,6 +66,14 @@ module lpt_feed_regs
     input  logic [NumChannels-1:0][      MaskW-1:0] mask_i,
     input  logic [NumChannels-1:0][ LoadCountW-1:0] load_count_i,
 
+    // fill ranges
+    output logic [FillWindowW-1:0]                  window_o,
+    input  logic [NumChannels-1:0]                  fill_open_i,
+    input  logic [NumChannels-1:0]                  fill_line_i,
+    input  logic [NumChannels-1:0][   FillLenW-1:0] fill_length_i,
+    input  logic [NumChannels-1:0][       SeqW-1:0] fill_low_i,
+    input  logic [NumChannels-1:0][FillWindowW-1:0] fill_deadline_i,
+
     // response stream
     output logic       resp_reset_o,
     input  logic [3:0] resp_state_i,
@@ -78,11 +86,20 @@ module lpt_feed_regs
     input logic       count_malformed_i,
     input logic       count_record_i,
     input logic [1:0] count_bad_i,
-    input logic [1:0] count_drop_i,
-    input logic       count_response_i
+    input logic [4:0] count_drop_i,
+    input logic       count_response_i,
+
+    // per line counter increments, index 0 for line A
+    input logic [1:0]      count_delivered_i,
+    input logic [1:0]      count_skipped_i,
+    input logic [1:0]      count_opened_i,
+    input logic [1:0]      count_fills_i,
+    input logic [1:0][1:0] count_skipped_bad_i
 );
 
   localparam int unsigned NumCounters = 9;
+  localparam int unsigned NumLineCounters = 10;
+  localparam int unsigned StepW = 5;
   localparam int unsigned WordW = 12;
 
   // word addresses
@@ -113,6 +130,16 @@ module lpt_feed_regs
   localparam logic [WordW-1:0] WordCounterLast = WordW'('h220 >> 2);
   localparam logic [WordW-1:0] WordRespReset = WordW'('h240 >> 2);
   localparam logic [WordW-1:0] WordRespState = WordW'('h244 >> 2);
+  localparam logic [WordW-1:0] WordWindow = WordW'('h0A0 >> 2);
+  localparam logic [WordW-1:0] WordSelect = WordW'('h0A4 >> 2);
+  localparam logic [WordW-1:0] WordFillState = WordW'('h0A8 >> 2);
+  localparam logic [WordW-1:0] WordFillLow = WordW'('h0AC >> 2);
+  localparam logic [WordW-1:0] WordFillHigh = WordW'('h0B0 >> 2);
+  localparam logic [WordW-1:0] WordDeadline = WordW'('h0B4 >> 2);
+  localparam logic [WordW-1:0] WordFillOpen = WordW'('h0B8 >> 2);
+  localparam logic [WordW-1:0] WordBlocked = WordW'('h0BC >> 2);
+  localparam logic [WordW-1:0] WordLineFirst = WordW'('h260 >> 2);
+  localparam logic [WordW-1:0] WordLineLast = WordW'('h284 >> 2);
   localparam int unsigned FieldLeaves = 5;
   localparam int unsigned PendingBit = 8;
 
@@ -150,7 +177,13 @@ module lpt_feed_regs
   logic acked_q;
   logic running_q;
   logic [NumCounters-1:0][31:0] counter_q;
-  logic [NumCounters-1:0][1:0] counter_step;
+  logic [NumCounters-1:0][StepW-1:0] counter_step;
+  logic [NumLineCounters-1:0][31:0] line_counter_q;
+  logic [NumLineCounters-1:0][1:0] line_step;
+  logic [FillWindowW-1:0] window_q;
+  logic [ChanW-1:0] select_q;
+  logic [31:0] fill_shadow_q;
+  logic fill_shadow_load;
   logic [2:0] status_q;
   logic pending_q;
   cmd_t cmd_q;
@@ -186,6 +219,7 @@ module lpt_feed_regs
     err = 1'b0;
     rdata = '0;
     shadow_load = 1'b0;
+    fill_shadow_load = 1'b0;
     shadow_d = shadow_q;
     seq_read_channel_o = word[5:2];
 
@@ -230,6 +264,29 @@ module lpt_feed_regs
       rdata = mask_i[4*word[1:0]+:4];
     end else if (word >= WordLoadFirst && word <= WordLoadLast) begin
       rdata = load_count_i[4*word[1:0]+:4];
+    end else if (word == WordWindow) begin
+      rdata = 32'(window_q);
+    end else if (word == WordSelect) begin
+      rdata = 32'(select_q);
+    end else if (word == WordFillState) begin
+      rdata = {fill_length_i[select_q], 11'd0, fill_line_i[select_q], 3'd0, fill_open_i[select_q]};
+    end else if (word == WordFillLow) begin
+      rdata = fill_low_i[select_q][31:0];
+      fill_shadow_load = !write;
+    end else if (word == WordFillHigh) begin
+      rdata = fill_shadow_q;
+    end else if (word == WordDeadline) begin
+      rdata = 32'(fill_deadline_i[select_q]);
+    end else if (word == WordFillOpen) begin
+      rdata = 32'(fill_open_i);
+    end else if (word == WordBlocked) begin
+      rdata = 32'(fill_open_i | fault_i);
+    end else if (word >= WordLineFirst && word <= WordLineLast) begin
+      for (int index = 0; index < NumLineCounters; index++) begin
+        if (word == WordLineFirst + WordW'(index)) begin
+          rdata = line_counter_q[index];
+        end
+      end
     end else if (word >= WordSeqFirst && word <= WordSeqLast) begin
       case (word[1:0])
         2'd0: begin
@@ -332,15 +389,22 @@ module lpt_feed_regs
 
   // staging registers and counters
   always_comb begin
-    counter_step[0] = 2'(count_message_i);
-    counter_step[1] = 2'(count_duplicate_i);
-    counter_step[2] = 2'(count_miss_i);
-    counter_step[3] = 2'(count_gap_i);
-    counter_step[4] = 2'(count_malformed_i);
-    counter_step[5] = 2'(count_record_i);
-    counter_step[6] = count_bad_i;
+    counter_step[0] = StepW'(count_message_i);
+    counter_step[1] = StepW'(count_duplicate_i);
+    counter_step[2] = StepW'(count_miss_i);
+    counter_step[3] = StepW'(count_gap_i);
+    counter_step[4] = StepW'(count_malformed_i);
+    counter_step[5] = StepW'(count_record_i);
+    counter_step[6] = StepW'(count_bad_i);
     counter_step[7] = count_drop_i;
-    counter_step[8] = 2'(count_response_i);
+    counter_step[8] = StepW'(count_response_i);
+    for (int line = 0; line < 2; line++) begin
+      line_step[line]   = 2'(count_delivered_i[line]);
+      line_step[2+line] = 2'(count_skipped_i[line]);
+      line_step[4+line] = 2'(count_opened_i[line]);
+      line_step[6+line] = 2'(count_fills_i[line]);
+      line_step[8+line] = count_skipped_bad_i[line];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -353,6 +417,10 @@ module lpt_feed_regs
       acked_q <= 1'b0;
       running_q <= 1'b0;
       counter_q <= '0;
+      line_counter_q <= '0;
+      window_q <= '0;
+      select_q <= '0;
+      fill_shadow_q <= '0;
       status_q <= '0;
       pending_q <= 1'b0;
       cmd_q <= '0;
@@ -370,6 +438,9 @@ module lpt_feed_regs
       running_q <= 1'b1;
       if (ack && !write && shadow_load) begin
         shadow_q <= shadow_d;
+      end
+      if (ack && fill_shadow_load) begin
+        fill_shadow_q <= fill_low_i[select_q][63:32];
       end
       if (ack && write && mapped) begin
         if (word == WordKind) begin
@@ -394,16 +465,26 @@ module lpt_feed_regs
         if (word == WordSeqHigh) begin
           seq_stage_q[63:32] <= reg_req_i.wdata;
         end
+        if (word == WordWindow) begin
+          window_q <= reg_req_i.wdata[FillWindowW-1:0];
+        end
+        if (word == WordSelect) begin
+          select_q <= reg_req_i.wdata[ChanW-1:0];
+        end
       end
       for (int index = 0; index < NumCounters; index++) begin
         counter_q[index] <= counter_q[index] + 32'(counter_step[index]);
       end
+      for (int index = 0; index < NumLineCounters; index++) begin
+        line_counter_q[index] <= line_counter_q[index] + 32'(line_step[index]);
+      end
     end
   end
 
-  assign stage_kind_o   = kind_q;
+  assign window_o = window_q;
+  assign stage_kind_o = kind_q;
   assign stage_enable_o = enable_q;
-  assign stage_start_o  = start_q;
+  assign stage_start_o = start_q;
 
   always_comb begin
     reg_rsp_o = '0;
