@@ -19,7 +19,9 @@ FIELD_NAMES = ["id", "price", "size", "side", "order", "leaves"]
 CAUSE_SHORT, CAUSE_EXTENT, CAUSE_STOPPED = 5, 6, 7
 
 EV_GAP, EV_MALFORMED, EV_BAD_VERDICT = 0x10, 0x11, 0x12
-PRIO_GAP, PRIO_MALFORMED, PRIO_HELD, PRIO_CAPTURE = range(4)
+EV_RANGE_OPEN, EV_RANGE_FILLED, EV_RANGE_FAULT = 0x14, 0x15, 0x16
+PRIO_GAP, PRIO_MALFORMED, PRIO_HELD, PRIO_CAPTURE, PRIO_FILLED, PRIO_DEADLINE, PRIO_LOAD = range(7)
+LINE_A, LINE_B = 0, 1
 
 NUM_CH = 16
 RESET_END = 4
@@ -41,6 +43,19 @@ R_TYPE0, R_SEQ_LO, R_SEQ_HI, R_SEQ_CMD = 0x040, 0x080, 0x084, 0x088
 R_FAULT, R_CLEAR, R_COUNT0, R_MASK0, R_SEQ0, R_CNT0 = 0x0C0, 0x0C4, 0x0D0, 0x0E0, 0x100, 0x200
 R_LEAVES, R_RESP_RESET, R_RESP_STATE = 0x028, 0x240, 0x244
 R_LOAD0 = 0x0F0
+R_WINDOW, R_SELECT, R_FILL_STATE, R_FILL_LOW_LO, R_FILL_LOW_HI = 0x0A0, 0x0A4, 0x0A8, 0x0AC, 0x0B0
+R_DEADLINE, R_FILL_OPEN, R_BLOCKED, R_LINE_CNT0 = 0x0B4, 0x0B8, 0x0BC, 0x260
+LINE_CNT_NAMES = ["delivered_a", "delivered_b", "skipped_a", "skipped_b", "opened_a", "opened_b",
+                  "fills_a", "fills_b", "skipped_bad_a", "skipped_bad_b"]
+MAX_GAP = 65535
+
+
+def line_name(name, line):
+    return "%s_%s" % (name, "ab"[line])
+
+
+def range_fault(cause, line, length):
+    return cause | (line << 4) | ((length & 0xFFFF) << 8)
 CNT_NAMES = ["messages", "duplicates", "type_misses", "gaps", "malformed", "records",
              "bad_verdicts", "event_drops", "responses"]
 R_RECORDS = R_CNT0 + 4 * CNT_NAMES.index("records")
@@ -322,6 +337,7 @@ def field_values(rng):
 class Capture:
     def __init__(self, pkt, ch, fid, newspec):
         self.pkt, self.ch, self.fid, self.newspec = pkt, ch, fid, newspec
+        self.fill, self.whole, self.low = False, False, None
 
 
 class Packet:
@@ -369,7 +385,19 @@ class Model:
         self.fault = [0] * NUM_CH
         self.fcount = [0] * NUM_CH
         self.mask = [0] * NUM_CH
-        self.counters = {name: 0 for name in CNT_NAMES}
+        self.counters = {name: 0 for name in CNT_NAMES + LINE_CNT_NAMES}
+        self.window = 0
+        self.select = 0
+        self.fill_shadow = 0
+        self.rng_open = [0] * NUM_CH
+        self.rng_lo = [0] * NUM_CH
+        self.rng_hi = [0] * NUM_CH
+        self.rng_line = [0] * NUM_CH
+        self.rng_deadline = [0] * NUM_CH
+        self.fill_records = []
+        self.opens = defaultdict(list)
+        self.checks = defaultdict(list)
+        self.fill_updates = []
         self.shadow = 0
         self.held = None
         self.open = []
@@ -401,7 +429,7 @@ class Model:
         pkt = Packet()
         pkt.first = first
         head = self.sc.beats[first]
-        pkt.ch, pkt.fid, pkt.stamp = head.ch, head.fid, head.stamp
+        pkt.ch, pkt.fid, pkt.stamp, pkt.line = head.ch, head.fid, head.stamp, head.line
         pkt.data, pkt.byte_cycle, pkt.closing = [], [], set()
         index = bisect.bisect_left(self.valid_cycles, first)
         while True:
@@ -434,6 +462,7 @@ class Model:
         E = self.spec[ch]
         findings, messages = [], []
         K, S, N, gap = 0, None, None, False
+        case, F0, F1, L = None, 0, 0, pkt.line
         if size < 10:
             findings.append((e + 1, 0, 3))
         else:
@@ -451,6 +480,25 @@ class Model:
                 self.coverage["seq_gap"] += 1
             if S == E:
                 self.coverage["seq_in_order"] += 1
+            # fill cases, from the range, fault and window of the compare cycle
+            lo, hi = self.rng_lo[ch], self.rng_hi[ch]
+            if self.rng_open[ch]:
+                gap = False
+                if S > E:
+                    case = "second"
+                elif L != self.rng_line[ch] and S <= lo < S + N:
+                    case = "fill"
+                    F0, F1 = lo - S, min(hi + 1 - S, N)
+                elif L != self.rng_line[ch] and lo < S <= E:
+                    case = "lost"
+            elif gap and not self.fault[ch] and self.window:
+                gap = False
+                case = "open" if S - E <= MAX_GAP else "long"
+            if case:
+                self.coverage["fill_case_" + case] += 1
+            compare = bc[9] + 2
+            self.checks[compare].append((ch, self.rng_open[ch], self.fault[ch], bool(self.window),
+                                         S > E))
             offset, index = 10, 0
             while True:
                 if offset >= size:
@@ -494,8 +542,10 @@ class Model:
             self.coverage["malformed_cause_%d" % malformed[2]] += 1
 
         # records
+        pkt.record_cycles = []
         for index, offset, length, entry in messages:
-            if entry is None or index < K:
+            fill = int(index < K and F0 <= index < F1)
+            if entry is None or (index < K and not fill):
                 continue
             tmpl = self.tmpl[entry]
             if tmpl.kind not in (CASH, FUT):
@@ -534,20 +584,25 @@ class Model:
                 raise ModelError("two records in cycle %d" % when)
             if when - 1 in self.records:
                 self.coverage["records_back_to_back"] += 1
-            fill = 0
             self.records[when] = (tmpl.kind, pkt.ch, pkt.fid, pkt.stamp) + tuple(values) + \
                 (fill, (S + index) & MASK64, self.load_count[ch], optional)
             if not optional:
                 self.counts[when]["records"] += 1
+                pkt.record_cycles.append(when)
+                if fill:
+                    self.counts[when][line_name("fills", L)] += 1
             else:
                 self.coverage["optional_record"] += 1
+            if fill:
+                self.fill_records.append((when, ch, optional, L))
+                self.coverage["fill_record"] += 1
 
         # counters
         for index, offset, length, entry in messages:
             when = bc[offset + 2] + 1
             if m is not None and index >= m and malformed[0] <= when:
                 continue
-            if index < K:
+            if index < K and not F0 <= index < F1:
                 self.counts[when]["duplicates"] += 1
             elif entry is not None:
                 self.counts[when]["messages"] += 1
@@ -561,11 +616,25 @@ class Model:
             self.fault_events[when].add(ch)
             self.events[when].append((PRIO_GAP, EV_GAP, ch, pkt.fid, S & ((1 << 40) - 1)))
             self.counts[when]["gaps"] += 1
+        if case in ("second", "lost", "long"):
+            when = bc[9] + 3
+            self.fault_events[when].add(ch)
+            if case == "long":
+                high = range_fault(4, L, 0)
+            else:
+                high = range_fault(2 if case == "second" else 3, self.rng_line[ch],
+                                   self.rng_hi[ch] - self.rng_lo[ch] + 1)
+            self.events[when].append((PRIO_GAP, EV_RANGE_FAULT, ch, pkt.fid, high))
+            if case != "lost":
+                self.counts[when]["gaps"] += 1
+        if case == "open":
+            self.opens[bc[9] + 2].append((pkt, E, S, L))
+            self.counts[bc[9] + 3]["gaps"] += 1
         if malformed:
             when = malformed[0] + 1
             self.fault_events[when].add(ch)
             self.events[when].append((PRIO_MALFORMED, EV_MALFORMED, ch, pkt.fid,
-                                      (malformed[2] << 16) | m))
+                                      (malformed[2] << 16) | m, "packet"))
             self.counts[when]["malformed"] += 1
             self.flag(when, pkt.fid)
 
@@ -574,7 +643,13 @@ class Model:
         else:
             done = m if malformed else N
             newspec = max(E, (S + done) & MASK64)
-        self.captures[e + 4].append(Capture(pkt, ch, pkt.fid, newspec))
+        capture = Capture(pkt, ch, pkt.fid, newspec)
+        if S is not None:
+            capture.whole = S < E and S + N <= E and case != "fill"
+            if case == "fill":
+                capture.fill = True
+                capture.low = max(self.rng_lo[ch], (S + done) & MASK64)
+        self.captures[e + 4].append(capture)
 
     def lose(self, cycle, fid, cause):
         if cycle in self.losts:
@@ -761,6 +836,27 @@ class Model:
         if R_LOAD0 <= addr < R_LOAD0 + 16:
             word = (addr - R_LOAD0) // 4
             return sum(self.load_count[4 * word + k] << (8 * k) for k in range(4)), 0
+        ch = self.select
+        if addr == R_WINDOW:
+            return self.window, 0
+        if addr == R_SELECT:
+            return self.select, 0
+        if addr == R_FILL_STATE:
+            length = (self.rng_hi[ch] - self.rng_lo[ch] + 1) & 0xFFFF if self.rng_open[ch] else 0
+            return self.rng_open[ch] | (self.rng_line[ch] << 4) | (length << 16), 0
+        if addr == R_FILL_LOW_LO:
+            self.next_fill_shadow = self.rng_lo[ch] >> 32
+            return self.rng_lo[ch] & 0xFFFFFFFF, 0
+        if addr == R_FILL_LOW_HI:
+            return self.fill_shadow, 0
+        if addr == R_DEADLINE:
+            return self.rng_deadline[ch], 0
+        if addr == R_FILL_OPEN:
+            return sum(v << k for k, v in enumerate(self.rng_open)), 0
+        if addr == R_BLOCKED:
+            return sum((self.rng_open[k] | self.fault[k]) << k for k in range(NUM_CH)), 0
+        if R_LINE_CNT0 <= addr < R_LINE_CNT0 + 4 * len(LINE_CNT_NAMES):
+            return self.counters[LINE_CNT_NAMES[(addr - R_LINE_CNT0) // 4]] & 0xFFFFFFFF, 0
         if R_SEQ0 <= addr < R_SEQ0 + 256:
             ch, kind = (addr - R_SEQ0) // 16, (addr - R_SEQ0) % 16
             value = self.committed[ch] if kind < 8 else self.spec[ch]
@@ -816,6 +912,10 @@ class Model:
             nxt["pending"] = {"seq_load": (wdata & 15, (self.seq_hi << 32) | self.seq_lo)}
         elif addr == R_RESP_RESET:
             nxt["resp_reset"] = True
+        elif addr == R_WINDOW:
+            nxt["window"] = wdata & 0xFFFFFF
+        elif addr == R_SELECT:
+            nxt["select"] = wdata & 15
         elif addr == R_CLEAR:
             nxt["clear"] = (wdata & 15, (wdata >> 8) & 0xFF)
         elif R_MASK0 <= addr < R_MASK0 + 16:
@@ -824,6 +924,8 @@ class Model:
         elif addr in (R_STATUS, R_EXTENT, R_VALID, R_FAULT, R_RESP_STATE) or \
                 R_COUNT0 <= addr < R_COUNT0 + 16 or R_SEQ0 <= addr < R_SEQ0 + 256 or \
                 R_LOAD0 <= addr < R_LOAD0 + 16 or \
+                R_FILL_STATE <= addr <= R_BLOCKED or \
+                R_LINE_CNT0 <= addr < R_LINE_CNT0 + 4 * len(LINE_CNT_NAMES) or \
                 R_CNT0 <= addr < R_CNT0 + 4 * len(CNT_NAMES):
             pass
         else:
@@ -832,6 +934,60 @@ class Model:
 
     def sc_coverage_code(self, code):
         self.coverage["template_code_%d" % code] += 1
+
+    # fill ranges at the edge that ends the cycle, with the fault events of that edge
+
+    def fill_edge(self, cycle, hits):
+        pending = self.events.get(cycle + 1, [])
+        for k, entry in enumerate(pending):
+            if len(entry) == 6:
+                prio, code, ch, fid, high, _ = entry
+                if self.rng_open[ch]:
+                    code, high = EV_RANGE_FAULT, range_fault(
+                        7, self.rng_line[ch], self.rng_hi[ch] - self.rng_lo[ch] + 1)
+                    self.coverage["range_fault_7"] += 1
+                pending[k] = (prio, code, ch, fid, high)
+        closed = []
+        updates = {c.ch: c for c in self.fill_updates}
+        for ch in range(NUM_CH):
+            if not self.rng_open[ch]:
+                continue
+            if ch in hits:
+                closed.append(ch)
+                continue
+            if ch in updates:
+                self.rng_lo[ch] = max(self.rng_lo[ch], updates[ch].low)
+                if self.rng_lo[ch] > self.rng_hi[ch]:
+                    closed.append(ch)
+                    self.events[cycle + 1].append((PRIO_FILLED, EV_RANGE_FILLED, ch, updates[ch].fid,
+                                                   updates[ch].pkt.line))
+                    self.coverage["range_filled"] += 1
+                    if self.rng_deadline[ch] == 1:
+                        self.coverage["filled_at_deadline"] += 1
+                    continue
+            self.rng_deadline[ch] -= 1
+        for ch in closed:
+            self.rng_open[ch] = 0
+            self.rng_deadline[ch] = 0
+            # fill records that would leave after the close are not sent
+            for entry in list(self.fill_records):
+                when, rch, optional, line = entry
+                if rch == ch and when >= cycle + 2:
+                    self.fill_records.remove(entry)
+                    if self.records.pop(when, None) is not None and not optional:
+                        self.counts[when]["records"] -= 1
+                        self.counts[when][line_name("fills", line)] -= 1
+                    self.coverage["fill_record_dropped"] += 1
+        for pkt, E, S, L in self.opens.pop(cycle, []):
+            ch = pkt.ch
+            if ch in hits:
+                self.coverage["open_lost_to_fault"] += 1
+                continue
+            self.rng_open[ch], self.rng_lo[ch], self.rng_hi[ch] = 1, E, S - 1
+            self.rng_line[ch], self.rng_deadline[ch] = L, self.window
+            self.events[cycle + 1].append((PRIO_GAP, EV_RANGE_OPEN, ch, pkt.fid, (L << 16) | (S - E)))
+            self.counts[cycle][line_name("opened", L)] += 1
+            self.coverage["range_open"] += 1
 
     # main loop
 
@@ -886,10 +1042,21 @@ class Model:
 
             for pkt in self.analyses.pop(cycle, []):
                 self.analyze(pkt, cycle)
+            # the model classifies at the first beat, which holds while nothing changes up to the compare
+            for ch, was_open, fault, window, rise in self.checks.pop(cycle, []):
+                if self.rng_open[ch] != was_open or \
+                        (rise and not was_open and (self.fault[ch], bool(self.window)) != (fault, window)):
+                    raise ModelError("fill state of channel %d changed before the compare in %d" % (ch, cycle))
+            self.fill_updates = []
+            load_close = None
 
             # verdicts
             def apply(capture, good, held):
                 capture.pkt.applied = cycle
+                if not good and capture.whole and self.window:
+                    self.counts[cycle][line_name("skipped_bad", capture.pkt.line)] += 1
+                    self.coverage["skipped_bad"] += 1
+                    return
                 if good:
                     if capture.ch in commits:
                         raise ModelError("two commits of one channel in cycle %d" % cycle)
@@ -922,10 +1089,24 @@ class Model:
                         self.held = capture
                         self.coverage["verdict_held"] += 1
                 spec_writes[capture.ch] = capture.newspec
+                line = capture.pkt.line
+                if any(c in self.records and not self.records[c][-1] for c in capture.pkt.record_cycles):
+                    self.counts[cycle][line_name("delivered", line)] += 1
+                if capture.whole:
+                    self.counts[cycle][line_name("skipped", line)] += 1
+                if capture.fill and self.rng_open[capture.ch]:
+                    self.fill_updates.append(capture)
             for capture, held in bad_now:
                 self.fault_events[cycle + 1].add(capture.ch)
-                self.events[cycle + 1].append((PRIO_HELD if held else PRIO_CAPTURE,
-                                               EV_BAD_VERDICT, capture.ch, capture.fid, 0))
+                ch = capture.ch
+                if self.rng_open[ch]:
+                    self.events[cycle + 1].append((
+                        PRIO_HELD if held else PRIO_CAPTURE, EV_RANGE_FAULT, ch, capture.fid,
+                        range_fault(6, self.rng_line[ch], self.rng_hi[ch] - self.rng_lo[ch] + 1)))
+                    self.coverage["range_fault_6"] += 1
+                else:
+                    self.events[cycle + 1].append((PRIO_HELD if held else PRIO_CAPTURE,
+                                                   EV_BAD_VERDICT, ch, capture.fid, 0))
                 self.counts[cycle + 1]["bad_verdicts"] += 1
             if commits.keys() & restores:
                 raise ModelError("commit and restore of one channel in cycle %d" % cycle)
@@ -933,6 +1114,7 @@ class Model:
             # host access
             clear = None
             self.next_shadow = None
+            self.next_fill_shadow = None
             if op_issue is None and op_index < len(ops) and cycle >= max(ops[op_index][0], last_ack + 2):
                 op_issue = cycle
             busy = any(p.applied is None or p.applied == cycle for p in self.open) or \
@@ -1002,12 +1184,28 @@ class Model:
                 ch, value = nxt["seq_load"]
                 self.spec[ch] = self.committed[ch] = value
                 self.load_count[ch] = (self.load_count[ch] + 1) & 0xFF
+                if self.rng_open[ch]:
+                    load_close = ch
 
             # faults
             events = set(self.fault_events.pop(cycle + 1, set()))
             if cycle in sc.link_down and (cycle - 1 not in sc.link_down or cycle - 1 in sc.reset):
                 events |= set(range(NUM_CH))
                 self.coverage["link_outage"] += 1
+            passing = {c.ch for c in self.fill_updates if c.low > self.rng_hi[c.ch]}
+            for ch in range(NUM_CH):
+                if self.rng_open[ch] and self.rng_deadline[ch] == 1 and ch not in passing:
+                    events.add(ch)
+                    self.events[cycle + 1].append((PRIO_DEADLINE, EV_RANGE_FAULT, ch, 0, range_fault(
+                        1, self.rng_line[ch], self.rng_hi[ch] - self.rng_lo[ch] + 1)))
+                    self.coverage["range_fault_1"] += 1
+            if load_close is not None:
+                ch = load_close
+                events.add(ch)
+                self.events[cycle + 1].append((PRIO_LOAD, EV_RANGE_FAULT, ch, 0, range_fault(
+                    5, self.rng_line[ch], self.rng_hi[ch] - self.rng_lo[ch] + 1)))
+                self.coverage["range_fault_5"] += 1
+            self.fill_edge(cycle, events)
             if clear is not None:
                 ch, count = clear
                 if cycle in sc.link_down:
@@ -1052,11 +1250,17 @@ class Model:
                 self.seq_hi = nxt["seq_hi"]
             if self.next_shadow is not None:
                 self.shadow = self.next_shadow
+            if self.next_fill_shadow is not None:
+                self.fill_shadow = self.next_fill_shadow
+            if "window" in nxt:
+                self.window = nxt["window"]
+            if "select" in nxt:
+                self.select = nxt["select"]
 
             # outputs of the next cycle
             inhibit = pulse = 0
             for ch in range(NUM_CH):
-                if self.fault[ch]:
+                if self.fault[ch] or self.rng_open[ch]:
                     inhibit |= self.mask[ch]
                 if ch in events:
                     pulse |= self.mask[ch]
