@@ -2125,6 +2125,188 @@ def test_random(sc):
     sc.read_state()
 
 
+def read_fill(sc, ch, at=None):
+    """Fill state of one channel, then every channel at once."""
+    sc.write(R_SELECT, ch, at=at)
+    for addr in (R_FILL_STATE, R_FILL_LOW_LO, R_FILL_LOW_HI, R_DEADLINE, R_FILL_OPEN, R_BLOCKED):
+        sc.read(addr)
+
+
+def read_lines(sc):
+    for k in range(len(LINE_CNT_NAMES)):
+        sc.read(R_LINE_CNT0 + 4 * k)
+    for word in range(4):
+        sc.read(R_LOAD0 + 4 * word)
+    for k in range(len(CNT_NAMES)):
+        sc.read(R_CNT0 + 4 * k)
+
+
+def pay_cycles(start, size, pay_start=2, header=5):
+    """Input cycles of payload byte 9 and of the payload's last beat for a frame from start."""
+    first = start + header
+    return first + (pay_start + 9) // 8, first + (pay_start + size - 1) // 8
+
+
+def test_lines(sc):
+    # both lines with gap fill off: the later copy is skipped whole, as on one line
+    configure(sc, masks=[1 << (ch % 8) for ch in range(NUM_CH)])
+    feed = Feed(sc)
+    rng = sc.rng
+    msg = lambda: feed.random_message(rng.choice(RECORD_ENTRIES))
+    for k in range(24):
+        ch = rng.randrange(4)
+        msgs = [msg() for _ in range(rng.randrange(1, 6))]
+        seq = feed.seq[ch]
+        lines = [LINE_A, LINE_B] if rng.random() < 0.5 else [LINE_B, LINE_A]
+        feed.send(ch, msgs, seq=seq, line=lines[0], pay_start=rng.randrange(8))
+        if rng.random() < 0.8:
+            feed.send(ch, msgs, seq=seq, line=lines[1], pay_start=rng.randrange(8),
+                      verdict=rng.choice(["good", "good", "bad"]))
+        if k % 6 == 5:
+            feed.send(ch, [msg()], seq=feed.seq[ch] + 2, line=rng.randrange(2))
+    sc.idle(20)
+    read_fill(sc, 0)
+    read_lines(sc)
+
+
+def test_fill(sc):
+    masks = [1 << (ch % 8) for ch in range(NUM_CH)]
+    configure(sc, masks=masks)
+    feed = Feed(sc)
+    rng = sc.rng
+    msg = lambda: feed.random_message(rng.choice(RECORD_ENTRIES))
+    sc.write(R_WINDOW, 3000)
+
+    def opened(ch, before, gap, line=LINE_A, count=2):
+        """Traffic on one line, then a gap that opens [E, E + gap - 1]."""
+        feed.send(ch, [msg() for _ in range(before)], line=line)
+        base = feed.seq[ch]
+        feed.send(ch, [msg() for _ in range(count)], seq=base + gap, line=line)
+        return base
+
+    # open, fill in one packet, close filled
+    base = opened(0, 3, 2)
+    read_fill(sc, 0)
+    feed.send(0, [msg() for _ in range(2)], seq=base, line=LINE_B, advance=False)
+    sc.idle(10)
+    read_fill(sc, 0)
+    # shrink from below in two packets, the second one overlapping the live numbers
+    base = opened(1, 2, 7, line=LINE_B)
+    feed.send(1, [msg() for _ in range(3)], seq=base, line=LINE_A, advance=False)
+    read_fill(sc, 1)
+    feed.send(1, [msg() for _ in range(feed.seq[1] - base - 1)], seq=base + 2, line=LINE_A)
+    sc.idle(10)
+    read_fill(sc, 1)
+    # fill, skipped and live messages in one packet
+    base = opened(2, 2, 3)
+    feed.send(2, [msg() for _ in range(8)], seq=base, line=LINE_B)
+    # a copy on the range's own line and a later copy of a filled number fill nothing
+    base = opened(12, 2, 4)
+    feed.send(12, [msg() for _ in range(2)], seq=base, line=LINE_A, advance=False)
+    feed.send(12, [msg() for _ in range(1)], seq=base, line=LINE_B, advance=False)
+    feed.send(12, [msg() for _ in range(2)], seq=base, line=LINE_B, advance=False)
+    read_fill(sc, 12)
+    feed.send(12, [msg() for _ in range(4)], seq=base, line=LINE_B, advance=False)
+    # second gap
+    opened(3, 2, 3)
+    feed.send(3, [msg()], seq=feed.seq[3] + 2)
+    # lost on both lines
+    base = opened(4, 2, 6)
+    feed.send(4, [msg() for _ in range(2)], seq=base + 2, line=LINE_B, advance=False)
+    # gap too long
+    feed.send(5, [msg()], line=LINE_B)
+    feed.send(5, [msg()], seq=feed.seq[5] + MAX_GAP + 1, line=LINE_B)
+    feed.send(5, [msg()], line=LINE_B)
+    feed.send(5, [msg()], seq=feed.seq[5] + 3, line=LINE_B)
+    feed.send(13, [msg()])
+    feed.send(13, [msg()], seq=feed.seq[13] + MAX_GAP)
+    read_fill(sc, 13)
+    # sequence load while open
+    base = opened(7, 1, 4)
+    sc.idle(10)
+    sc.seq_load(7, base + 100)
+    feed.seq[7] = base + 100
+    sc.idle(10)
+    feed.send(7, [msg() for _ in range(2)])
+    # bad verdict on a fill packet
+    base = opened(8, 1, 3)
+    feed.send(8, [msg() for _ in range(3)], seq=base, line=LINE_B, advance=False, verdict="bad")
+    # bad verdict on a packet that opened its range, held until after its capture
+    feed.send(14, [msg()])
+    feed.send(14, [msg()], seq=feed.seq[14] + 2, verdict="bad", verdict_delay=8)
+    # malformed packet on a channel with an open range
+    opened(9, 1, 2)
+    payload = packet(feed.seq[9], 3, [msg() for _ in range(2)])
+    sc.frame(payload, ch=9, fid=feed.next_fid())
+    # a packet skipped whole with a bad verdict is only counted, with the range still open
+    base = opened(11, 3, 2)
+    feed.send(11, [msg() for _ in range(2)], seq=base - 3, line=LINE_B, advance=False, verdict="bad")
+    feed.send(11, [msg() for _ in range(3)], seq=base - 3, line=LINE_A, advance=False, verdict="bad")
+    read_fill(sc, 11)
+    feed.send(11, [msg() for _ in range(2)], seq=base, line=LINE_B, advance=False)
+    # link loss closes every open range without an event
+    opened(10, 1, 5)
+    opened(15, 1, 5, line=LINE_B)
+    read_fill(sc, 10)
+    sc.idle(5)
+    sc.link_down.add(sc.cur)
+    sc.idle(10)
+    read_fill(sc, 15)
+    read_lines(sc)
+    # window off: new gaps fault, a bad verdict on a packet skipped whole is one again
+    sc.write(R_WINDOW, 0)
+    for ch in range(NUM_CH):
+        sc.clear(ch)
+    feed.send(6, [msg()])
+    feed.send(6, [msg()], seq=feed.seq[6] + 4)
+    feed.send(6, [msg()], seq=feed.seq[6] - 1, line=LINE_B, advance=False, verdict="bad")
+    sc.idle(20)
+    read_fill(sc, 6)
+    read_lines(sc)
+    sc.read_state()
+
+
+def test_deadline(sc):
+    configure(sc, masks=[1 << (ch % 8) for ch in range(NUM_CH)])
+    feed = Feed(sc)
+    rng = sc.rng
+    msg = lambda: feed.random_message(0, extra=0)
+    size = len(msg()) * 2 + 10
+    # the fill packet's capture in the range's last cycle, one cycle late, then in its middle
+    for ch, late in ((0, 0), (1, 1), (2, 9)):
+        feed.send(ch, [msg()])
+        sc.idle(10)
+        base = feed.seq[ch]
+        window_at = sc.cur
+        start = window_at + sc.reg_gap
+        h, _ = pay_cycles(start, size)
+        close = start + 5 + (2 + size - 1) // 8 + 1
+        fill_start = close + 1 + 3
+        count = 2 if late < 2 else 12
+        fill_size = len(msg()) * count + 10
+        _, e = pay_cycles(fill_start, fill_size)
+        window = e - h + 2 - late
+        sc.write(R_WINDOW, window)
+        assert sc.cur == start
+        feed.send(ch, [msg() for _ in range(2)], seq=base + count, line=LINE_A)
+        assert sc.cur == fill_start
+        sc.read(R_DEADLINE, at=h + 3 - sc.lat)
+        feed.send(ch, [msg() for _ in range(count)], seq=base, line=LINE_B, advance=False)
+        sc.idle(20)
+        read_fill(sc, ch)
+    # deadlines of several channels in one cycle
+    sc.write(R_WINDOW, 60)
+    for ch in (5, 3):
+        feed.send(ch, [msg()])
+    sc.idle(5)
+    start = sc.cur
+    feed.send(5, [msg()], seq=feed.seq[5] + 2, gap=0, header=1)
+    feed.send(3, [msg()], seq=feed.seq[3] + 2, gap=0, header=1)
+    sc.idle(80)
+    read_lines(sc)
+    sc.read_state()
+
+
 TESTS = {
     "align": test_align,
     "rate11": test_rate11,
@@ -2141,6 +2323,9 @@ TESTS = {
     "tcp": test_tcp,
     "responses": test_responses,
     "random": test_random,
+    "lines": test_lines,
+    "fill": test_fill,
+    "deadline": test_deadline,
 }
 
 REQUIRED_COVERAGE = {
@@ -2159,6 +2344,10 @@ REQUIRED_COVERAGE = {
     "faults": ["clear_taken", "clear_stale", "clear_lost_to_fault", "event_dropped",
                "clear_link_down", "link_outage"],
     "host": ["deferred_waited", "deferred_refused"],
+    "fill": ["fill_case_%s" % c for c in ("open", "long", "second", "lost", "fill")]
+            + ["range_fault_%d" % c for c in (5, 6, 7)]
+            + ["range_open", "range_filled", "fill_record", "skipped_bad"],
+    "deadline": ["range_fault_1", "range_filled", "filled_at_deadline", "fill_record_dropped"],
     "responses": ["response_kind_%d" % k for k in RESPONSE_KINDS]
                  + ["response_split", "response_restore", "response_held", "response_commit",
                     "response_stopped", "response_dropped", "response_cause_5", "response_cause_6",
