@@ -28,6 +28,32 @@ int ab_price_a = 500;
 int ab_price_b = 505;
 bit ab_trading = 1;
 
+`ifdef TB_MODEL
+import "DPI-C" function longint lpt_model_fill_state(input longint now, input int port, input int channel,
+                                                     input int which);
+import "DPI-C" function longint lpt_model_line_counter(input longint now, input int port, input int line,
+                                                       input int id);
+import "DPI-C" function longint lpt_model_fill_counter(input longint now, input int id);
+`endif
+
+// a register read against the model's value of the read's cycle, where the model is built in
+task automatic ab_expect_model(input string unit, input string name, input int inst_no, input int source,
+                               input int a, input int b, input int c, input string what);
+`ifdef TB_MODEL
+  logic [31:0] value;
+  longint expected;
+  if (!model_on) return;
+  reg_read(unit, name, value, inst_no);
+  case (source)
+    0: expected = lpt_model_line_counter(cycle - 2, a, b, c);
+    1: expected = lpt_model_fill_counter(cycle - 2, a);
+    default: expected = lpt_model_fill_state(cycle - 2, a, b, c);
+  endcase
+  if (value != 32'(expected))
+    fail($sformatf("%s: %s.%s[%0d] reads %0d, model %0d", what, unit, name, inst_no, value, expected));
+`endif
+endtask
+
 task automatic ab_start(input int window, input int ports = 2);
   trading_start();
   ab_setup_lines(window, ports);
@@ -248,7 +274,8 @@ function automatic int ab_events(input logic [7:0] code, input int port, ref eve
   found.delete();
   collect_records();
   foreach (events_seen[i])
-    if (events_seen[i].code == code && events_seen[i].source == 8'(EvSrcDecoder + port)) found.push_back(events_seen[i]);
+    if (events_seen[i].code == code && events_seen[i].source == 8'(EvSrcDecoder + port))
+      found.push_back(events_seen[i]);
   return found.size();
 endfunction
 
@@ -305,6 +332,12 @@ task automatic ab_expect_line_counters(input int port, input string what);
   int messages = 0;
   logic [31:0] value;
   logic [31:0] other;
+  // frames of send_feed go to group 0, line A, and are delivered live
+  foreach (sent_feed[i])
+    if (sent_feed[i].port == port) begin
+      delivered[0]++;
+      messages += sent_msgs[i].size();
+    end
   foreach (ab_sent[i]) begin
     lpt_tb_lines_pkg::lpt_tb_ab_copy c = ab_sent[i];
     int n;
@@ -321,10 +354,17 @@ task automatic ab_expect_line_counters(input int port, input string what);
   reg_expect("decoder", "CNT_SKIPPED_B", skipped[1], port);
   reg_expect("decoder", "CNT_FILLS_A", fills[0], port);
   reg_expect("decoder", "CNT_FILLS_B", fills[1], port);
+  begin
+    string names[5] = '{"DELIVERED", "SKIPPED", "OPENED", "FILLS", "SKIPPED_BAD"};
+    for (int line = 0; line < 2; line++)
+      for (int id = 0; id < 5; id++)
+        ab_expect_model("decoder", $sformatf("CNT_%s_%s", names[id], line ? "B" : "A"), port, 0, port, line, id,
+                        what);
+  end
   // fill messages are counted as messages or as duplicates, so only the sum is fixed
   reg_read("decoder", "CNT_MESSAGES", value, port);
   reg_read("decoder", "CNT_DUPLICATES", other, port);
-  if (value + other != 32'(messages + ((port == FutPort) ? 2 : 0)))
+  if (value + other != 32'(messages))
     fail($sformatf("%s: port %0d counted %0d messages and %0d duplicates, %0d sent in good copies", what, port,
                    value, other, messages));
 endtask
@@ -357,7 +397,7 @@ endfunction
 // t + 18 for a price byte at the serdes in cycle t.
 function automatic void ab_predict_orders();
   ab_trigger_t triggers[$];
-  ab_row_t rows[2];
+  ab_row_t rows[3];
   ab_row_t bid;
   ab_row_t ask;
   bit armed_buy = 1;
@@ -370,6 +410,7 @@ function automatic void ab_predict_orders();
   ab_fills_refused = '{0, 0, 0};
   rows[0] = '{500, 0, 0, 0};
   rows[1] = '{505, 0, 0, 0};
+  rows[2] = '{0, 0, 0, 0};
   bid = '{0, 0, 0, 0};
   ask = '{0, 0, 0, 0};
 
@@ -434,22 +475,26 @@ function automatic void ab_predict_orders();
     bit blocked;
     while (i < triggers.size() && triggers[i].cycle == t) begin
       ab_trigger_t g = triggers[i++];
+      int lane;
       if (g.msg.kind == MsgCash) begin
-        int lane = -1;
-        if (g.port == 0 && g.msg.id == CashIdA) lane = 0;
-        else if (g.port == 1 && g.msg.id == CashIdB) lane = 1;
-        if (lane < 0) continue;
+        // row 2 holds the instrument of port 0 outside the index
+        int row = -1;
+        if (g.port == 0 && g.msg.id == CashIdA) row = 0;
+        else if (g.port == 1 && g.msg.id == CashIdB) row = 1;
+        else if (g.port == 0 && g.msg.id == CashIdOther) row = 2;
+        if (row < 0) continue;
         if (g.fill) begin
-          if (ab_newer(rows[lane], g.seq, g.load_count)) begin
-            rows[lane] = '{g.msg.price, 0, g.seq, g.load_count};
-            ab_fills_applied[lane]++;
+          if (ab_newer(rows[row], g.seq, g.load_count)) begin
+            rows[row] = '{g.msg.price, 0, g.seq, g.load_count};
+            ab_fills_applied[g.port]++;
           end else begin
-            ab_fills_refused[lane]++;
+            ab_fills_refused[g.port]++;
           end
           continue;
         end
-        rows[lane] = '{g.msg.price, 0, g.seq, g.load_count};
-        if (g.host) continue;
+        rows[row] = '{g.msg.price, 0, g.seq, g.load_count};
+        if (g.host || row == 2) continue;
+        lane = row;
         evaluated = 1;
         valid[lane] = 1;
         frames[lane] = g.frame;
@@ -543,6 +588,12 @@ task automatic ab_finish(input int min_orders = 1);
   reg_expect("estimator", "FILLS_REFUSED1", ab_fills_refused[1]);
   reg_expect("book", "FILLS_APPLIED", ab_fills_applied[FutPort]);
   reg_expect("book", "FILLS_REFUSED", ab_fills_refused[FutPort]);
+  begin
+    string names[8] = '{"FILLS_APPLIED0", "FILLS_APPLIED1", "FILLS_REFUSED0", "FILLS_REFUSED1", "UPDATES0",
+                        "UPDATES1", "FILLS_APPLIED", "FILLS_REFUSED"};
+    for (int id = 0; id < 8; id++)
+      ab_expect_model((id < 6) ? "estimator" : "book", names[id], 0, 1, id, 0, 0, "end of test");
+  end
   ab_expect_index("end of test");
 endtask
 

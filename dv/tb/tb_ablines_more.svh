@@ -20,7 +20,9 @@ task automatic test_ab_reset_mid_fill();
   repeat (20) @(posedge clk);
   reg_expect("decoder", "LOAD_COUNT_0", 1, 1, 32'hFF);
 
+  // the records before reset are compared while the model still holds their predictions
   assert_reset(3);
+  collect_records();
   ids[0] = u_axil.post_read(reg_addr("decoder", "FILL_OPEN", 0));
   ids[1] = u_axil.post_write(reg_addr("decoder", "FILL_WINDOW", 1), 32'd77);
   ids[2] = u_axil.post_read(reg_addr("decoder", "FILL_WINDOW", 0));
@@ -33,7 +35,6 @@ task automatic test_ab_reset_mid_fill();
   if (resp !== 2'b00) fail($sformatf("FILL_WINDOW write after reset answered %b", resp));
   u_axil.wait_read(ids[2], data, resp);
   if (resp !== 2'b00 || data !== 0) fail($sformatf("FILL_WINDOW %h answered %b after reset", data, resp));
-  collect_records();
   u_axis.flush();
   record_cursor = 0;
   events_seen.delete();
@@ -120,6 +121,12 @@ task automatic test_ab_futures();
   // one fill response in each of the three in-order segments
   reg_expect("decoder", "CNT_RESPONSES", 3, FutPort);
   session_model_counters("futures lines");
+  // orders acknowledge the segments taken
+  begin
+    logic [31:0] value;
+    reg_read("session", "RCV_PTR", value);
+    recv_ptr = value;
+  end
 
   ab_both(0, '{cash(CashIdA, 500)});
   ab_both(0, '{cash(CashIdA, 545)});
@@ -198,7 +205,8 @@ task automatic test_ab_fill_live_same_cycle();
     wait_serdes_idle(1);
     if (fill.frame.byte_cycle(fill.frame.price_end[0]) != trigger.frame.byte_cycle(trigger.frame.price_end[0]))
       fail($sformatf("same cycle: fill price byte in cycle %0d, live one in %0d",
-                     fill.frame.byte_cycle(fill.frame.price_end[0]), trigger.frame.byte_cycle(trigger.frame.price_end[0])));
+                     fill.frame.byte_cycle(fill.frame.price_end[0]),
+                     trigger.frame.byte_cycle(trigger.frame.price_end[0])));
     ab_block(ab_open_cycle(opener), ab_filled_cycle(fill));
     ab_expect_index($sformatf("fill and live record in one cycle, round %0d", round));
     ab_both(0, '{cash(CashIdA, 500)});

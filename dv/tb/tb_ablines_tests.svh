@@ -448,6 +448,7 @@ endtask
 task automatic test_ab_deadline();
   localparam int Window = 400;
   longint unblocked;
+  logic [31:0] fills_before = 0;
   ab_start(Window);
   ab_both(0, '{cash(CashIdA, 540)});
   ab_both(0, '{cash(CashIdA, 500)});
@@ -520,6 +521,14 @@ task automatic test_ab_deadline();
     dup = ab_put(0, next, 1);
     ab_skipped(dup);
     ab_settle(0, 100);
+    begin
+      int planned = (fill != null) ? fill.fill_end - fill.fill_first : 0;
+      logic [31:0] seen;
+      reg_read("decoder", "CNT_FILLS_B", seen, 0);
+      if (seen - fills_before != planned)
+        fail($sformatf("deadline round %0d: %0d fill records, %0d planned", round, seen - fills_before, planned));
+      fills_before = seen;
+    end
     // round 4 closes filled, every other round expires
     faults = round != 4;
     ab_expect_closed(0, faults, $sformatf("deadline round %0d", round));
@@ -709,40 +718,26 @@ task automatic test_ab_fill_multi();
   ab_expect_line_counters(0, "multi fill");
 endtask
 
-// bad fcs on the frame that opened the range (round 0) and on a fill frame (round 1): cause 6
-task automatic test_ab_bad_open_fill(input bit on_fill);
+// bad fcs on the frame that opened the range: cause 6
+task automatic test_ab_bad_open();
   ab_packet_t lost;
   ab_packet_t next;
   ab_copy_t opener;
-  ab_copy_t fill;
-  ab_copy_t c;
   longint unblocked;
   ab_start(4000);
   ab_both(0, '{cash(CashIdA, 540)});
   ab_both(0, '{cash(CashIdA, 500)});
   lost = ab_packet(0, '{cash(CashIdA, 510)});
   next = ab_packet(0, '{cash(CashIdA, 511)});
-  opener = ab_put(0, next, 0, !on_fill);
-  if (!on_fill) begin
-    // the bad verdict returns E to the lost packet, so line B delivers both live behind the fault
-    ab_settle(0, 100);
-    ab_expect_closed(0, 1, "bad opening frame");
-    fill = ab_put(0, lost, 1);
-    c = ab_put(0, next, 1);
-  end else begin
-    ab_settle(0, 100);
-    ab_expect_open(0, 0, 1, lost.seq, "bad fill, range");
-    fill = ab_put(0, lost, 1, 1);
-    ab_fill(fill, 0, 1, 1);
-    ab_settle(0, 100);
-    ab_expect_closed(0, 1, "bad fill frame");
-    reg_expect("decoder", "CNT_FILLS_B", 1, 0);
-    c = ab_put(0, next, 1);
-    ab_skipped(c);
-  end
+  opener = ab_put(0, next, 0, 1);
   ab_settle(0, 100);
-  ab_expect_fault_event(0, 0, 6, 0, on_fill ? -1 : 1, on_fill ? "bad fill" : "bad open");
-  ab_expect_event_count(EvBadVerdict, 0, 0, "bad fcs in a range");
+  ab_expect_closed(0, 1, "bad opening frame");
+  // the bad verdict returns E to the lost packet, so line B delivers both live behind the fault
+  void'(ab_put(0, lost, 1));
+  void'(ab_put(0, next, 1));
+  ab_settle(0, 100);
+  ab_expect_fault_event(0, 0, 6, 0, 1, "bad open");
+  ab_expect_event_count(EvBadVerdict, 0, 0, "bad opening frame");
   reg_expect("decoder", "CNT_BAD_VERDICTS", 1, 0);
   reg_expect("decoder", "CNT_SKIPPED_BAD_A", 0, 0);
   reg_expect("decoder", "CNT_SKIPPED_BAD_B", 0, 0);
@@ -751,8 +746,61 @@ task automatic test_ab_bad_open_fill(input bit on_fill);
   ab_both(0, '{cash(CashIdA, 500)});
   ab_both(0, '{cash(CashIdA, 546)});
   ab_finish(2);
-  ab_expect_event_count(EvRangeFault, 0, 1, "bad fcs in a range");
-  ab_expect_line_counters(0, "bad fcs in a range");
+  ab_expect_event_count(EvRangeFault, 0, 1, "bad opening frame");
+  ab_expect_line_counters(0, "bad opening frame");
+endtask
+
+// Bad fcs on fill frames. A bad fill of the first of two lost packets moves lo at its capture, and its verdict
+// finds the range open (cause 6, one message unfilled). A bad fill of the whole range closes it filled at the
+// capture, so its later verdict is a bad verdict as in release 1.0 (EvBadVerdict and the fault).
+task automatic test_ab_bad_fill();
+  longint unblocked;
+  ab_start(4000);
+  ab_both(0, '{cash(CashIdA, 540)});
+  ab_both(0, '{cash(CashIdA, 500)});
+  for (int round = 0; round < 2; round++) begin
+    ab_packet_t lost[2];
+    ab_packet_t next;
+    ab_copy_t opener;
+    ab_copy_t fill;
+    ab_copy_t c;
+    lost[0] = ab_packet(0, '{cash(CashIdA, 510 + round)});
+    if (round == 0) lost[1] = ab_packet(0, '{cash(CashIdA, 512)});
+    next = ab_packet(0, '{cash(CashIdA, 513 + round)});
+    opener = ab_put(0, next, 0);
+    ab_settle(0, 100);
+    ab_expect_open(0, 0, 2 - round, lost[0].seq, "bad fill, range");
+    fill = ab_put(0, lost[0], 1, 1);
+    ab_fill(fill, 0, 1, 1);
+    ab_settle(0, 100);
+    ab_expect_closed(0, 1, "bad fill frame");
+    if (round == 0) begin
+      // E is committed past the range, so the rest of line B is skipped whole
+      c = ab_put(0, lost[1], 1);
+      ab_skipped(c);
+    end
+    c = ab_put(0, next, 1);
+    ab_skipped(c);
+    ab_settle(0, 100);
+    if (round == 0) begin
+      ab_expect_fault_event(0, 0, 6, 0, 1, "bad partial fill");
+      ab_expect_event_count(EvBadVerdict, 0, 0, "bad partial fill");
+      ab_expect_event_count(EvRangeFilled, 0, 0, "bad partial fill");
+    end else begin
+      ab_expect_event_count(EvRangeFault, 0, 1, "bad whole fill");
+      ab_expect_event_count(EvRangeFilled, 0, 1, "bad whole fill");
+      ab_expect_event_count(EvBadVerdict, 0, 1, "bad whole fill");
+    end
+    reg_expect("decoder", "CNT_FILLS_B", round + 1, 0);
+    reg_expect("decoder", "CNT_BAD_VERDICTS", round + 1, 0);
+    ab_reload_and_clear(0, 513 + round, next.seq, 0, unblocked);
+    ab_block(ab_open_cycle(opener), unblocked);
+  end
+  ab_both(0, '{cash(CashIdA, 500)});
+  ab_both(0, '{cash(CashIdA, 546)});
+  ab_finish(2);
+  reg_expect("decoder", "CNT_SKIPPED_BAD_B", 0, 0);
+  ab_expect_line_counters(0, "bad fill frames");
 endtask
 
 // window writes: an open range keeps its deadline, the new value applies to the next range, 0 stops new ranges
