@@ -46,6 +46,8 @@ package lpt_tb_lines_pkg;
     int lag_max = 2;
     // packets after a loss in which no other loss, swap or bad copy is planned
     int quiet_after_loss = 8;
+    // packet lost on both lines, with nothing else planned after it, or -1
+    int both_lost_at = -1;
 
     // what the plan did, for the checks
     int lost[2][$];
@@ -186,6 +188,11 @@ package lpt_tb_lines_pkg;
         bit drop[2] = '{0, 0};
         if (quiet > 0) begin
           quiet--;
+        end else if (both_lost_at >= 0 && i >= both_lost_at && i < last - 1) begin
+          both_lost_at = i;
+          lost[0].push_back(i);
+          lost[1].push_back(i);
+          quiet = last - i + 1;
         end else if (swap_permille > 0 && rng.chance(swap_permille)) begin
           lead = 1 - lead;
           lag = 1 + rng.below(lag_max);

@@ -315,7 +315,7 @@ function automatic void ab_expect_fault_event(input int port, input int n, input
     fail($sformatf("%s: no range fault event %0d on port %0d", what, n, port));
     return;
   end
-  if (found[n].data[3:0] != 0 || found[n].data[11:8] != 4'(cause) || found[n].data[12] != line
+  if (found[n].data[3:0] != 0 || found[n].data[11:8] != 4'(cause) || (line >= 0 && found[n].data[12] != line)
       || (unfilled >= 0 && found[n].data[31:16] != 16'(unfilled)) || found[n].data[15:13] != 0
       || found[n].data[47:32] != 0)
     fail($sformatf("%s: range fault event data %h, expected cause %0d line %0d unfilled %0d", what,

@@ -220,12 +220,13 @@ endtask
 // Marks of a planned arrival order, from the sequence cases with a fill window. The plan keeps to the cases
 // without a fault, and a case outside them fails the stimulus.
 function automatic void ab_classify(input longint unsigned expected, ref lpt_tb_lines_pkg::lpt_tb_ab_copy order[$],
-                                    output int ranges, output int bad[2]);
+                                    output int ranges, output int bad[2], output int faults);
   bit open = 0;
   longint unsigned low;
   longint unsigned high;
   int line;
   ranges = 0;
+  faults = 0;
   bad = '{0, 0};
   foreach (order[i]) begin
     lpt_tb_lines_pkg::lpt_tb_ab_copy c = order[i];
@@ -240,6 +241,7 @@ function automatic void ab_classify(input longint unsigned expected, ref lpt_tb_
     end
     if (s > expected) begin
       if (open) fail($sformatf("stimulus: copy %0d is a second gap", i));
+      if (faults > 0) fail($sformatf("stimulus: copy %0d is a gap on a faulted channel", i));
       open = 1;
       low = expected;
       high = s - 1;
@@ -258,8 +260,11 @@ function automatic void ab_classify(input longint unsigned expected, ref lpt_tb_
       if (low > high) open = 0;
       if (s + longint'(n) > expected) expected = s + longint'(n);
     end else begin
-      if (open && c.line != line && low < s && s <= expected)
-        fail($sformatf("stimulus: copy %0d is lost on both lines", i));
+      // lost on both lines: the range closes with a fault and nothing fills it
+      if (open && c.line != line && low < s && s <= expected) begin
+        open = 0;
+        faults++;
+      end
       c.live_from = (expected - s < longint'(n)) ? int'(expected - s) : n;
       if (s + longint'(n) > expected) expected = s + longint'(n);
     end
@@ -267,8 +272,9 @@ function automatic void ab_classify(input longint unsigned expected, ref lpt_tb_
   if (open) fail("stimulus: a range is left open at the end of the plan");
 endfunction
 
-// both cash ports, both lines back to back at the port's rate, with random loss, bursts, duplicates, bad
-// trailing copies and lead swaps: every message is delivered once, live or as a fill
+// Both cash ports, both lines back to back at the port's rate, with random loss, bursts, duplicates, bad
+// trailing copies and lead swaps. Every message is delivered once, live or as a fill, but for one packet that
+// one port loses on both lines late in its stream, which faults the channel until the host clears it.
 task automatic test_ab_random();
   localparam int Packets = 60;
   localparam int Messages = 22;
@@ -276,7 +282,11 @@ task automatic test_ab_random();
   int ranges[2];
   int bad[2][2];
   int total[2];
+  int faults[2];
+  int both_port = int'(seed % 2);
+  longint random_start;
   ab_start(20000);
+  random_start = cycle;
   u_axis.ready_permille = rng.range(300, 1000);
   note($sformatf("ab random: stream tready %0d permille", u_axis.ready_permille));
   for (int p = 0; p < NumCashPorts; p++) begin
@@ -293,6 +303,8 @@ task automatic test_ab_random();
     ab_feed[p].bad_permille = 50;
     ab_feed[p].swap_permille = 60;
     ab_feed[p].lag_max = 2;
+    // one port loses a packet on both lines late in its stream
+    if (p == both_port) ab_feed[p].both_lost_at = int'(Packets * 6 / 10) + rng.below(Packets / 5);
     for (int n = 0; n < Packets; n++) begin
       feed_msg_t msgs[$];
       for (int m = 0; m < Messages; m++) begin
@@ -304,11 +316,15 @@ task automatic test_ab_random();
     end
     total[p] = Packets * Messages;
     ab_feed[p].plan(first, first + Packets - 1, order);
-    ab_classify(start, order, ranges[p], b);
+    ab_classify(start, order, ranges[p], b, faults[p]);
     bad[p] = b;
-    note($sformatf("ab random port %0d: %0d copies, %0d and %0d lost, %0d ranges, %0d and %0d bad, %0d swaps", p,
-                   order.size(), ab_feed[p].lost[0].size(), ab_feed[p].lost[1].size(), ranges[p], b[0], b[1],
-                   ab_feed[p].swaps));
+    if (p == both_port) begin
+      if (faults[p] != 1) fail($sformatf("stimulus: %0d losses on both lines planned on port %0d", faults[p], p));
+      total[p] -= Messages;
+    end
+    note($sformatf({"ab random port %0d: %0d copies, %0d and %0d lost, %0d ranges, %0d and %0d bad, %0d swaps, ",
+                    "%0d lost on both lines"}, p, order.size(), ab_feed[p].lost[0].size(),
+                   ab_feed[p].lost[1].size(), ranges[p], b[0], b[1], ab_feed[p].swaps, faults[p]));
     foreach (order[i]) ab_push(p, order[i]);
   end
   for (int p = 0; p < NumCashPorts; p++) wait_serdes_idle(p);
@@ -332,13 +348,22 @@ task automatic test_ab_random();
     reg_expect("decoder", "CNT_BAD_VERDICTS", 0, p);
     reg_expect("decoder", "CNT_SKIPPED_BAD_A", bad[p][0], p);
     reg_expect("decoder", "CNT_SKIPPED_BAD_B", bad[p][1], p);
-    reg_expect("decoder", "FAULT", 0, p, 32'h1);
+    reg_expect("decoder", "FAULT", faults[p], p, 32'h1);
     reg_expect("decoder", "FILL_OPEN", 0, p, 32'h1);
     reg_expect("lookup", "LOOKUPS", total[p], p);
     ab_expect_event_count(EvRangeOpen, p, ranges[p], "ab random");
-    ab_expect_event_count(EvRangeFilled, p, ranges[p], "ab random");
-    ab_expect_event_count(EvRangeFault, p, 0, "ab random");
+    ab_expect_event_count(EvRangeFilled, p, ranges[p] - faults[p], "ab random");
+    ab_expect_event_count(EvRangeFault, p, faults[p], "ab random");
+    if (faults[p] > 0) ab_expect_fault_event(p, 0, 3, -1, Messages, "ab random, lost on both lines");
     ab_expect_line_counters(p, "ab random");
+  end
+
+  // the host clears the fault of the message lost on both lines, then one order
+  begin
+    longint unblocked;
+    ab_clear(both_port, 0, unblocked);
+    ab_block(random_start, unblocked);
+    reg_expect("decoder", "FAULT", 0, both_port, 32'h1);
   end
   ab_both(0, '{cash(CashIdA, 540)});
   ab_finish(1);

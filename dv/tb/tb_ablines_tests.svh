@@ -315,6 +315,10 @@ task automatic test_review_ab3_load_lower();
   ab_finish(1);
   if (ab_fills_applied[0] != 1 || ab_fills_applied[FutPort] != 1)
     fail("AB-3: the reference does not apply both fills");
+  ab_expect_filled_event(0, 0, 1, "AB-3 restart cash");
+  ab_expect_filled_event(FutPort, 0, 1, "AB-3 restart futures");
+  ab_expect_line_counters(0, "AB-3 restart");
+  ab_expect_line_counters(FutPort, "AB-3 restart");
 endtask
 
 // AB-4: no filter observation while a cash range is open, and the filter state against the model after
@@ -359,6 +363,9 @@ task automatic test_review_ab4_filter();
   kal_expect_state(0, "AB-4 after the fill");
   ab_finish(0);
   if (orders_seen() != 0) fail("AB-4: an order with thresholds out of reach");
+  ab_expect_filled_event(0, 0, 1, "AB-4");
+  ab_expect_line_counters(0, "AB-4");
+  ab_expect_line_counters(FutPort, "AB-4");
 endtask
 
 // AB-5: a bad copy skipped whole during a range is only counted, and the fill still closes the range
