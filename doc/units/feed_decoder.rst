@@ -373,7 +373,11 @@ above, *S* the packet's sequence number and *N* its count. The packet decides
 three message indices *F0* <= *F1* <= *K*: message *i* is skipped when
 *i* < *F0* or *F1* <= *i* < *K*, decoded as a fill when *F0* <= *i* < *F1*,
 and decoded live when *i* >= *K*. A packet that fills nothing has
-*F0* = *F1* = 0 and the *K* of the sequence cases.
+*F0* = *F1* = 0 and the *K* of the sequence cases. The open and fault bits of
+the channel and ``FILL_WINDOW`` are taken as they stand in that cycle
+(*h* + 2), and *lo*, *hi* and the range's line in the cycle in which *E* is
+taken. A range cannot open or change between the two cycles, because only a
+packet's compare opens a range and only its capture changes *lo*.
 
 .. list-table:: Sequence cases with a fill window
    :header-rows: 1
@@ -408,16 +412,23 @@ and decoded live when *i* >= *K*. A packet that fills nothing has
 Every other packet follows the sequence cases of the section above. The gap
 count ``CNT_GAPS`` counts the packets of the open, gap too long and second
 gap cases as well. On a channel whose fault is set no range opens, and a
-packet above *E* is a gap as above.
+packet above *E* is a gap as above. A fault event of the channel in cycle
+*h* + 2 (link loss, or a malformed finding of the same packet) also keeps the
+range from opening: ``EvRangeOpen`` is not logged and ``CNT_OPENED`` does not
+count it, while ``CNT_GAPS`` still counts the packet.
 
 A fill message is framed, checked, counted and extracted like a live message,
 and a fill message of kind cash or futures produces a record with ``fill``
-set. When a fill packet ends, its capture (cycle *e* + 4, as above) sets *lo*
+set. A fill record leaves only while its range is open, so a record that
+would be on ``trig_o`` in cycle *t* is dropped when the range is closed in
+cycle *t* - 1. The message is still counted. When a fill packet ends, its capture (cycle *e* + 4, as above) sets *lo*
 to the larger of *lo* and *S* + *D*, with *D* as for the speculative copy.
 When *lo* then passes *hi* the range closes filled: the open bit is cleared
 at the edge that ends cycle *e* + 4, the block lifts on ``inhibit_o`` in cycle
-*e* + 5 and ``EvRangeFilled`` is logged. The range never grows, and *lo*
-never decreases while it is open. The speculative and committed copies of
+*e* + 5 and ``EvRangeFilled`` is logged. When a fault event of the
+channel falls in the capture cycle, the fault wins: the range closes with the
+fault's cause, *lo* keeps its value and ``EvRangeFilled`` is not logged. The
+range never grows, and *lo* never decreases while it is open. The speculative and committed copies of
 *E* follow the rules above, and *E* is not changed by fill messages, which
 lie below it.
 
@@ -503,13 +514,18 @@ records (``CNT_FILLS``) and the bad verdicts on its packets skipped whole
 (``CNT_SKIPPED_BAD``). A packet is counted in ``CNT_DELIVERED`` or
 ``CNT_SKIPPED`` in cycle *e* + 5, an opened range in cycle *o*, a fill record
 in the cycle after it is on ``trig_o`` and a bad verdict in the cycle after it
-is applied.
+is applied. Packets skipped whole are counted whatever the window, and two
+bad verdicts applied in one cycle (a held capture and the capture of the
+next packet) are both counted.
 
 The host reads a channel's fill state by writing the channel into
 ``FILL_SELECT`` and reading ``FILL_STATE`` (open bit, line and the length
 *hi* - *lo* + 1 of the unfilled part), ``FILL_LOW_LO`` and ``FILL_LOW_HI``
 (*lo*, the low word read latching the high word) and ``FILL_DEADLINE``. Every
-read returns the state of its acknowledge cycle. ``FILL_OPEN`` and
+read returns the state of its acknowledge cycle. While the channel has no open
+range, the length and ``FILL_DEADLINE`` read 0 and ``FILL_LOW`` keeps the
+last value of *lo*. The high word of ``FILL_LOW`` is latched apart from that of
+the ``SEQ_*`` registers. ``FILL_OPEN`` and
 ``BLOCKED`` show every channel at once.
 
 A write of ``FILL_WINDOW`` takes effect at the edge that ends its acknowledge
@@ -928,6 +944,10 @@ when its packet was found malformed at that message or an earlier one no later
 than that cycle. Otherwise it is counted once,
 as a duplicate if its index is below *K*, and otherwise as a message when its
 type matches a template and as a type miss when it does not.
+
+A fill message is counted as a message or a type miss, and only the skipped
+messages of a packet that fills (*i* < *F0* or *F1* <= *i* < *K*) as
+duplicates.
 
 Only the messages of packets are counted in ``CNT_MESSAGES``,
 ``CNT_DUPLICATES`` and ``CNT_TYPE_MISSES``. The messages of the response
