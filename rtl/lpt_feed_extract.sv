@@ -388,15 +388,18 @@ module lpt_feed_extract
   a_skip_known_1 :
   assert property (@(posedge clk) disable iff (!rst_ni) trigger[1] && !kill[1] |-> skip_valid_i)
   else $error("record before the sequence decision");
+  // a number leaves once between loads and restores: live records lie at or above the
+  // expected number, which passes them at the capture, and fill records inside the open range
   for (genvar slot = 0; slot < NumContexts; slot++) begin : gen_checks
     a_fill_inside :
     assert property (@(posedge clk) disable iff (!rst_ni)
-      emit[slot] && !live[slot]
-        |-> fill_open_i && fill_low_i <= msg_seq[slot] && msg_seq[slot] <= fill_high_i)
+      !emit[slot] || live[slot] ||
+        (fill_open_i && fill_low_i <= msg_seq[slot] && msg_seq[slot] <= fill_high_i))
     else $error("fill record outside the open range");
     a_live_above :
     assert property (@(posedge clk) disable iff (!rst_ni)
-      emit[slot] && live[slot] |-> {1'b0, seq_i} + (SeqW + 1)'(ctx_q[slot].index) >= {1'b0, expected_i})
+      !emit[slot] || !live[slot] ||
+        {1'b0, seq_i} + (SeqW + 1)'(ctx_q[slot].index) >= {1'b0, expected_i})
     else $error("live record below the expected number");
   end
   a_count_after_skip :

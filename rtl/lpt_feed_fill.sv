@@ -107,24 +107,27 @@ module lpt_feed_fill
   assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(filled))
   else $error("two ranges filled in one cycle");
 
+  // each check is one expression, as the proofs take them
   for (genvar channel = 0; channel < NumChannels; channel++) begin : gen_checks
     a_range_order :
     assert property (@(posedge clk) disable iff (!rst_ni)
-      open_q[channel] |-> low_q[channel] <= high_q[channel])
+      !open_q[channel] || low_q[channel] <= high_q[channel])
     else $error("open range above its own end");
     a_deadline_live :
     assert property (@(posedge clk) disable iff (!rst_ni)
-      open_q[channel] |-> deadline_q[channel] != '0)
+      !open_q[channel] || deadline_q[channel] != '0)
     else $error("open range past its deadline");
     a_low_rises :
-    assert property (@(posedge clk) disable iff (!rst_ni)
-      open_q[channel] |=> !open_q[channel] || low_q[channel] >= $past(
+    assert property (@(posedge clk) disable iff (!rst_ni) !$past(
+        open_q[channel]
+    ) || !open_q[channel] || low_q[channel] >= $past(
         low_q[channel]
     ))
     else $error("lowest unfilled number fell");
     a_high_fixed :
-    assert property (@(posedge clk) disable iff (!rst_ni)
-      open_q[channel] |=> !open_q[channel] || high_q[channel] == $past(
+    assert property (@(posedge clk) disable iff (!rst_ni) !$past(
+        open_q[channel]
+    ) || !open_q[channel] || high_q[channel] == $past(
         high_q[channel]
     ))
     else $error("open range changed its end");

@@ -520,7 +520,7 @@ module lpt_seq_tracker
   else $error("skip count above the message count");
   a_fill_order :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    skip_valid_q |-> fill_first_q <= fill_end_q && fill_end_q <= skip_q)
+    !skip_valid_q || (fill_first_q <= fill_end_q && fill_end_q <= skip_q))
   else $error("fill messages outside the skipped ones");
   a_one_case :
   assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(
@@ -528,18 +528,22 @@ module lpt_seq_tracker
   ))
   else $error("packet in two sequence cases");
 
+  // each check is one expression, as the proofs take them, and the range of the packet
+  // that opened it lies above the expected number until that packet's capture
   for (genvar channel = 0; channel < NumChannels; channel++) begin : gen_checks
     a_range_below :
     assert property (@(posedge clk) disable iff (!rst_ni)
-      fill_open_i[channel] && !(opener_q && opener_channel_q == ChanW'(channel))
-        |-> fill_high_i[channel] < spec_q[channel])
+      !fill_open_i[channel] || (opener_q && opener_channel_q == ChanW'(channel)) ||
+        fill_high_i[channel] < spec_q[channel])
     else $error("open range not below the expected number");
     a_spec_rises :
-    assert property (@(posedge clk) disable iff (!rst_ni)
-      !(held_restore && held_channel_q == ChanW'(channel)) &&
-        !(capture_restore && next_channel_q == ChanW'(channel)) &&
-        !(load_i && load_channel_i == ChanW'(channel))
-        |=> spec_q[channel] >= $past(
+    assert property (@(posedge clk) disable iff (!rst_ni) $past(
+        held_restore && held_channel_q == ChanW'(channel)
+    ) || $past(
+        capture_restore && next_channel_q == ChanW'(channel)
+    ) || $past(
+        load_i && load_channel_i == ChanW'(channel)
+    ) || spec_q[channel] >= $past(
         spec_q[channel]
     ))
     else $error("expected number fell without a restore or a load");
