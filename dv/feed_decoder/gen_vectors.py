@@ -1192,6 +1192,8 @@ class Model:
             if cycle in sc.link_down and (cycle - 1 not in sc.link_down or cycle - 1 in sc.reset):
                 events |= set(range(NUM_CH))
                 self.coverage["link_outage"] += 1
+                if any(self.rng_open):
+                    self.coverage["range_link_loss"] += 1
             passing = {c.ch for c in self.fill_updates if c.low > self.rng_hi[c.ch]}
             for ch in range(NUM_CH):
                 if self.rng_open[ch] and self.rng_deadline[ch] == 1 and ch not in passing:
@@ -2307,6 +2309,40 @@ def test_deadline(sc):
     sc.read_state()
 
 
+def test_fill_random(sc):
+    # both lines carry every packet, line B some frames later, and each line drops some
+    configure(sc, masks=[1 << (ch % 8) for ch in range(NUM_CH)])
+    feed = Feed(sc)
+    rng = sc.rng
+    sc.write(R_WINDOW, rng.choice([300, 800, 3000]))
+    channels = [0, 1]
+    delayed = []
+    for k in range(90):
+        ch = rng.choice(channels)
+        msgs = [feed.random_message(rng.choice(RECORD_ENTRIES)) for _ in range(rng.randrange(1, 5))]
+        seq = feed.seq[ch]
+        feed.seq[ch] += len(msgs)
+        lines = [LINE_A, LINE_B] if rng.random() < 0.7 else [LINE_B, LINE_A]
+        if rng.random() < 0.8:
+            feed.send(ch, msgs, seq=seq, line=lines[0], advance=False, pay_start=rng.randrange(8),
+                      verdict=rng.choice(["good"] * 12 + ["bad"]), gap=rng.randrange(3, 6))
+        if rng.random() < 0.85:
+            delayed.append((k + rng.randrange(1, 5), ch, msgs, seq, lines[1]))
+        for entry in sorted(e for e in delayed if e[0] <= k):
+            delayed.remove(entry)
+            feed.send(entry[1], entry[2], seq=entry[3], line=entry[4], advance=False,
+                      pay_start=rng.randrange(8), gap=rng.randrange(3, 6))
+        if k % 10 == 9:
+            sc.idle(30)
+            for c in channels:
+                if k % 30 == 29:
+                    read_fill(sc, c)
+                sc.clear(c)
+    sc.idle(20)
+    read_lines(sc)
+    sc.read_state()
+
+
 TESTS = {
     "align": test_align,
     "rate11": test_rate11,
@@ -2326,6 +2362,7 @@ TESTS = {
     "lines": test_lines,
     "fill": test_fill,
     "deadline": test_deadline,
+    "fill_random": test_fill_random,
 }
 
 REQUIRED_COVERAGE = {
@@ -2346,7 +2383,8 @@ REQUIRED_COVERAGE = {
     "host": ["deferred_waited", "deferred_refused"],
     "fill": ["fill_case_%s" % c for c in ("open", "long", "second", "lost", "fill")]
             + ["range_fault_%d" % c for c in (5, 6, 7)]
-            + ["range_open", "range_filled", "fill_record", "skipped_bad"],
+            + ["range_open", "range_filled", "fill_record", "skipped_bad", "range_link_loss"],
+    "fill_random": ["range_open", "range_filled", "fill_record", "fill_case_lost"],
     "deadline": ["range_fault_1", "range_filled", "filled_at_deadline", "fill_record_dropped"],
     "responses": ["response_kind_%d" % k for k in RESPONSE_KINDS]
                  + ["response_split", "response_restore", "response_held", "response_commit",
