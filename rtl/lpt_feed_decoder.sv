@@ -196,17 +196,13 @@ module lpt_feed_decoder
 
   // fill ranges
   logic [FillWindowW-1:0] window;
-  logic [NumChannels-1:0] hit;
   logic [NumChannels-1:0] fill_open;
-  logic [NumChannels-1:0] fill_open_next;
   logic [NumChannels-1:0][SeqW-1:0] fill_low;
   logic [NumChannels-1:0][SeqW-1:0] fill_high;
   logic [NumChannels-1:0] fill_line;
   logic [NumChannels-1:0][FillWindowW-1:0] fill_deadline;
   logic [NumChannels-1:0][FillLenW-1:0] fill_length;
-  logic [NumChannels-1:0] expire;
   logic opened;
-  logic filled;
 
   lpt_tmpl_table u_tmpl_table (
       .clk              (clk),
@@ -421,32 +417,6 @@ module lpt_feed_decoder
       .expected_o         (seq_expected)
   );
 
-  lpt_feed_fill u_fill (
-      .clk             (clk),
-      .rst_ni          (rst_ni),
-      .open_i          (open),
-      .open_channel_i  (compare_channel),
-      .open_low_i      (open_low),
-      .open_high_i     (open_high),
-      .open_line_i     (open_line),
-      .window_i        (window),
-      .update_i        (update),
-      .update_channel_i(update_channel),
-      .update_low_i    (update_low),
-      .update_passes_i (update_passes),
-      .hit_i           (hit),
-      .open_o          (fill_open),
-      .open_next_o     (fill_open_next),
-      .low_o           (fill_low),
-      .high_o          (fill_high),
-      .line_o          (fill_line),
-      .deadline_o      (fill_deadline),
-      .length_o        (fill_length),
-      .expire_o        (expire),
-      .opened_o        (opened),
-      .filled_o        (filled)
-  );
-
   assign count_opened = {opened && open_line == LineB, opened && open_line == LineA};
 
   lpt_feed_faults #(
@@ -459,7 +429,6 @@ module lpt_feed_decoder
       .compare_event_i    (compare_event),
       .compare_code_i     (compare_code),
       .compare_data_i     (compare_data),
-      .compare_open_i     (open),
       .compare_channel_i  (compare_channel),
       .compare_frame_i    (compare_frame),
       .malformed_i        (malformed),
@@ -479,16 +448,24 @@ module lpt_feed_decoder
       .capture_frame_i    (capture_frame),
       .load_i             (seq_load),
       .load_channel_i     (seq_load_channel),
-      .fill_open_i        (fill_open),
-      .fill_open_next_i   (fill_open_next),
-      .fill_line_i        (fill_line),
-      .fill_length_i      (fill_length),
-      .expire_i           (expire),
-      .filled_i           (filled),
-      .filled_channel_i   (update_channel),
-      .filled_frame_i     (update_frame),
-      .filled_line_i      (update_line),
-      .hit_o              (hit),
+      .open_i             (open),
+      .open_low_i         (open_low),
+      .open_high_i        (open_high),
+      .open_line_i        (open_line),
+      .window_i           (window),
+      .update_i           (update),
+      .update_channel_i   (update_channel),
+      .update_low_i       (update_low),
+      .update_passes_i    (update_passes),
+      .update_line_i      (update_line),
+      .update_frame_i     (update_frame),
+      .fill_open_o        (fill_open),
+      .fill_low_o         (fill_low),
+      .fill_high_o        (fill_high),
+      .fill_line_o        (fill_line),
+      .fill_deadline_o    (fill_deadline),
+      .fill_length_o      (fill_length),
+      .opened_o           (opened),
       .clear_i            (clear),
       .clear_channel_i    (clear_channel),
       .clear_count_i      (clear_count),

@@ -16,7 +16,6 @@ module lpt_feed_faults
     input logic                compare_event_i,
     input logic [         7:0] compare_code_i,
     input logic [        39:0] compare_data_i,
-    input logic                compare_open_i,
     input logic [   ChanW-1:0] compare_channel_i,
     input logic [FrameIdW-1:0] compare_frame_i,
 
@@ -39,17 +38,29 @@ module lpt_feed_faults
     input logic                load_i,
     input logic [   ChanW-1:0] load_channel_i,
 
-    // fill ranges
-    input  logic  [NumChannels-1:0]               fill_open_i,
-    input  logic  [NumChannels-1:0]               fill_open_next_i,
-    input  logic  [NumChannels-1:0]               fill_line_i,
-    input  logic  [NumChannels-1:0][FillLenW-1:0] fill_length_i,
-    input  logic  [NumChannels-1:0]               expire_i,
-    input  logic                                  filled_i,
-    input  logic  [      ChanW-1:0]               filled_channel_i,
-    input  logic  [   FrameIdW-1:0]               filled_frame_i,
-    input  line_e                                 filled_line_i,
-    output logic  [NumChannels-1:0]               hit_o,
+    // range opened by a packet at its sequence compare, on the compare's channel
+    input logic                    open_i,
+    input logic  [       SeqW-1:0] open_low_i,
+    input logic  [       SeqW-1:0] open_high_i,
+    input line_e                   open_line_i,
+    input logic  [FillWindowW-1:0] window_i,
+
+    // lowest unfilled number after a fill packet, at its capture
+    input logic                 update_i,
+    input logic  [   ChanW-1:0] update_channel_i,
+    input logic  [    SeqW-1:0] update_low_i,
+    input logic                 update_passes_i,
+    input line_e                update_line_i,
+    input logic  [FrameIdW-1:0] update_frame_i,
+
+    // fill state
+    output logic [NumChannels-1:0]                  fill_open_o,
+    output logic [NumChannels-1:0][       SeqW-1:0] fill_low_o,
+    output logic [NumChannels-1:0][       SeqW-1:0] fill_high_o,
+    output logic [NumChannels-1:0]                  fill_line_o,
+    output logic [NumChannels-1:0][FillWindowW-1:0] fill_deadline_o,
+    output logic [NumChannels-1:0][   FillLenW-1:0] fill_length_o,
+    output logic                                    opened_o,
 
     // host
     input  logic                                    clear_i,
@@ -111,14 +122,28 @@ module lpt_feed_faults
   logic load_close;
   vflag_t bad_q;
 
+  // fill ranges
+  logic [NumChannels-1:0] open_q;
+  logic [NumChannels-1:0] open_d;
+  logic [NumChannels-1:0][SeqW-1:0] low_q;
+  logic [NumChannels-1:0][SeqW-1:0] high_q;
+  logic [NumChannels-1:0] line_q;
+  logic [NumChannels-1:0][FillWindowW-1:0] deadline_q;
+  logic [NumChannels-1:0][FillLenW-1:0] range_length;
+  logic [NumChannels-1:0] expire;
+  logic [NumChannels-1:0] filled;
+  logic [NumChannels-1:0] opened;
+  logic [NumChannels-1:0] update;
+  logic filled_any;
+
   function automatic logic [39:0] range_fault(logic [3:0] cause, logic line,
-                                              logic [FillLenW-1:0] length);
-    return {16'd0, length, 3'd0, line, cause};
+                                              logic [FillLenW-1:0] unfilled);
+    return {16'd0, unfilled, 3'd0, line, cause};
   endfunction
 
   // an outage is one event at its first cycle, and the link counts as up in reset
   assign outage = !link_up_i && link_q;
-  assign load_close = load_i && fill_open_i[load_channel_i];
+  assign load_close = load_i && open_q[load_channel_i];
 
   // packet and response stream findings never meet, the packet's wins if they do
   always_comb begin
@@ -132,7 +157,7 @@ module lpt_feed_faults
   // fault events per channel
   always_comb begin
     for (int channel = 0; channel < NumChannels; channel++) begin
-      hit[channel] = outage || expire_i[channel] ||
+      hit[channel] = outage || expire[channel] ||
           (compare_fault_i && compare_channel_i == ChanW'(channel)) ||
           (malformed_i && malformed_channel_i == ChanW'(channel)) ||
           (held_bad_i && held_channel_i == ChanW'(channel)) ||
@@ -161,7 +186,7 @@ module lpt_feed_faults
     inhibit_d = '0;
     pulse_d   = '0;
     for (int channel = 0; channel < NumChannels; channel++) begin
-      if (fault_d[channel] || fill_open_next_i[channel]) begin
+      if (fault_d[channel] || open_d[channel]) begin
         inhibit_d |= mask_d[channel];
       end
       if (hit[channel]) begin
@@ -192,17 +217,67 @@ module lpt_feed_faults
     end
   end
 
+  // a range filled at the edge of its last cycle closes without a fault
+  always_comb begin
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      update[channel] = update_i && update_channel_i == ChanW'(channel) && open_q[channel];
+      expire[channel] = open_q[channel] && deadline_q[channel] == FillWindowW'(1) &&
+          !(update[channel] && update_passes_i);
+      range_length[channel] = open_q[channel] ?
+          high_q[channel][FillLenW-1:0] - low_q[channel][FillLenW-1:0] + 1'b1 : '0;
+    end
+  end
+
+  // every fault event closes the channel's range and keeps one from opening
+  always_comb begin
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      filled[channel] = update[channel] && update_passes_i && !hit[channel];
+      opened[channel] = open_i && compare_channel_i == ChanW'(channel) && !hit[channel];
+      open_d[channel] = opened[channel] || (open_q[channel] && !hit[channel] && !filled[channel]);
+    end
+    filled_any = |filled;
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+      low_q <= '0;
+      high_q <= '0;
+      line_q <= '0;
+      deadline_q <= '0;
+    end else begin
+      open_q <= open_d;
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        if (opened[channel]) begin
+          low_q[channel] <= open_low_i;
+          high_q[channel] <= open_high_i;
+          line_q[channel] <= open_line_i;
+          deadline_q[channel] <= window_i;
+        end else begin
+          if (update[channel] && !hit[channel]) begin
+            low_q[channel] <= update_low_i;
+          end
+          if (open_d[channel]) begin
+            deadline_q[channel] <= deadline_q[channel] - 1'b1;
+          end else begin
+            deadline_q[channel] <= '0;
+          end
+        end
+      end
+    end
+  end
+
   // lowest expiring channel
   always_comb begin
     expire_channel = '0;
     expiries = '0;
     for (int channel = NumChannels - 1; channel >= 0; channel--) begin
-      if (expire_i[channel]) begin
+      if (expire[channel]) begin
         expire_channel = ChanW'(channel);
       end
     end
     for (int channel = 0; channel < NumChannels; channel++) begin
-      expiries = expiries + DropW'(expire_i[channel]);
+      expiries = expiries + DropW'(expire[channel]);
     end
   end
 
@@ -210,58 +285,56 @@ module lpt_feed_faults
   always_comb begin
     source_valid = {
       load_close,
-      expire_i != '0,
-      filled_i,
+      expire != '0,
+      filled_any,
       capture_bad_i,
       held_bad_i,
       malformed,
-      compare_event_i && !(compare_open_i && hit[compare_channel_i])
+      compare_event_i && !(open_i && hit[compare_channel_i])
     };
     source_code[0] = compare_code_i;
     source_data[0] = {compare_data_i, compare_frame_i, compare_channel_i};
     source_code[1] = EvMalformed;
     source_data[1] = {20'd0, malformed_cause, malformed_index, malformed_frame, malformed_channel};
-    if (malformed_i && fill_open_i[malformed_channel_i]) begin
+    if (malformed_i && open_q[malformed_channel_i]) begin
       source_code[1] = EvRangeFault;
       source_data[1] = {
-        range_fault(
-          CauseMalformed, fill_line_i[malformed_channel_i], fill_length_i[malformed_channel_i]
-        ),
+        range_fault(CauseMalformed, line_q[malformed_channel_i], range_length[malformed_channel_i]),
         malformed_frame,
         malformed_channel
       };
     end
     source_code[2] = EvBadVerdict;
     source_data[2] = {40'd0, held_frame_i, held_channel_i};
-    if (fill_open_i[held_channel_i]) begin
+    if (open_q[held_channel_i]) begin
       source_code[2] = EvRangeFault;
       source_data[2] = {
-        range_fault(CauseVerdict, fill_line_i[held_channel_i], fill_length_i[held_channel_i]),
+        range_fault(CauseVerdict, line_q[held_channel_i], range_length[held_channel_i]),
         held_frame_i,
         held_channel_i
       };
     end
     source_code[3] = EvBadVerdict;
     source_data[3] = {40'd0, capture_frame_i, capture_channel_i};
-    if (fill_open_i[capture_channel_i]) begin
+    if (open_q[capture_channel_i]) begin
       source_code[3] = EvRangeFault;
       source_data[3] = {
-        range_fault(CauseVerdict, fill_line_i[capture_channel_i], fill_length_i[capture_channel_i]),
+        range_fault(CauseVerdict, line_q[capture_channel_i], range_length[capture_channel_i]),
         capture_frame_i,
         capture_channel_i
       };
     end
     source_code[4] = EvRangeFilled;
-    source_data[4] = {39'd0, filled_line_i, filled_frame_i, filled_channel_i};
+    source_data[4] = {39'd0, update_line_i, update_frame_i, update_channel_i};
     source_code[5] = EvRangeFault;
     source_data[5] = {
-      range_fault(CauseDeadline, fill_line_i[expire_channel], fill_length_i[expire_channel]),
+      range_fault(CauseDeadline, line_q[expire_channel], range_length[expire_channel]),
       4'd0,
       expire_channel
     };
     source_code[6] = EvRangeFault;
     source_data[6] = {
-      range_fault(CauseLoad, fill_line_i[load_channel_i], fill_length_i[load_channel_i]),
+      range_fault(CauseLoad, line_q[load_channel_i], range_length[load_channel_i]),
       4'd0,
       load_channel_i
     };
@@ -304,9 +377,15 @@ module lpt_feed_faults
   end
 
   assign fault_o = fault_q;
+  assign fill_open_o = open_q;
+  assign fill_low_o = low_q;
+  assign fill_high_o = high_q;
+  assign fill_line_o = line_q;
+  assign fill_deadline_o = deadline_q;
+  assign fill_length_o = range_length;
+  assign opened_o = |opened;
   assign fault_count_o = fault_count_q;
   assign mask_o = mask_q;
-  assign hit_o = hit;
   assign inhibit_o = inhibit_q;
   assign fault_pulse_o = pulse_q;
   assign event_o = event_q;
@@ -317,7 +396,7 @@ module lpt_feed_faults
 
   a_inhibit_matches :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    (inhibit_q & ~inhibit_d) != '0 |-> clear_i || mask_write_i || filled_i)
+    (inhibit_q & ~inhibit_d) != '0 |-> clear_i || mask_write_i || filled_any)
   else $error("inhibit dropped without a clear, a mask write or a filled range");
   a_one_finding :
   assert property (@(posedge clk) disable iff (!rst_ni) !(malformed_i && resp_malformed_i))
@@ -331,7 +410,43 @@ module lpt_feed_faults
   assert property (@(posedge clk) disable iff (!rst_ni) (pulse_q & ~inhibit_q) == '0)
   else $error("fault pulse outside the inhibit");
   a_open_without_fault :
-  assert property (@(posedge clk) disable iff (!rst_ni) (fault_q & fill_open_i) == '0)
+  assert property (@(posedge clk) disable iff (!rst_ni) (fault_q & open_q) == '0)
   else $error("open range on a faulted channel");
+
+  a_open_window :
+  assert property (@(posedge clk) disable iff (!rst_ni) open_i |-> window_i != '0)
+  else $error("range opened with a zero window");
+  a_open_closed :
+  assert property (@(posedge clk) disable iff (!rst_ni) open_i |-> !open_q[compare_channel_i])
+  else $error("range opened over an open range");
+  a_one_filled :
+  assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(filled))
+  else $error("two ranges filled in one cycle");
+
+  // each check is one expression, as the proofs take them
+  for (genvar channel = 0; channel < NumChannels; channel++) begin : gen_checks
+    a_range_order :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+      !open_q[channel] || low_q[channel] <= high_q[channel])
+    else $error("open range above its own end");
+    a_deadline_live :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+      !open_q[channel] || deadline_q[channel] != '0)
+    else $error("open range past its deadline");
+    a_low_rises :
+    assert property (@(posedge clk) disable iff (!rst_ni) !$past(
+        open_q[channel]
+    ) || !open_q[channel] || low_q[channel] >= $past(
+        low_q[channel]
+    ))
+    else $error("lowest unfilled number fell");
+    a_high_fixed :
+    assert property (@(posedge clk) disable iff (!rst_ni) !$past(
+        open_q[channel]
+    ) || !open_q[channel] || high_q[channel] == $past(
+        high_q[channel]
+    ))
+    else $error("open range changed its end");
+  end
 
 endmodule
