@@ -2278,6 +2278,7 @@ def test_deadline(sc):
     for ch, late in ((0, 0), (1, 1), (2, 9)):
         feed.send(ch, [msg()])
         sc.idle(10)
+        sc.write(R_SELECT, ch)
         base = feed.seq[ch]
         window_at = sc.cur
         start = window_at + sc.reg_gap
@@ -2294,17 +2295,22 @@ def test_deadline(sc):
         assert sc.cur == fill_start
         sc.read(R_DEADLINE, at=h + 3 - sc.lat)
         feed.send(ch, [msg() for _ in range(count)], seq=base, line=LINE_B, advance=False)
+        if late < 2:
+            sc.read(R_DEADLINE, at=h + 3 + window - 1 - sc.lat)
+            sc.read(R_FILL_OPEN, at=h + 3 + window - sc.lat)
         sc.idle(20)
         read_fill(sc, ch)
     # deadlines of several channels in one cycle
-    sc.write(R_WINDOW, 60)
+    sc.write(R_WINDOW, 80)
     for ch in (5, 3):
         feed.send(ch, [msg()])
     sc.idle(5)
-    start = sc.cur
-    feed.send(5, [msg()], seq=feed.seq[5] + 2, gap=0, header=1)
-    feed.send(3, [msg()], seq=feed.seq[3] + 2, gap=0, header=1)
-    sc.idle(80)
+    h5, _ = pay_cycles(sc.cur, size, header=1)
+    feed.send(5, [msg()], seq=feed.seq[5] + 2, gap=10, header=1)
+    h3, _ = pay_cycles(sc.cur, size, header=1)
+    sc.write(R_WINDOW, 80 - (h3 - h5), at=h5 + 4)
+    feed.send(3, [msg()], seq=feed.seq[3] + 2, header=1)
+    sc.idle(100)
     read_lines(sc)
     sc.read_state()
 
@@ -2385,7 +2391,8 @@ REQUIRED_COVERAGE = {
             + ["range_fault_%d" % c for c in (5, 6, 7)]
             + ["range_open", "range_filled", "fill_record", "skipped_bad", "range_link_loss"],
     "fill_random": ["range_open", "range_filled", "fill_record", "fill_case_lost"],
-    "deadline": ["range_fault_1", "range_filled", "filled_at_deadline", "fill_record_dropped"],
+    "deadline": ["range_fault_1", "range_filled", "filled_at_deadline", "fill_record_dropped",
+                 "event_dropped"],
     "responses": ["response_kind_%d" % k for k in RESPONSE_KINDS]
                  + ["response_split", "response_restore", "response_held", "response_commit",
                     "response_stopped", "response_dropped", "response_cause_5", "response_cause_6",
