@@ -1192,6 +1192,8 @@ class Model:
             if cycle in sc.link_down and (cycle - 1 not in sc.link_down or cycle - 1 in sc.reset):
                 events |= set(range(NUM_CH))
                 self.coverage["link_outage"] += 1
+                if any(self.rng_open):
+                    self.coverage["range_link_loss"] += 1
             passing = {c.ch for c in self.fill_updates if c.low > self.rng_hi[c.ch]}
             for ch in range(NUM_CH):
                 if self.rng_open[ch] and self.rng_deadline[ch] == 1 and ch not in passing:
@@ -2276,6 +2278,7 @@ def test_deadline(sc):
     for ch, late in ((0, 0), (1, 1), (2, 9)):
         feed.send(ch, [msg()])
         sc.idle(10)
+        sc.write(R_SELECT, ch)
         base = feed.seq[ch]
         window_at = sc.cur
         start = window_at + sc.reg_gap
@@ -2292,17 +2295,56 @@ def test_deadline(sc):
         assert sc.cur == fill_start
         sc.read(R_DEADLINE, at=h + 3 - sc.lat)
         feed.send(ch, [msg() for _ in range(count)], seq=base, line=LINE_B, advance=False)
+        if late < 2:
+            sc.read(R_DEADLINE, at=h + 3 + window - 1 - sc.lat)
+            sc.read(R_FILL_OPEN, at=h + 3 + window - sc.lat)
         sc.idle(20)
         read_fill(sc, ch)
     # deadlines of several channels in one cycle
-    sc.write(R_WINDOW, 60)
+    sc.write(R_WINDOW, 80)
     for ch in (5, 3):
         feed.send(ch, [msg()])
     sc.idle(5)
-    start = sc.cur
-    feed.send(5, [msg()], seq=feed.seq[5] + 2, gap=0, header=1)
-    feed.send(3, [msg()], seq=feed.seq[3] + 2, gap=0, header=1)
-    sc.idle(80)
+    h5, _ = pay_cycles(sc.cur, size, header=1)
+    feed.send(5, [msg()], seq=feed.seq[5] + 2, gap=10, header=1)
+    h3, _ = pay_cycles(sc.cur, size, header=1)
+    sc.write(R_WINDOW, 80 - (h3 - h5), at=h5 + 4)
+    feed.send(3, [msg()], seq=feed.seq[3] + 2, header=1)
+    sc.idle(100)
+    read_lines(sc)
+    sc.read_state()
+
+
+def test_fill_random(sc):
+    # both lines carry every packet, line B some frames later, and each line drops some
+    configure(sc, masks=[1 << (ch % 8) for ch in range(NUM_CH)])
+    feed = Feed(sc)
+    rng = sc.rng
+    sc.write(R_WINDOW, rng.choice([300, 800, 3000]))
+    channels = [0, 1]
+    delayed = []
+    for k in range(90):
+        ch = rng.choice(channels)
+        msgs = [feed.random_message(rng.choice(RECORD_ENTRIES)) for _ in range(rng.randrange(1, 5))]
+        seq = feed.seq[ch]
+        feed.seq[ch] += len(msgs)
+        lines = [LINE_A, LINE_B] if rng.random() < 0.7 else [LINE_B, LINE_A]
+        if rng.random() < 0.8:
+            feed.send(ch, msgs, seq=seq, line=lines[0], advance=False, pay_start=rng.randrange(8),
+                      verdict=rng.choice(["good"] * 12 + ["bad"]), gap=rng.randrange(3, 6))
+        if rng.random() < 0.85:
+            delayed.append((k + rng.randrange(1, 5), ch, msgs, seq, lines[1]))
+        for entry in sorted(e for e in delayed if e[0] <= k):
+            delayed.remove(entry)
+            feed.send(entry[1], entry[2], seq=entry[3], line=entry[4], advance=False,
+                      pay_start=rng.randrange(8), gap=rng.randrange(3, 6))
+        if k % 10 == 9:
+            sc.idle(30)
+            for c in channels:
+                if k % 30 == 29:
+                    read_fill(sc, c)
+                sc.clear(c)
+    sc.idle(20)
     read_lines(sc)
     sc.read_state()
 
@@ -2326,6 +2368,7 @@ TESTS = {
     "lines": test_lines,
     "fill": test_fill,
     "deadline": test_deadline,
+    "fill_random": test_fill_random,
 }
 
 REQUIRED_COVERAGE = {
@@ -2346,8 +2389,10 @@ REQUIRED_COVERAGE = {
     "host": ["deferred_waited", "deferred_refused"],
     "fill": ["fill_case_%s" % c for c in ("open", "long", "second", "lost", "fill")]
             + ["range_fault_%d" % c for c in (5, 6, 7)]
-            + ["range_open", "range_filled", "fill_record", "skipped_bad"],
-    "deadline": ["range_fault_1", "range_filled", "filled_at_deadline", "fill_record_dropped"],
+            + ["range_open", "range_filled", "fill_record", "skipped_bad", "range_link_loss"],
+    "fill_random": ["range_open", "range_filled", "fill_record", "fill_case_lost"],
+    "deadline": ["range_fault_1", "range_filled", "filled_at_deadline", "fill_record_dropped",
+                 "event_dropped"],
     "responses": ["response_kind_%d" % k for k in RESPONSE_KINDS]
                  + ["response_split", "response_restore", "response_held", "response_commit",
                     "response_stopped", "response_dropped", "response_cause_5", "response_cause_6",
