@@ -166,13 +166,11 @@ Verification not complete
      - ``ab_deadline`` fails and is marked ``known`` in the test list. A fill
        packet of eight messages whose payload byte 9 is classified before
        *o* + *W* and whose capture comes after it delivers three fill
-       records on the design and eight in the model. The decoder section
-       decides *F0* and *F1* when the packet is classified and does not end
-       them at the deadline, so the test expects eight. The section does not
-       say what the rest of such a packet becomes, so the design, the model
-       or the section is to be changed. The other rounds of the test (reads
-       of ``FAULT`` and ``FILL_OPEN`` in *o* + *W* - 1 and *o* + *W*, a fill
-       captured in *o* + *W* - 1 and one in *o* + *W*) pass.
+       records on the design, as the decoder section gives (a fill record
+       leaves only while its range is open), and eight in the reference
+       model, which keeps every fill record of a packet classified as a fill.
+       The test's own checks pass, and it fails on the comparison of
+       ``CNT_FILLS_B`` and ``FILLS_APPLIED0`` with the model.
    * - held verdict after the next segment's start
      - A held capture's verdict after the next segment's first payload beat,
        in the four cycles from that segment's ending beat to its capture, or

@@ -26,6 +26,8 @@ package lpt_tb_lines_pkg;
     int fill_end;
     int load_count;
     longint pushed;
+    // fill messages from fill_first whose records leave, where a closed range drops the rest, or -1 for all
+    int fill_records = -1;
   endclass
 
   // A channel's packet stream sent once per line on one port. Each line is its own multicast group,

@@ -130,6 +130,16 @@ function automatic void ab_push(input int port, input lpt_tb_lines_pkg::lpt_tb_a
   ab_sent.push_back(c);
 endfunction
 
+// a fill message whose record leaves, and a message skipped as a duplicate
+function automatic bit ab_fill_leaves(input lpt_tb_lines_pkg::lpt_tb_ab_copy c, input int m);
+  if (m >= c.live_from || m < c.fill_first || m >= c.fill_end) return 0;
+  return c.fill_records < 0 || m < c.fill_first + c.fill_records;
+endfunction
+
+function automatic bit ab_duplicate(input lpt_tb_lines_pkg::lpt_tb_ab_copy c, input int m);
+  return m < c.live_from && (m < c.fill_first || m >= c.fill_end);
+endfunction
+
 function automatic void ab_skipped(input lpt_tb_lines_pkg::lpt_tb_ab_copy c);
   c.live_from = c.packet.count;
 endfunction
@@ -264,6 +274,8 @@ task automatic ab_expect_closed(input int port, input bit faulted, input string 
   int deadline;
   ab_fill_state(port, 0, open, line, length, low, deadline);
   if (open) fail($sformatf("%s: range of port %0d still open", what, port));
+  if (length != 0 || deadline != 0)
+    fail($sformatf("%s: closed range of port %0d reads length %0d and deadline %0d", what, port, length, deadline));
   reg_expect("decoder", "FILL_OPEN", 0, port, 32'h1);
   reg_expect("decoder", "FAULT", faulted, port, 32'h1);
   reg_expect("decoder", "BLOCKED", faulted, port, 32'h1);
@@ -330,8 +342,7 @@ task automatic ab_expect_line_counters(input int port, input string what);
   int skipped[2] = '{0, 0};
   int fills[2] = '{0, 0};
   int messages = 0;
-  logic [31:0] value;
-  logic [31:0] other;
+  int duplicates = 0;
   // frames of send_feed go to group 0, line A, and are delivered live
   foreach (sent_feed[i])
     if (sent_feed[i].port == port) begin
@@ -340,12 +351,19 @@ task automatic ab_expect_line_counters(input int port, input string what);
     end
   foreach (ab_sent[i]) begin
     lpt_tb_lines_pkg::lpt_tb_ab_copy c = ab_sent[i];
-    int n;
+    int records = 0;
     if (c.frame.port != port) continue;
-    n = c.packet.count;
-    messages += n;
-    fills[c.line] += c.fill_end - c.fill_first;
-    if (c.live_from < n || c.fill_end > c.fill_first) delivered[c.line]++;
+    for (int m = 0; m < c.packet.count; m++) begin
+      if (ab_duplicate(c, m)) duplicates++;
+      else messages++;
+      if (ab_fill_leaves(c, m)) begin
+        fills[c.line]++;
+        records++;
+      end else if (m >= c.live_from) begin
+        records++;
+      end
+    end
+    if (records > 0) delivered[c.line]++;
     else skipped[c.line]++;
   end
   reg_expect("decoder", "CNT_DELIVERED_A", delivered[0], port);
@@ -354,6 +372,9 @@ task automatic ab_expect_line_counters(input int port, input string what);
   reg_expect("decoder", "CNT_SKIPPED_B", skipped[1], port);
   reg_expect("decoder", "CNT_FILLS_A", fills[0], port);
   reg_expect("decoder", "CNT_FILLS_B", fills[1], port);
+  // fill messages count as messages, the skipped ones as duplicates
+  reg_expect("decoder", "CNT_MESSAGES", messages, port);
+  reg_expect("decoder", "CNT_DUPLICATES", duplicates, port);
   begin
     string names[5] = '{"DELIVERED", "SKIPPED", "OPENED", "FILLS", "SKIPPED_BAD"};
     for (int line = 0; line < 2; line++)
@@ -361,12 +382,6 @@ task automatic ab_expect_line_counters(input int port, input string what);
         ab_expect_model("decoder", $sformatf("CNT_%s_%s", names[id], line ? "B" : "A"), port, 0, port, line, id,
                         what);
   end
-  // fill messages are counted as messages or as duplicates, so only the sum is fixed
-  reg_read("decoder", "CNT_MESSAGES", value, port);
-  reg_read("decoder", "CNT_DUPLICATES", other, port);
-  if (value + other != 32'(messages))
-    fail($sformatf("%s: port %0d counted %0d messages and %0d duplicates, %0d sent in good copies", what, port,
-                   value, other, messages));
 endtask
 
 // records of every cash and futures message of the good copies, the opening book included
@@ -438,7 +453,7 @@ function automatic void ab_predict_orders();
     foreach (c.packet.price_at[k]) begin
       int m = c.packet.price_msg[k];
       ab_trigger_t t;
-      if (m < c.live_from && !(m >= c.fill_first && m < c.fill_end)) continue;
+      if (m < c.live_from && !ab_fill_leaves(c, m)) continue;
       t.cycle = c.frame.byte_cycle(c.frame.price_end[k]);
       t.port = c.frame.port;
       t.msg = msgs[m];

@@ -336,7 +336,7 @@ task automatic test_ab_random();
       lpt_tb_lines_pkg::lpt_tb_ab_copy c = ab_sent[i];
       if (c.frame.port != p) continue;
       for (int m = 0; m < c.packet.count; m++)
-        if (m >= c.live_from || (m >= c.fill_first && m < c.fill_end)) delivered[longint'(c.packet.seq) + m]++;
+        if (m >= c.live_from || ab_fill_leaves(c, m)) delivered[longint'(c.packet.seq) + m]++;
     end
     if (delivered.num() != total[p]) fail($sformatf("stimulus: %0d of %0d messages of port %0d planned to arrive",
                                                     delivered.num(), total[p], p));

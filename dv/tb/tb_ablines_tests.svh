@@ -505,6 +505,12 @@ task automatic test_ab_deadline();
         if (ab_h(fill) >= o + Window || ab_e(fill) + 4 < o + Window)
           fail($sformatf("deadline: fill packet h %0d e %0d not across the expiry at %0d", ab_h(fill), ab_e(fill),
                          o + Window));
+        // a fill record leaves on trig_o in t only if the range is open in t - 1, so up to o + W
+        fill.fill_records = 0;
+        foreach (fill.frame.price_end[k])
+          if (fill.frame.byte_cycle(fill.frame.price_end[k]) + longint'(OffRecord) <= o + Window) fill.fill_records++;
+        if (fill.fill_records == 0 || fill.fill_records == lost.count)
+          fail($sformatf("deadline: %0d of %0d fill records before the expiry", fill.fill_records, lost.count));
       end
       default: begin
         // capture of the fill in o + W - 1 (round 4 aims at o + W - 1, round 5 one cycle later)
@@ -529,8 +535,10 @@ task automatic test_ab_deadline();
     ab_skipped(dup);
     ab_settle(0, 100);
     begin
-      int planned = (fill != null) ? fill.fill_end - fill.fill_first : 0;
+      int planned = 0;
       logic [31:0] seen;
+      if (fill != null)
+        for (int m = 0; m < fill.packet.count; m++) planned += ab_fill_leaves(fill, m);
       reg_read("decoder", "CNT_FILLS_B", seen, 0);
       if (seen - fills_before != planned)
         fail($sformatf("deadline round %0d: %0d fill records, %0d planned", round, seen - fills_before, planned));
