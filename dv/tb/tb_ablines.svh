@@ -244,11 +244,26 @@ task automatic ab_fill_state(input int port, input int channel, output bit open,
   open = value[0];
   line = value[4];
   length = value[31:16];
+`ifdef TB_MODEL
+  if (model_on && (longint'(open) != lpt_model_fill_state(cycle - 2, port, channel, 0)
+                   || (open && longint'(line) != lpt_model_fill_state(cycle - 2, port, channel, 1))
+                   || longint'(length) != lpt_model_fill_state(cycle - 2, port, channel, 2)))
+    fail($sformatf("port %0d FILL_STATE %h differs from the model (open %0d line %0d length %0d)", port, value,
+                   lpt_model_fill_state(cycle - 2, port, channel, 0), lpt_model_fill_state(cycle - 2, port, channel, 1),
+                   lpt_model_fill_state(cycle - 2, port, channel, 2)));
+`endif
   reg_read("decoder", "FILL_LOW_LO", value, port);
   reg_read("decoder", "FILL_LOW_HI", high, port);
   low = {high, value};
   reg_read("decoder", "FILL_DEADLINE", value, port);
   deadline = value[23:0];
+`ifdef TB_MODEL
+  if (model_on && longint'(deadline) != lpt_model_fill_state(cycle - 2, port, channel, 5))
+    fail($sformatf("port %0d FILL_DEADLINE %0d, model %0d", port, deadline,
+                   lpt_model_fill_state(cycle - 2, port, channel, 5)));
+  if (model_on && open && low != longint'(lpt_model_fill_state(cycle - 2, port, channel, 3)))
+    fail($sformatf("port %0d FILL_LOW %0d, model %0d", port, low, lpt_model_fill_state(cycle - 2, port, channel, 3)));
+`endif
 endtask
 
 task automatic ab_expect_open(input int port, input int line, input int length, input longint unsigned low,
