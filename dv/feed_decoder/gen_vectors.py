@@ -2246,6 +2246,15 @@ def test_fill(sc):
     feed.send(11, [msg() for _ in range(3)], seq=base - 3, line=LINE_A, advance=False, verdict="bad")
     read_fill(sc, 11)
     feed.send(11, [msg() for _ in range(2)], seq=base, line=LINE_B, advance=False)
+    # a malformed finding of the opening packet in its compare cycle keeps the range shut
+    feed.send(6, [msg()])
+    short = bytearray(msg())
+    short[0], short[1] = 5, 0
+    payload = packet(feed.seq[6] + 3, 2, [bytes(short)])
+    sc.frame(payload, ch=6, fid=feed.next_fid(), pay_start=6)
+    feed.seq[6] += 3
+    sc.idle(10)
+    sc.clear(6)
     # link loss closes every open range without an event
     opened(10, 1, 5)
     opened(15, 1, 5, line=LINE_B)
@@ -2256,6 +2265,15 @@ def test_fill(sc):
     read_fill(sc, 15)
     read_lines(sc)
     # window off: new gaps fault, a bad verdict on a packet skipped whole is one again
+    # link loss in the compare cycle of an opening packet keeps the range shut
+    for ch in range(NUM_CH):
+        sc.clear(ch)
+    feed.send(0, [msg()])
+    h, _ = pay_cycles(sc.cur, len(packet(0, 1, [msg()])))
+    feed.send(0, [msg()], seq=feed.seq[0] + 2)
+    sc.link_down.add(h + 2)
+    sc.idle(10)
+    read_fill(sc, 0)
     sc.write(R_WINDOW, 0)
     for ch in range(NUM_CH):
         sc.clear(ch)
@@ -2389,7 +2407,8 @@ REQUIRED_COVERAGE = {
     "host": ["deferred_waited", "deferred_refused"],
     "fill": ["fill_case_%s" % c for c in ("open", "long", "second", "lost", "fill")]
             + ["range_fault_%d" % c for c in (5, 6, 7)]
-            + ["range_open", "range_filled", "fill_record", "skipped_bad", "range_link_loss"],
+            + ["range_open", "range_filled", "fill_record", "skipped_bad", "range_link_loss",
+               "open_lost_to_fault"],
     "fill_random": ["range_open", "range_filled", "fill_record", "fill_case_lost"],
     "deadline": ["range_fault_1", "range_filled", "filled_at_deadline", "fill_record_dropped",
                  "event_dropped"],
