@@ -419,18 +419,18 @@ count it, while ``CNT_GAPS`` still counts the packet.
 
 A fill message is framed, checked, counted and extracted like a live message,
 and a fill message of kind cash or futures produces a record with ``fill``
-set. A fill record leaves only while its range is open, so a record that
-would be on ``trig_o`` in cycle *t* is dropped when the range is closed in
-cycle *t* - 1. The message is still counted. When a fill packet ends, its capture (cycle *e* + 4, as above) sets *lo*
-to the larger of *lo* and *S* + *D*, with *D* as for the speculative copy.
-When *lo* then passes *hi* the range closes filled: the open bit is cleared
-at the edge that ends cycle *e* + 4, the block lifts on ``inhibit_o`` in cycle
-*e* + 5 and ``EvRangeFilled`` is logged. When a fault event of the
-channel falls in the capture cycle, the fault wins: the range closes with the
-fault's cause, *lo* keeps its value and ``EvRangeFilled`` is not logged. The
-range never grows, and *lo* never decreases while it is open. The speculative and committed copies of
-*E* follow the rules above, and *E* is not changed by fill messages, which
-lie below it.
+set. A fill record leaves only while its range is open, so a record that would
+be on ``trig_o`` in cycle *t* is dropped when the range is already closed in
+the cycle before. The message is still counted. When a fill packet ends, its
+capture (cycle *e* + 4, as above) sets *lo* to the larger of *lo* and *S* +
+*D*, with *D* as for the speculative copy. When *lo* then passes *hi* the
+range closes filled: the open bit is cleared at the edge that ends cycle *e* +
+4, the block lifts on ``inhibit_o`` in cycle *e* + 5 and ``EvRangeFilled`` is
+logged. When a fault event of the channel falls in the capture cycle, the
+fault wins: the range closes with the fault's cause, *lo* keeps its value and
+``EvRangeFilled`` is not logged. The range never grows, and *lo* never
+decreases while it is open. The speculative and committed copies of *E* follow
+the rules above, and *E* is not changed by fill messages, which lie below it.
 
 A range opens at the edge at which the gap's fault would have been set, so it
 is open on the pins from cycle *o* = *h* + 3, *h* being the input cycle of the
@@ -523,10 +523,9 @@ The host reads a channel's fill state by writing the channel into
 *hi* - *lo* + 1 of the unfilled part), ``FILL_LOW_LO`` and ``FILL_LOW_HI``
 (*lo*, the low word read latching the high word) and ``FILL_DEADLINE``. Every
 read returns the state of its acknowledge cycle. While the channel has no open
-range, the length and ``FILL_DEADLINE`` read 0 and ``FILL_LOW`` keeps the
-last value of *lo*. The high word of ``FILL_LOW`` is latched apart from that of
-the ``SEQ_*`` registers. ``FILL_OPEN`` and
-``BLOCKED`` show every channel at once.
+range, the length and ``FILL_DEADLINE`` read 0 and ``FILL_LOW`` keeps the last
+value of *lo*. The high word of ``FILL_LOW`` is latched apart from that of the
+``SEQ_*`` registers. ``FILL_OPEN`` and ``BLOCKED`` show every channel at once.
 
 A write of ``FILL_WINDOW`` takes effect at the edge that ends its acknowledge
 cycle. Ranges already open keep their deadlines, and the new value applies to
