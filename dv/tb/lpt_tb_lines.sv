@@ -176,7 +176,7 @@ package lpt_tb_lines_pkg;
     // Both lines of packets first to last, merged into the order of arrival on the port. The leading line's
     // copy of packet i comes before the lagging line's copy of packet i - lag. Losses, bursts, duplicates, bad
     // copies and lead swaps are drawn from the permille settings, with a quiet stretch after each loss so that
-    // every loss is filled before the next one and never lost on both lines.
+    // every loss is filled before the next one. Only both_lost_at is lost on both lines.
     function void plan(input int first, input int last, ref lpt_tb_ab_copy order[$]);
       lpt_tb_ab_copy lines[2][$];
       int lead = rng.below(2);

@@ -1,6 +1,5 @@
 // feed lines A and B on one venue port, with gap fill
 localparam int AbHeader = 42;
-localparam int AbGroupB = 1;
 
 lpt_tb_lines_pkg::lpt_tb_ab_feed ab_feed[NumPorts];
 lpt_tb_lines_pkg::lpt_tb_ab_copy ab_sent[$];
@@ -422,7 +421,7 @@ function automatic bit ab_newer(input ab_row_t row, input longint unsigned seq_n
   return row.load_count != load_count || seq_no > row.seq;
 endfunction
 
-// Expected orders of the trading set-up with fills: a fill writes its row or book side only when newer and
+// Expected orders of the trading set-up with fills. A fill writes its row or book side only when newer and
 // starts no decision, a host price write stores its own number, and a decision sees the block of pin cycle
 // t + 18 for a price byte at the serdes in cycle t.
 function automatic void ab_predict_orders();

@@ -217,8 +217,8 @@ task automatic test_ab_fill_live_same_cycle();
   ab_expect_line_counters(1, "same cycle");
 endtask
 
-// Marks of a planned arrival order, from the sequence cases with a fill window. The plan keeps to the cases
-// without a fault, and a case outside them fails the stimulus.
+// Marks of a planned arrival order, from the sequence cases with a fill window. The plan holds no second gap
+// and no gap after a fault, and either fails the stimulus.
 function automatic void ab_classify(input longint unsigned expected, ref lpt_tb_lines_pkg::lpt_tb_ab_copy order[$],
                                     output int ranges, output int bad[2], output int faults);
   bit open = 0;

@@ -11,7 +11,7 @@ task automatic ab_both(input int port, input feed_msg_t msgs[$], input int lead 
   ab_settle(port, settle);
 endtask
 
-// line lead loses packet lost, the next packet opens the range and the other line fills it whole
+// the leading line loses one packet, its next packet opens the range and the other line fills it whole
 task automatic ab_gap_and_fill(input int port, input int lead, input feed_msg_t lost_msgs[$],
                                input feed_msg_t next_msgs[$], output ab_copy_t opener, output ab_copy_t filler_copy);
   ab_packet_t lost = ab_packet(port, lost_msgs);
