@@ -254,9 +254,9 @@ module lpt_feed_resp
     return result;
   endfunction
 
-  // the lane past the beat never selects, the capture stage needs no template index, and
-  // of the segment header only the trim is used
-  assign unused = pbeat_i.sof ^ type_lane[LaneW-1] ^ token.hit ^ (|token.tmpl)
+  // the lane past the beat never selects, the capture stage needs no template index,
+  // segments belong to no feed line, and of the segment header only the trim is used
+  assign unused = pbeat_i.sof ^ pbeat_i.line ^ type_lane[LaneW-1] ^ token.hit ^ (|token.tmpl)
                 ^ (|{segment_i.in_order, segment_i.halted, segment_i.frame_id, segment_i.stamp,
                      segment_i.seq, segment_i.ack, segment_i.flags, segment_i.length});
 
