@@ -73,7 +73,7 @@ endfunction
 function automatic logic [31:0] build_value(input reg_entry_t r);
   if (r.unit == "global" && r.name == "STATUS") return 32'h1;
   if (r.unit inside {"lookup", "estimator"} && r.name == "STATUS") return r.reset | 32'h1;
-  if (r.unit == "decoder" && r.name == "FAULT") return 32'hFFFF;
+  if (r.unit == "decoder" && r.name inside {"FAULT", "BLOCKED"}) return 32'hFFFF;
   if (r.name == "BUILD0") return {16'h0, 8'(Cfg.NumContracts), 8'(Cfg.NumIndices)};
   if (r.name == "BUILD1") return {16'(Cfg.NumSlots), 16'(Cfg.NumConstituents)};
   return r.reset;
