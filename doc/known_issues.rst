@@ -70,9 +70,9 @@ Verification not complete
    * - Item
      - State
    * - coverage build
-     - The Verilator build of the top-level testbench holds 38 of the 151
+     - The Verilator build of the top-level testbench holds 38 of the 152
        tests of ``dv/tests/tests.txt``, in the two parts of
-       ``dv/tb/tb_coverage.svh``, and ``make coverage`` prints the other 113.
+       ``dv/tb/tb_coverage.svh``, and ``make coverage`` prints the other 114.
        Verilator 5.052 inlines every task into one coroutine in each image,
        and the compiler's time and memory grow about linearly with its size.
        The two parts make 27 and 29 MB of C++ in their coroutine files, and
@@ -85,7 +85,7 @@ Verification not complete
        needs about 0.15 GB for every MB. The parts are therefore bounded by
        the memory of two compilers running at once, not by their build time.
        The two ``review_tr`` tests and the eleven session tests added after
-       that were not measured. None of the 21 feed line tests (``ab_*`` and
+       that were not measured. None of the 22 feed line tests (``ab_*`` and
        ``review_ab*``) is in a part, so the top-level coverage counts none
        of the lines and branches that they reach.
        The reduced and corner builds and the memory macro models are not

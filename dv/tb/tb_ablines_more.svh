@@ -368,3 +368,79 @@ task automatic test_ab_random();
   ab_both(0, '{cash(CashIdA, 540)});
   ab_finish(1);
 endtask
+
+// A malformed packet during a range (cause 7, in place of EvMalformed) and a lock loss during a range, which
+// closes it with the fault of every channel of the port and no decoder event.
+task automatic test_ab_range_faults();
+  ab_packet_t lost;
+  ab_packet_t next;
+  ab_packet_t cut;
+  ab_copy_t opener;
+  ab_copy_t c;
+  longint unblocked;
+  logic [31:0] value;
+  int guard;
+  ab_start(4000);
+  ab_both(0, '{cash(CashIdA, 540)});
+  ab_both(0, '{cash(CashIdA, 500)});
+
+  // a message of 4 bytes in the next packet in sequence
+  lost = ab_packet(0, '{cash(CashIdA, 510)});
+  next = ab_packet(0, '{cash(CashIdA, 511)});
+  opener = ab_put(0, next, 0);
+  ab_settle(0, 100);
+  ab_expect_open(0, 0, 1, lost.seq, "malformed in a range, range");
+  cut = ab_packet(0, '{filler(4)});
+  c = ab_put(0, cut, 0);
+  ab_skipped(c);
+  ab_settle(0, 100);
+  ab_expect_closed(0, 1, "malformed in a range");
+  ab_expect_fault_event(0, 0, 7, 0, 1, "malformed in a range");
+  ab_expect_event_count(EvMalformed, 0, 0, "malformed in a range");
+  ab_expect_event_count(EvBadVerdict, 0, 1, "malformed in a range");
+  reg_expect("decoder", "CNT_MALFORMED", 1, 0);
+  reg_expect("decoder", "CNT_BAD_VERDICTS", 1, 0);
+  // the restore returns E to the end of the opening packet
+  c = ab_put(0, lost, 1);
+  ab_skipped(c);
+  c = ab_put(0, next, 1);
+  ab_skipped(c);
+  ab_settle(0, 100);
+  reg_expect("decoder", "CNT_FILLS_B", 0, 0);
+  ab_feed[0].next_seq = cut.seq;
+  ab_reload_and_clear(0, 511, next.seq, 0, unblocked);
+  ab_block(ab_open_cycle(opener), unblocked);
+
+  // lock loss on port 1 during a range of its channel 0
+  lost = ab_packet(1, '{cash(CashIdB, 506)});
+  next = ab_packet(1, '{cash(CashIdB, 507)});
+  opener = ab_put(1, next, 1);
+  ab_settle(1, 100);
+  ab_expect_open(1, 1, 1, lost.seq, "lock loss, range");
+  if (!serdes[1].idle()) fail("lock loss: port 1 not idle");
+  serdes[1].inject_bad_sh(24);
+  guard = 0;
+  do begin
+    reg_read("pcs", "STATUS", value, 1);
+    guard++;
+  end while (value[0] !== 1'b0 && guard < 50);
+  if (value[0] !== 1'b0) fail("lock loss: port 1 kept its lock");
+  wait_lock(1);
+  repeat (50) @(posedge clk);
+  ab_expect_closed(1, 1, "lock loss");
+  reg_expect("decoder", "FAULT", 32'hFFFF, 1);
+  ab_expect_event_count(EvRangeFault, 1, 0, "lock loss");
+  ab_expect_event_count(EvRangeFilled, 1, 0, "lock loss");
+  c = ab_put(1, lost, 0);
+  ab_skipped(c);
+  c = ab_put(1, next, 0);
+  ab_skipped(c);
+  ab_settle(1, 100);
+  reg_expect("decoder", "CNT_FILLS_A", 0, 1);
+  ab_reload_and_clear(1, 507, next.seq, 0, unblocked);
+  ab_block(ab_open_cycle(opener), unblocked);
+  ab_both(0, '{cash(CashIdA, 500)});
+  ab_both(0, '{cash(CashIdA, 546)});
+  ab_finish(2);
+  ab_expect_line_counters(1, "lock loss");
+endtask

@@ -980,6 +980,7 @@ task automatic run_test(input string name);
     "ab_fill_swap": test_ab_fill_swap();
     "ab_fill_live_same_cycle": test_ab_fill_live_same_cycle();
     "ab_random": test_ab_random();
+    "ab_range_faults": test_ab_range_faults();
     default: begin
       bit known;
       run_trading_test(name, known);
