@@ -809,3 +809,97 @@ those cycles fails the check, and so does a port missing from the run or the
 list. A data output is reported only, because it is defined only where its
 valid is asserted. The run must also see unknown outputs before the reset,
 which shows that it did start from unknown values.
+
+Synthesis of the default build
+------------------------------
+
+``make synth`` synthesizes the default build of ``rtl/lpt.f`` whole at the
+slow corner, and then a second time with every module kept whole, so that its
+cell report gives each unit's own cells and registers. The second run gives a
+somewhat larger total than the flattened one (611,561 cells and 137,220
+registers). Both come from one ``make synth`` at commit ``e3221f0``, whose
+RTL, constraints and synthesis settings are those of release 1.0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells
+     - Registers
+   * - ``lpt_feed_decoder``
+     - 3
+     - 121,704
+     - 24,423
+   * - ``lpt_decision``
+     - 1
+     - 114,013
+     - 31,475
+   * - ``lpt_index_est``
+     - 1
+     - 87,482
+     - 14,586
+   * - ``lpt_hdr_parser``
+     - 3
+     - 78,759
+     - 16,055
+   * - ``lpt_kalman``
+     - 1
+     - 63,507
+     - 13,097
+   * - ``lpt_risk_gate``
+     - 1
+     - 54,532
+     - 10,658
+   * - ``lpt_order_tx``
+     - 1
+     - 37,130
+     - 8,241
+   * - ``lpt_event_log``
+     - 1
+     - 30,683
+     - 7,484
+   * - ``lpt_rx_mac``
+     - 3
+     - 14,640
+     - 2,832
+   * - ``lpt_inst_lookup``
+     - 2
+     - 9,438
+     - 1,748
+   * - ``lpt_fut_book``
+     - 1
+     - 9,357
+     - 3,285
+   * - ``lpt_rx_pcs``
+     - 3
+     - 7,312
+     - 1,500
+   * - ``lpt_time``
+     - 1
+     - 4,250
+     - 920
+   * - ``lpt_tcp_session``
+     - 1
+     - 3,702
+     - 857
+   * - ``lpt_csr``
+     - 1
+     - 1,245
+     - 226
+   * - ``lpt_tx_idle``
+     - 2
+     - 505
+     - 244
+   * - ``lpt_reset_sync``
+     - 1
+     - 4
+     - 2
+   * - top level
+     - 1
+     - 82
+     - 0
+   * - total
+     - 28
+     - 638,345
+     - 137,633
