@@ -8,7 +8,8 @@ of the plan added SR-1 to SR-5, and a review of the design added CR-1 to
 CR-4, each fixed in the specification and the RTL. A later review of the
 design added the RR findings, a further review of the design added CR-5 to
 CR-10, the review of the change to the filter engine added the FR findings,
-and the review of trimmed session segments added the TR findings. The last
+the review of trimmed session segments added the TR findings, and the review
+of the plan of feed lines A and B added the AB findings. The last
 column names the test or run that would fail on the old behaviour. A bare
 name is a test of ``make tb-test``, and the others name their make target.
 
@@ -481,3 +482,82 @@ about 250 responses. Behind one frame the backlog exceeds that frame's own
 responses, at most 134 at that length, by only a few. This was argued, not
 proved. The stream's ``EvMalformed`` can never share a cycle with another
 decoder event from port traffic.
+
+Feed lines A and B with gap fill
+--------------------------------
+
+The plan of feed lines A and B with gap fill was reviewed against the
+requirements before its RTL was written, with cases worked through the plan's
+text. Each finding below came with a failing case, and each was fixed in the
+plan. The last column names the test of ``make test`` that checks the case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AB-1
+     - Range [100, 109] is open on channel 3, and the host answers the range
+       event by loading *E* = 120 about 2,000 cycles later. The plan closed
+       the range without a fault, the inhibit lifted, and index 0 traded on
+       prices from before the gap while messages 100 to 109 never reached
+       the estimator.
+     - high
+     - A range ends without a fault only when it is filled. A sequence load
+       of a channel with an open range faults the channel (cause 5).
+     - ``review_ab1_seq_load`` (sequence load while a range is open, then a
+       trigger on the channel's index gives no order until the host clears
+       the fault)
+   * - AB-2
+     - A fill of row Y with number 109 is refused because Y holds number 113
+       at price 1,010. A host weight or price write of Y one cycle later took
+       the refused fill's price 1,005 by forwarding, and the accumulators
+       stayed off by 5 times the weight for good.
+     - high
+     - Forwarding between back-to-back operations on one row carries the
+       row's price and number after the earlier operation, as written or as
+       kept, and never the fields of the earlier record.
+     - ``review_ab2_refused_forward`` (a refused fill followed one to three
+       cycles later by a host price write and a weight write of the same
+       row, with the index compared against a full recomputation)
+   * - AB-3
+     - (a) The host writes Y = 1,010 while a range is open, the row's number
+       becomes 0, and the late fill of message 104 overwrites it with 1,005.
+       (b) After a venue restart and a sequence load to 1, a book side still
+       holds number 3,200,000, so the fill of message 903 is refused and the
+       ask stays stale.
+     - medium
+     - A host price write stores a sequence number that the host gives with
+       the price. A number stored before the channel's last sequence load
+       compares as older than any record after it, by the load count stored
+       beside each number. A book side emptied by a fault forgets its
+       number.
+     - ``review_ab3_host_price`` (host price write with a number while a
+       range is open, then the fill is refused), ``review_ab3_load_lower``
+       (sequence load to a lower number, then a gap whose fill is applied
+       to a row and a book side written before the load)
+   * - AB-4
+     - Cash channel 3's range stays open for 15,625 cycles. Twenty book
+       updates of contract 0 take filter observations against an index 4
+       ticks low, and the basis absorbs the bias.
+     - medium
+     - One blocked state per channel, set by a fault or an open range, gates
+       both the decision's fires and the filter's observations.
+     - ``review_ab4_filter`` (no observation while the range is open, and
+       the filter state compared with the model after the fill)
+   * - AB-5
+     - A bit error hits the trailing copy of packet 90 on line B, which is
+       skipped whole. Its bad verdict faulted the channel and closed the open
+       range, so the good copy of packet 100 on line B, which would have
+       filled it, was skipped. About half of all line errors fall on such
+       trailing copies.
+     - medium
+     - A bad verdict on a packet that delivered no record and changed no
+       sequence state is counted for its line (``CNT_SKIPPED_BAD``) and
+       changes nothing else.
+     - ``review_ab5_skipped_bad`` (bad FCS on a trailing copy skipped whole
+       while a range is open, then the fill closes the range with no fault)
