@@ -31,14 +31,16 @@ CI_TARGETS_unit := model-test test-feed-decoder test-index-est test-order-tx tes
 CI_TARGETS_tb := tb-test tb-pcap-check kalman-accuracy
 CI_TARGETS_tb-random := tb-test-random
 CI_TARGETS_builds := test-builds
-CI_TARGETS_coverage := coverage
+# The unit testbenches' coverage runs go beside the two top-level images rather than after them,
+# one unit at a time, because the image compilers already take about 8 GB.
+CI_TARGETS_coverage := coverage-tb-images coverage-units + coverage-tb-runs + coverage-report
 CI_TARGETS_mutants := mutants
 CI_TARGETS_mutants-tx := mutants-tx-extra
 CI_TARGETS_formal := formal
 CI_FLAGS_formal := -j3
 CI_FLAGS_builds = -j$(words $(TB_VARIANTS)) -O
 CI_FLAGS_unit := -O
-CI_FLAGS_coverage := -O
+CI_FLAGS_coverage := -j2 -O
 # the filter accuracy check runs its tests again in the same folder, so the step keeps its order
 CI_FLAGS_tb := -j1
 CI_TB_JOBS ?= 4
@@ -59,10 +61,17 @@ ci:
 	echo "ci: $$passed passed, $$failed failed in $$(( $$(date +%s) - start )) s"
 	[ -z "$$failures" ] || { echo "failing:$$failures"; exit 1; }
 
+# the targets of a step run in stages separated by +, one stage after the other
 ci-%:
 	@start=$$(date +%s)
-	$(MAKE) --no-print-directory $(CI_FLAGS_$*) TB_JOBS=$(CI_TB_JOBS) COV_JOBS=$(CI_COV_JOBS) $(CI_TARGETS_$*) \
-	  > $(CI_LOGS)/$*.log 2>&1 && status=0 || status=$$?
+	mkdir -p $(CI_LOGS)
+	: > $(CI_LOGS)/$*.log
+	status=0
+	IFS=+ read -r -a stages <<< "$(CI_TARGETS_$*)"
+	for stage in "$${stages[@]}"; do
+	  $(MAKE) --no-print-directory $(CI_FLAGS_$*) TB_JOBS=$(CI_TB_JOBS) COV_JOBS=$(CI_COV_JOBS) $$stage \
+	    >> $(CI_LOGS)/$*.log 2>&1 || { status=$$?; break; }
+	done
 	seconds=$$(( $$(date +%s) - start ))
 	if [ $$status -eq 0 ]; then line="PASS $* ($$seconds s)"; else line="FAIL $* ($$seconds s, $(CI_LOGS)/$*.log)"; fi
 	echo "$$line" > $(CI_LOGS)/$*.status
