@@ -37,9 +37,9 @@ CI_TARGETS_coverage := coverage-tb-images coverage-units + coverage-tb-runs + co
 CI_TARGETS_mutants := mutants
 CI_TARGETS_mutants-tx := mutants-tx-extra
 CI_TARGETS_formal := formal
-CI_FLAGS_formal := -j3
+CI_FLAGS_formal := -j4
 CI_FLAGS_builds = -j$(words $(TB_VARIANTS)) -O
-CI_FLAGS_unit := -O
+CI_FLAGS_unit := -j5 -O
 CI_FLAGS_coverage := -j2 -O
 # the filter accuracy check runs its tests again in the same folder, so the step keeps its order
 CI_FLAGS_tb := -j1
