@@ -21,9 +21,9 @@ include syn/netlist.mk
 all: ci
 
 # ci steps side by side, each with its own log and PASS or FAIL line
-CI_JOBS ?= 10
+CI_STEPS := coverage formal mutants mutants-tx tb tb-random builds unit elab lint doc
+CI_JOBS ?= $(words $(CI_STEPS))
 CI_LOGS = $(BUILD)/ci
-CI_STEPS := lint doc elab unit tb tb-random builds coverage mutants mutants-tx formal
 CI_TARGETS_lint := lint
 CI_TARGETS_doc := doc
 CI_TARGETS_elab := elab
@@ -45,6 +45,12 @@ CI_FLAGS_coverage := -j2 -O
 CI_FLAGS_tb := -j1
 CI_TB_JOBS ?= 4
 CI_COV_JOBS ?= 6
+
+# The steps of many short simulations run at a lower priority. The coverage builds and the proofs of
+# the formal and mutant steps are long single-threaded chains that set the end of the run, and
+# they should keep a whole core each while the short runs fill the rest of the machine.
+CI_NICE ?= 10
+CI_NICE_STEPS := tb tb-random builds unit
 
 ci:
 	@rm -rf $(CI_LOGS)
@@ -69,8 +75,8 @@ ci-%:
 	status=0
 	IFS=+ read -r -a stages <<< "$(CI_TARGETS_$*)"
 	for stage in "$${stages[@]}"; do
-	  $(MAKE) --no-print-directory $(CI_FLAGS_$*) TB_JOBS=$(CI_TB_JOBS) COV_JOBS=$(CI_COV_JOBS) $$stage \
-	    >> $(CI_LOGS)/$*.log 2>&1 || { status=$$?; break; }
+	  $(if $(filter $*,$(CI_NICE_STEPS)),nice -n $(CI_NICE)) $(MAKE) --no-print-directory $(CI_FLAGS_$*) \
+	    TB_JOBS=$(CI_TB_JOBS) COV_JOBS=$(CI_COV_JOBS) $$stage >> $(CI_LOGS)/$*.log 2>&1 || { status=$$?; break; }
 	done
 	seconds=$$(( $$(date +%s) - start ))
 	if [ $$status -eq 0 ]; then line="PASS $* ($$seconds s)"; else line="FAIL $* ($$seconds s, $(CI_LOGS)/$*.log)"; fi
