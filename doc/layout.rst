@@ -813,11 +813,11 @@ which shows that it did start from unknown values.
 Synthesis of the default build
 ------------------------------
 
-``make synth`` synthesizes the default build of ``rtl/lpt.f`` whole at the
-slow corner, and then a second time with every module kept whole, so that its
-cell report gives each unit's own cells and registers. The second run gives a
-somewhat larger total than the flattened one (611,561 cells and 137,220
-registers). Both come from one ``make synth`` at commit ``e3221f0``, whose
+``make synth`` synthesizes the default build of ``rtl/lpt.f`` flattened at
+the slow corner, and then a second time with every module kept whole, so that
+its cell report gives each unit's own cells and registers. The second run
+gives a somewhat larger total than the flattened one (611,561 cells and
+137,220 registers). Both come from one ``make synth`` at commit ``e3221f0``, whose
 RTL, constraints and synthesis settings are those of release 1.0.
 
 .. list-table::
