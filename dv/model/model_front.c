@@ -574,6 +574,17 @@ static void fill_expire(int p, int c, int64_t x)
     range_fault(p, c, fl->expires, 1, 0, 5);
 }
 
+/* a fill record leaves only while its range is still open in the cycle before it */
+static int fill_leaves(int p, const record_t *r)
+{
+  const fill_t *fl;
+  if (!r->fill)
+    return 1;
+  fill_expire(p, r->channel, r->t - 1);
+  fl = fill_state_at(p, r->channel, r->t - 1);
+  return fl->open && fl->opened <= r->t - 1 && r->t - 1 < fl->expires;
+}
+
 /* queued records leave once no later finding can drop them */
 static void flush_records(int p, int64_t upto, int all)
 {
@@ -586,6 +597,8 @@ static void flush_records(int p, int64_t upto, int all)
       /* a record leaves in the finding cycle, later ones of messages from m on are dropped */
       if (q->packet == f->packet_id && f->packet_mal && f->packet_mal_m <= q->msg_index &&
           f->packet_mal_cycle < q->rec.t)
+        drop = 1;
+      if (!fill_leaves(p, &q->rec))
         drop = 1;
       model_note("port %d record kind %d price %d at %lld%s", p, q->rec.kind, q->rec.price,
                  (long long)q->rec.t, drop ? " dropped" : "");
