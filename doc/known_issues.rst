@@ -165,15 +165,6 @@ Verification not complete
        broadcast and putting it back later. Both cases are out of reach of
        the ports. The malformed event is checked against a bad verdict event
        only, not against a gap event, which cannot share its cycle.
-   * - fill packet across a deadline
-     - ``ab_deadline`` fails and is marked ``known`` in the test list. A fill
-       packet of eight messages whose payload byte 9 is classified before
-       *o* + *W* and whose capture comes after it delivers three fill
-       records on the design, as the decoder section gives (a fill record
-       leaves only while its range is open), and eight in the reference
-       model, which keeps every fill record of a packet classified as a fill.
-       The test's own checks pass, and it fails on the comparison of
-       ``CNT_FILLS_B`` and ``FILLS_APPLIED0`` with the model.
    * - held verdict after the next segment's start
      - A held capture's verdict after the next segment's first payload beat,
        in the four cycles from that segment's ending beat to its capture, or
