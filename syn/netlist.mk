@@ -2,7 +2,7 @@
 
 GLS_BUILD = $(BUILD)/gls
 GLS_NETLIST ?= $(PNR_NETLIST)
-GLS_TEST ?= orders_directed
+GLS_TESTS ?= orders_directed ab_fill_basic
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELL_MODELS = $(sort $(wildcard $(GLS_CELL_DIR)/*_RVT_*.v)) $(GLS_CELL_DIR)/empty.v
 
@@ -67,9 +67,10 @@ gls-files:
 	  for model in $(MACRO_MODELS); do echo "-v $$model"; done
 	} > $(GLS_BUILD)/netlist.f
 
-# one top-level test of the reduced build on the netlist
+# top-level tests of the reduced build on the netlist
 gls: gls-files
-	grep -m 1 '^$(GLS_TEST) ' $(TB_TESTS) > $(GLS_BUILD)/tests.txt
+	: > $(GLS_BUILD)/tests.txt
+	for test in $(GLS_TESTS); do grep -m 1 "^$$test " $(TB_TESTS) >> $(GLS_BUILD)/tests.txt; done
 	$(MAKE) --no-print-directory tb-test TB_TESTS=$(GLS_BUILD)/tests.txt TB_BUILD=$(GLS_BUILD) \
 	  TB_DEFINES="+define+TB_REDUCED +define+TB_NETLIST $(GLS_SIM_OPTIONS)" TB_RTL_FILES="-f $(GLS_BUILD)/netlist.f"
 
