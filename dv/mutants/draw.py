@@ -726,6 +726,30 @@ def follow(table):
         sys.exit(f"old text no longer in its file: {' '.join(gone)}")
 
 
+def check(table):
+    """Fail unless every row's old text stands on its line."""
+    with open(table) as handle:
+        rows = list(csv.DictReader(handle))
+    wrong = []
+    for row in rows:
+        try:
+            with open(row["file"]) as handle:
+                lines = handle.read().split("\n")
+        except OSError:
+            wrong.append(f"{row['id']}: {row['file']} cannot be read")
+            continue
+        number = int(row["line"])
+        if number > len(lines) or lines[number - 1].strip() != row["old"]:
+            found = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+            where = f"found on line(s) {' '.join(map(str, found))}" if found else "not in the file"
+            wrong.append(f"{row['id']}: old text not on {row['file']}:{number}, {where}")
+    for line in wrong:
+        print(line)
+    if wrong:
+        sys.exit(f"{table}: {len(wrong)} of {len(rows)} rows off their line")
+    print(f"{table}: every one of {len(rows)} rows holds its old text on its line")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--files", default="rtl/lpt.f")
@@ -746,8 +770,13 @@ def main():
                         help="draw only from lines added or changed since this revision")
     parser.add_argument("--follow", action="store_true",
                         help="move each row to the line that now holds its old text and stop")
+    parser.add_argument("--check", action="store_true",
+                        help="fail when a row's old text is not on its line, and change nothing")
     args = parser.parse_args()
 
+    if args.check:
+        check(args.table)
+        return
     if args.follow:
         follow(args.table)
         return
