@@ -702,15 +702,59 @@ def changed_lines(revision, paths):
     return changed
 
 
-def follow(table):
-    """Point each row at the line holding its old text, the nearest one if several do."""
+def moved_line(revision, path, number):
+    """Line that line number of the file at the revision has now, or None when it was changed."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", path], capture_output=True,
+                          text=True, check=True).stdout
+    shift = 0
+    for old_start, old_count, new_start, new_count in re.findall(
+            r"^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        old_first = int(old_start)
+        old_lines = 1 if old_count == "" else int(old_count)
+        new_lines = 1 if new_count == "" else int(new_count)
+        # a pure insertion names the line before it
+        if old_lines == 0:
+            if old_first < number:
+                shift += new_lines
+            continue
+        if old_first + old_lines - 1 < number:
+            shift += new_lines - old_lines
+        elif old_first <= number:
+            return None
+    return number + shift
+
+
+def follow(table, revision=None):
+    """Point each row at the line holding its old text.
+
+    With a revision, the row's line is carried through the diff from that revision, so a text that
+    stands on several lines keeps its own. Without one, the nearest line holding the text is taken.
+    """
     with open(table) as handle:
         rows = list(csv.DictReader(handle))
+    earlier = {}
+    if revision:
+        text = subprocess.run(["git", "show", f"{revision}:{table}"], capture_output=True, text=True,
+                              check=True).stdout
+        earlier = {row["id"]: row for row in csv.DictReader(text.splitlines())}
     gone = []
     for row in rows:
         with open(row["file"]) as handle:
             lines = handle.read().split("\n")
         number = int(row["line"])
+        if revision:
+            # the line from the table at the revision, as the table may have moved since
+            start = earlier.get(row["id"])
+            if start is None or start["file"] != row["file"] or start["old"] != row["old"]:
+                if not (number <= len(lines) and lines[number - 1].strip() == row["old"]):
+                    gone.append(row["id"])
+                continue
+            moved = moved_line(revision, row["file"], int(start["line"]))
+            if moved is not None and moved <= len(lines) and lines[moved - 1].strip() == row["old"]:
+                row["line"] = str(moved)
+            else:
+                gone.append(row["id"])
+            continue
         if number <= len(lines) and lines[number - 1].strip() == row["old"]:
             continue
         found = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
@@ -770,6 +814,9 @@ def main():
                         help="draw only from lines added or changed since this revision")
     parser.add_argument("--follow", action="store_true",
                         help="move each row to the line that now holds its old text and stop")
+    parser.add_argument("--since", metavar="REV",
+                        help="with --follow, carry each row's line through the diff from this revision, "
+                             "at which the table was last right")
     parser.add_argument("--check", action="store_true",
                         help="fail when a row's old text is not on its line, and change nothing")
     args = parser.parse_args()
@@ -778,7 +825,7 @@ def main():
         check(args.table)
         return
     if args.follow:
-        follow(args.table)
+        follow(args.table, args.since)
         return
 
     check_operator_list(args.operators)
