@@ -35,6 +35,8 @@ def bounded_copy(row, folder):
     task = row["task"]
     text, modes = re.subn(rf"^{task}: mode \w+$", f"{task}: mode bmc", text, flags=re.M)
     text, depths = re.subn(rf"^{task}: depth \d+$", f"{task}: depth {row['depth']}", text, flags=re.M)
+    # pdr proves only, so a task that runs it takes the bounded engine of abc instead
+    text = re.sub(rf"^{task}: abc pdr$", f"{task}: abc bmc3", text, flags=re.M)
     if modes != 1 or depths != 1:
         raise RuntimeError(f"{row['name']}: no mode and depth of task {task} in {row['proof']}.sby")
     with open(path, "w") as proof:
