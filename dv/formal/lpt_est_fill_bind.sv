@@ -1,0 +1,31 @@
+bind lpt_est_lane lpt_est_fill_props #(
+    .NumPriceRows(NumPriceRows)
+) u_fill_props (
+    .clk               (clk),
+    .rst_ni            (rst_ni),
+    .clear_i           (clear_i),
+    .slot_i            (slot_i),
+    .prod_i            (prod_o),
+    .fill_applied_i    (fill_applied_o),
+    .fill_refused_i    (fill_refused_o),
+    .unit_reads_i      (s3_reads_q),
+    .unit_constituent_i(constituent),
+    .unit_row_i        (s3_price_row),
+    .unit_write_i      (price_ram_we),
+    .unit_write_row_i  (price_ram_waddr),
+    .unit_write_price_i(price_ram_wdata.price),
+    .unit_write_tag_i  (price_ram_wdata.tag),
+    .unit_write_seq_i  (price_ram_wdata.seq),
+    .unit_write_load_i (price_ram_wdata.load_count),
+    .unit_fresh_write_i(fresh_write),
+    .unit_old_price_i  (old_word.price),
+    .unit_old_tag_i    (old_word.tag),
+    .unit_old_seq_i    (old_word.seq),
+    .unit_old_load_i   (old_word.load_count),
+    .refused_o         (),
+    .written_o         (),
+    .product_o         (),
+    .decided_o         (),
+    .stale_o           (),
+    .refused_forward_o ()
+);
