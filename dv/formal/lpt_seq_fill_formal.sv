@@ -1,0 +1,393 @@
+module lpt_seq_fill_formal
+  import lpt_pkg::*;
+#(
+    // free low bits of every sequence number, the rest are zero
+    parameter int unsigned SeqBits = 5,
+    // free low bits of the message count and the fill window
+    parameter int unsigned CountBits = 2,
+    parameter int unsigned WindowBits = 5,
+    parameter bit Covers = 1'b0
+) (
+    input logic clk,
+    input logic rst_ni,
+
+    // packets
+    input logic                  start_i,
+    input logic                  header_i,
+    input logic                  end_i,
+    input logic                  channel_i,
+    input line_e                 line_i,
+    input logic [   SeqBits-1:0] seq_i,
+    input logic [ CountBits-1:0] count_i,
+    input logic [ FrameIdW-1:0]  frame_i,
+    input logic [ CountBits-1:0] done_i,
+    input logic                  delivered_i,
+    input logic [ CountBits-1:0] pick_i,
+    input logic                  track_i,
+    input vbus_t                 vbus_i,
+    input vsb_t                  vsb_i,
+
+    // host and other fault sources
+    input logic                  load_i,
+    input logic                  load_channel_i,
+    input logic [   SeqBits-1:0] load_value_i,
+    input logic [WindowBits-1:0] window_i,
+    input logic                  link_up_i,
+    input logic                  malformed_i,
+    input logic                  malformed_channel_i,
+    input logic                  clear_i,
+    input logic                  clear_channel_i,
+    input logic [           7:0] clear_count_i,
+    input logic [     ChanW-1:0] read_channel_i
+);
+
+  localparam int unsigned CountW = 16;
+
+  // start in reset
+  logic first_cycle = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_cycle <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_cycle) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // packet framing: one packet at a time, the header done once at least a
+  // cycle after the first beat, the end at or after the header
+  logic in_packet_q;
+  logic header_seen_q;
+  logic [2:0] since_end_q;
+  logic first;
+  logic header;
+  logic packet_end;
+  logic [ChanW-1:0] packet_channel_q;
+  line_e packet_line_q;
+  logic [SeqW-1:0] packet_seq_q;
+  logic [CountW-1:0] packet_count_q;
+  logic [FrameIdW-1:0] packet_frame_q;
+
+  assign first = start_i && !in_packet_q && (since_end_q >= 3'd4) && !load_i;
+  assign header = header_i && in_packet_q && !header_seen_q;
+  assign packet_end = end_i && in_packet_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_packet_q <= 1'b0;
+      header_seen_q <= 1'b0;
+      since_end_q <= 3'd4;
+      packet_channel_q <= '0;
+      packet_line_q <= LineA;
+      packet_seq_q <= '0;
+      packet_count_q <= '0;
+      packet_frame_q <= '0;
+    end else begin
+      if (first) begin
+        in_packet_q <= 1'b1;
+        header_seen_q <= 1'b0;
+        packet_channel_q <= ChanW'(channel_i);
+        packet_line_q <= line_i;
+        packet_seq_q <= SeqW'(seq_i);
+        packet_count_q <= CountW'(count_i);
+        packet_frame_q <= frame_i;
+      end else begin
+        if (header) begin
+          header_seen_q <= 1'b1;
+        end
+        if (packet_end) begin
+          in_packet_q <= 1'b0;
+        end
+      end
+      if (packet_end) begin
+        since_end_q <= '0;
+      end else if (since_end_q != 3'd4) begin
+        since_end_q <= since_end_q + 1'b1;
+      end
+    end
+  end
+
+  // a packet ends with at most its count of messages, and the framer flags
+  // its header as whole from the cycle of header_done on
+  logic header_ok;
+  logic [CountW-1:0] done;
+
+  assign header_ok = header_seen_q || header;
+  assign done = CountW'(done_i);
+
+  always_comb begin
+    if (rst_ni && packet_end && header_ok) begin
+      assume (done <= packet_count_q);
+    end
+  end
+
+  // tracker and fill ranges, wired as in the decoder
+  logic skip_valid;
+  logic [CountW-1:0] skip;
+  logic [CountW-1:0] fill_first;
+  logic [CountW-1:0] fill_end;
+  logic [NumChannels-1:0][LoadCountW-1:0] load_count;
+  logic [FillWindowW-1:0] window;
+  logic [NumChannels-1:0] fault;
+  logic [NumChannels-1:0] fill_open;
+  logic [NumChannels-1:0][SeqW-1:0] fill_low;
+  logic [NumChannels-1:0][SeqW-1:0] fill_high;
+  logic [NumChannels-1:0] fill_line;
+  logic [NumChannels-1:0][FillWindowW-1:0] fill_deadline;
+  logic [NumChannels-1:0][FillLenW-1:0] fill_length;
+  logic compare_fault;
+  logic gap_count;
+  logic compare_event;
+  logic [7:0] event_code;
+  logic [39:0] event_data;
+  logic [ChanW-1:0] compare_channel;
+  logic [FrameIdW-1:0] compare_frame;
+  logic open;
+  logic [SeqW-1:0] open_low;
+  logic [SeqW-1:0] open_high;
+  logic open_line;
+  logic update;
+  logic [ChanW-1:0] update_channel;
+  logic [SeqW-1:0] update_low;
+  logic update_passes;
+  logic update_line;
+  logic [FrameIdW-1:0] update_frame;
+  logic held_bad;
+  logic [ChanW-1:0] held_channel;
+  logic [FrameIdW-1:0] held_frame;
+  logic capture_bad;
+  logic [ChanW-1:0] capture_channel;
+  logic [FrameIdW-1:0] capture_frame;
+  logic [1:0] delivered_count;
+  logic [1:0] skipped_count;
+  logic [1:0][1:0] skipped_bad_count;
+  logic busy;
+  logic [SeqW-1:0] read_committed;
+  logic [SeqW-1:0] read_spec;
+  logic [NumChannels-1:0][SeqW-1:0] expected;
+  logic load;
+
+  assign window = FillWindowW'(window_i);
+  assign load = load_i && !in_packet_q && !busy && !end_i;
+
+  lpt_seq_tracker u_dut (
+      .clk                (clk),
+      .rst_ni             (rst_ni),
+      .first_i            (first),
+      .first_channel_i    (first ? ChanW'(channel_i) : packet_channel_q),
+      .first_line_i       (first ? line_i : packet_line_q),
+      .header_done_i      (header),
+      .seq_i              (packet_seq_q),
+      .count_i            (packet_count_q),
+      .channel_i          (packet_channel_q),
+      .frame_i            (packet_frame_q),
+      .skip_valid_o       (skip_valid),
+      .skip_o             (skip),
+      .fill_first_o       (fill_first),
+      .fill_end_o         (fill_end),
+      .end_i              (packet_end),
+      .done_i             (done),
+      .header_ok_i        (header_ok),
+      .delivered_i        (delivered_i),
+      .vbus_i             (vbus_i),
+      .vsb_i              (vsb_i),
+      .load_i             (load),
+      .load_channel_i     (ChanW'(load_channel_i)),
+      .load_value_i       (SeqW'(load_value_i)),
+      .load_count_o       (load_count),
+      .window_i           (window),
+      .fault_i            (fault),
+      .fill_open_i        (fill_open),
+      .fill_low_i         (fill_low),
+      .fill_high_i        (fill_high),
+      .fill_line_i        (fill_line),
+      .fault_o            (compare_fault),
+      .gap_count_o        (gap_count),
+      .event_o            (compare_event),
+      .event_code_o       (event_code),
+      .event_data_o       (event_data),
+      .compare_channel_o  (compare_channel),
+      .compare_frame_o    (compare_frame),
+      .open_o             (open),
+      .open_low_o         (open_low),
+      .open_high_o        (open_high),
+      .open_line_o        (open_line),
+      .update_o           (update),
+      .update_channel_o   (update_channel),
+      .update_low_o       (update_low),
+      .update_passes_o    (update_passes),
+      .update_line_o      (update_line),
+      .update_frame_o     (update_frame),
+      .held_bad_o         (held_bad),
+      .held_channel_o     (held_channel),
+      .held_frame_o       (held_frame),
+      .capture_bad_o      (capture_bad),
+      .capture_channel_o  (capture_channel),
+      .capture_frame_o    (capture_frame),
+      .delivered_count_o  (delivered_count),
+      .skipped_count_o    (skipped_count),
+      .skipped_bad_count_o(skipped_bad_count),
+      .busy_o             (busy),
+      .read_channel_i     (read_channel_i),
+      .read_committed_o   (read_committed),
+      .read_spec_o        (read_spec),
+      .expected_o         (expected)
+  );
+
+  // The fault unit holds the fill ranges beside the faults that close them.
+  // A malformed packet, a link loss and the host's clear of a fault are left
+  // free, and the masks are not written.
+  logic [NumChannels-1:0][7:0] fault_count;
+  logic [NumChannels-1:0][7:0] mask;
+  logic [7:0] inhibit;
+  logic [7:0] fault_pulse;
+  event_t fault_event;
+  vflag_t bad;
+  logic malformed_count;
+  logic [1:0] bad_count;
+  logic [4:0] drop_count;
+  logic opened;
+
+  lpt_feed_faults u_faults (
+      .clk                (clk),
+      .rst_ni             (rst_ni),
+      .link_up_i          (link_up_i),
+      .compare_fault_i    (compare_fault),
+      .compare_event_i    (compare_event),
+      .compare_code_i     (event_code),
+      .compare_data_i     (event_data),
+      .compare_channel_i  (compare_channel),
+      .compare_frame_i    (compare_frame),
+      .malformed_i        (malformed_i),
+      .malformed_channel_i(ChanW'(malformed_channel_i)),
+      .malformed_frame_i  (packet_frame_q),
+      .malformed_index_i  (done),
+      .malformed_cause_i  (4'd5),
+      .resp_malformed_i   (1'b0),
+      .resp_channel_i     ('0),
+      .resp_frame_i       ('0),
+      .resp_cause_i       ('0),
+      .held_bad_i         (held_bad),
+      .held_channel_i     (held_channel),
+      .held_frame_i       (held_frame),
+      .capture_bad_i      (capture_bad),
+      .capture_channel_i  (capture_channel),
+      .capture_frame_i    (capture_frame),
+      .load_i             (load),
+      .load_channel_i     (ChanW'(load_channel_i)),
+      .open_i             (open),
+      .open_low_i         (open_low),
+      .open_high_i        (open_high),
+      .open_line_i        (open_line),
+      .window_i           (window),
+      .update_i           (update),
+      .update_channel_i   (update_channel),
+      .update_low_i       (update_low),
+      .update_passes_i    (update_passes),
+      .update_line_i      (update_line),
+      .update_frame_i     (update_frame),
+      .fill_open_o        (fill_open),
+      .fill_low_o         (fill_low),
+      .fill_high_o        (fill_high),
+      .fill_line_o        (fill_line),
+      .fill_deadline_o    (fill_deadline),
+      .fill_length_o      (fill_length),
+      .opened_o           (opened),
+      .clear_i            (clear_i),
+      .clear_channel_i    (ChanW'(clear_channel_i)),
+      .clear_count_i      (clear_count_i),
+      .mask_write_i       (1'b0),
+      .mask_word_i        ('0),
+      .mask_data_i        ('0),
+      .fault_o            (fault),
+      .fault_count_o      (fault_count),
+      .mask_o             (mask),
+      .inhibit_o          (inhibit),
+      .fault_pulse_o      (fault_pulse),
+      .event_o            (fault_event),
+      .bad_o              (bad),
+      .malformed_count_o  (malformed_count),
+      .bad_count_o        (bad_count),
+      .drop_count_o       (drop_count)
+  );
+
+  // The packet is captured three cycles after its end. Message i is decoded
+  // when it lies below the packet's done count and at or above the skip
+  // count or in the fill span, which is how the extraction stage takes the
+  // tracker's counts. One of them, picked by pick_i, is handed to the checker
+  // as a record in the capture cycle.
+  logic [2:0] end_q;
+  logic [CountW-1:0] done_q;
+  logic header_ok_q;
+  logic [CountW-1:0] index;
+  logic decoded;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_q <= '0;
+      done_q <= '0;
+      header_ok_q <= 1'b0;
+    end else begin
+      end_q <= {end_q[1:0], packet_end};
+      if (packet_end) begin
+        done_q <= done;
+        header_ok_q <= header_ok;
+      end
+    end
+  end
+
+  assign index = CountW'(pick_i);
+  assign decoded = end_q[2] && header_ok_q && skip_valid && (index < done_q) &&
+      ((index >= skip) || ((index >= fill_first) && (index < fill_end)));
+
+  logic repeat_seen;
+
+  lpt_seq_record_props u_record_props (
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .track_i          (track_i),
+      .record_i         (decoded),
+      .record_channel_i (packet_channel_q),
+      .record_seq_i     (packet_seq_q + SeqW'(index)),
+      .held_bad_i       (held_bad),
+      .held_channel_i   (held_channel),
+      .capture_bad_i    (capture_bad),
+      .capture_channel_i(capture_channel),
+      .load_i           (load),
+      .load_channel_i   (ChanW'(load_channel_i)),
+      .repeat_o         (repeat_seen)
+  );
+
+  // outputs of the checker bound into the tracker, connected by the proof
+  // script after flattening
+  logic [NumChannels-1:0] above;
+  logic [NumChannels-1:0] order;
+  logic [NumChannels-1:0] grown;
+
+  always_comb begin
+    if (rst_ni) begin
+      a_one_record_per_number : assert (!repeat_seen);
+      a_range_below_expected : assert (above == '0);
+      a_range_in_order : assert (order == '0);
+      a_range_never_grows : assert (grown == '0);
+    end
+  end
+
+  // reach: each way a range closes
+  always_comb begin
+    if (rst_ni && Covers) begin
+      c_open : cover (open);
+      c_filled : cover (update && update_passes && fill_open[update_channel]);
+      c_fill_record : cover (decoded && (index < fill_end) && (index >= fill_first) && (index < skip));
+      c_expire : cover (fill_open[0] && (fill_deadline[0] == FillWindowW'(1)) && !update);
+      c_second_gap : cover (compare_fault && fill_open[compare_channel]);
+      c_load_close : cover (load && fill_open[ChanW'(load_channel_i)]);
+      c_restore_close : cover ((capture_bad || held_bad) && (fill_open[capture_channel] ||
+                                                             fill_open[held_channel]));
+      c_skipped_bad : cover (skipped_bad_count != '0);
+    end
+  end
+
+endmodule
