@@ -3,7 +3,8 @@ FD_BUILD := $(BUILD)/feed_decoder
 FD_TESTS ?= align rate11 rate32 bubbles seq seqclose verdict malformed templates faults host reset tcp responses random lines fill deadline fill_random
 FD_SEEDS ?= 1 2
 FD_DUT := lpt_feed_decoder
-FD_TB := $(FD_DIR)/dectb_pkg.sv $(FD_DIR)/dectb_port.sv $(FD_DIR)/tb.sv
+FD_TB := $(FD_DIR)/dectb_pkg.sv $(FD_DIR)/dectb_port.sv $(FD_DIR)/tb.sv dv/formal/lpt_seq_range_props.sv \
+  dv/formal/lpt_seq_record_props.sv dv/formal/lpt_seq_range_bind.sv dv/formal/lpt_seq_record_bind.sv
 FD_RTL_PATTERN := /lpt_(pkg|fifo|feed_[a-z_]+|seq_[a-z_]+|tmpl_[a-z_]+)\.sv$$
 FD_VERILATOR ?= verilator
 

@@ -18,4 +18,6 @@ rtl/lpt_est_host.sv
 rtl/lpt_index_est.sv
 dv/formal/lpt_inst_lookup_props.sv
 dv/formal/lpt_inst_lookup_bind.sv
+dv/formal/lpt_est_fill_props.sv
+dv/formal/lpt_est_fill_bind.sv
 dv/index_est/tb_index_est.sv
