@@ -181,4 +181,27 @@ module lpt_tb_cover;
   bad_fcs_with_pad: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.order_rpt.order.req.valid &&
                   tb.dut.order_rpt.fcs_inverted && tb.dut.order_rpt.pad_beats != '0);
 
+  // feed lines and gap fill of the cash ports and the futures port
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_lines
+    logic range_event;
+    logic [3:0] range_cause;
+
+    assign range_event = tb.dut.gen_rx[p].u_feed_decoder.event_o.valid &&
+                         tb.dut.gen_rx[p].u_feed_decoder.event_o.code == EvRangeFault;
+    assign range_cause = tb.dut.gen_rx[p].u_feed_decoder.event_o.data[11:8];
+
+    for (genvar l = 0; l < 2; l++) begin : gen_line
+      record: cover property (@(posedge clk) disable iff (!rst_n)
+                              tb.dut.gen_rx[p].u_feed_decoder.trig_o.valid &&
+                              tb.dut.gen_rx[p].u_feed_decoder.u_extract.line_q == line_e'(l));
+      fill: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.gen_rx[p].u_feed_decoder.count_fills[l]);
+      opening: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.gen_rx[p].u_feed_decoder.count_opened[l]);
+    end
+
+    range_filled: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.gen_rx[p].u_feed_decoder.u_faults.filled_any);
+    for (genvar c = 1; c <= 7; c++) begin : gen_cause
+      range_fault: cover property (@(posedge clk) disable iff (!rst_n) range_event && range_cause == 4'(c));
+    end
+  end
+
 endmodule
