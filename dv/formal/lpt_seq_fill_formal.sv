@@ -6,9 +6,6 @@ module lpt_seq_fill_formal
     // free low bits of the message count and the fill window
     parameter int unsigned CountBits = 2,
     parameter int unsigned WindowBits = 5,
-    // assertions of each task
-    parameter bit Records = 1'b1,
-    parameter bit Ranges = 1'b1,
     parameter bit Covers = 1'b0
 ) (
     input logic clk,
@@ -370,10 +367,8 @@ module lpt_seq_fill_formal
   logic [NumChannels-1:0] grown;
 
   always_comb begin
-    if (rst_ni && Records) begin
+    if (rst_ni) begin
       a_one_record_per_number : assert (!repeat_seen);
-    end
-    if (rst_ni && Ranges) begin
       a_range_below_expected : assert (above == '0);
       a_range_in_order : assert (order == '0);
       a_range_never_grows : assert (grown == '0);

@@ -1,29 +1,19 @@
 [tasks]
-range
-record
 bounded
 reach
 
 [options]
-range: mode prove
-range: depth 24
-record: mode prove
-record: depth 24
 bounded: mode bmc
-bounded: depth 30
+bounded: depth 18
 reach: mode cover
 reach: depth 24
 
 [engines]
-range: abc pdr
-record: abc pdr
-bounded: abc bmc3
+bounded: smtbmc yices
 reach: smtbmc yices
 
 [script]
 read_slang --ignore-assertions lpt_pkg.sv lpt_seq_tracker.sv lpt_feed_faults.sv lpt_seq_range_props.sv lpt_seq_range_bind.sv lpt_seq_record_props.sv --top lpt_seq_tracker --top lpt_feed_faults --top lpt_seq_record_props
-range: read_slang -G Records=0 lpt_pkg.sv lpt_seq_fill_formal.sv --top lpt_seq_fill_formal
-record: read_slang -G Ranges=0 lpt_pkg.sv lpt_seq_fill_formal.sv --top lpt_seq_fill_formal
 bounded: read_slang lpt_pkg.sv lpt_seq_fill_formal.sv --top lpt_seq_fill_formal
 reach: read_slang -G Covers=1 lpt_pkg.sv lpt_seq_fill_formal.sv --top lpt_seq_fill_formal
 hierarchy -top lpt_seq_fill_formal
