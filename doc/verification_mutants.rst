@@ -57,9 +57,24 @@ the same text above it became the nearer one. Rows m66 to m68 were appended by
 ``draw.py --new-since 842ac23 --add-control 2 --add-data 1``, which read its
 lines from commit 43a1a8d, the treatment of a segment that a pointer write
 drops. Before any run they were given ``session_pointer_write``, because the
-decoder's own testbench ties the drop input to zero. The generated seed table of the filter is left out of every draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
+decoder's own testbench ties the drop input to zero. Rows m69 to m80 were appended by ``draw.py --files
+dv/mutants/feed_lines_files.f --new-since 349cc0c --add-control 6 --add-data
+6``, which draws with the same seed from the lines of the decoder, the
+estimator, the futures book and the instrument lookup (the files of
+``dv/mutants/feed_lines_files.f``) that were added or changed by feed lines A
+and B since that commit. It read its lines from commit 4adfcd7, and its pool
+held 371 lines (254 of the decoder, 64 of the estimator, 47 of the book and 6
+of the lookup). The draw placed no row in the lookup. Row m80 did not build
+and left the table, and row m81 was drawn in its place with the same options
+and ``--add-data 1 --seed lapis2``, which read its lines from commit a3fce4f.
+The generated seed table of the filter is left out of every draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
 line that now holds the old text, and a row whose text is gone would leave the
-table.
+table. With ``--since REV``, the row's line in the table of that revision is
+carried through the diff of its file since the revision, so a text that
+stands on several lines keeps its own line, and a row whose line was changed
+leaves the table. ``draw.py --check`` changes nothing and fails when the old
+text of a row is not on its line, so it shows whether a table still fits the
+sources.
 
 Operators
 ---------
@@ -141,6 +156,17 @@ configuration struct, and ``draw.py --follow`` updated it in the same way.
 Rows ``m41`` to ``m43`` and ``m65`` moved down by five lines when the order
 session began to take a ``start`` of its followed frame ID as a verdict, and
 ``draw.py --follow`` gave the same new line numbers.
+
+Mutant ``m80`` (``rtl/lpt_seq_tracker.sv`` line 396, ``next_line_q <=
+sum_line_q`` to ``next_line_q <= '0``) assigns a bit constant to an enum and
+does not elaborate, so it left the table in the same way.
+
+The feed line feature moved the lines of rows ``m05`` to ``m07`` and ``m54``
+in the estimator and of ``m34`` and ``m35`` in the decoder's registers.
+``draw.py --follow --since 349cc0c`` and then ``--since ed4eea9`` carried
+them to their new lines, and the lines of ``m10`` and ``m12`` to ``m14`` in
+the book and the lookup were moved in the same way before. Their old and new
+text did not change, and ``draw.py --check`` passes on the table.
 
 The first run used the tests named at the draw. Eight rows survived their
 named test and were then run against every test of the top-level testbench or
@@ -354,6 +380,42 @@ about 9 minutes each).
      - fails in the same way (exit 2, the same three partitions not
        equivalent)
 
+Rows m69 to m81 were run by ``make mutants MUTANTS_ONLY=m69,...,m80
+MUTANTS_JOBS=1`` and then by ``dv/mutants/run.py --only`` for the rows whose
+test changed, on the sources of commits 55a683e to fa01cf7, which hold the
+same RTL. Every baseline run passed except that of ``tb-test reg_reset``.
+Before any run, each row was given a test of the feature in place of the
+script's choice, because the script names ``orders_random`` for the book,
+which sends no fill record, and the decoder tests of its map
+(``faults``, ``host``, ``seq``) set no fill window. The names were
+``test-index-est fills`` and ``reset`` for the estimator rows,
+``tb-test ab_futures`` for the book rows ``m75`` and ``m76``, ``reg_reset``
+for ``m77``, and decoder tests of the fill feature (``fill``,
+``fill_random``, ``random``, ``reset`` and ``lines``) for the decoder rows.
+
+* ``tb-test reg_reset`` fails on the merged design, because the decoder's
+  ``BLOCKED`` register reads 0x0000FFFF right after reset on every port where
+  the test expects the table's reset value of 0. So ``m77`` (the book's
+  ``FILLS_APPLIED`` counter reset to all ones) was not run against it, and
+  ``ab_futures``, which reads that counter, kills it.
+* ``m71`` and ``m72`` zero the channel in the event data of a range fault of
+  cause 6 (a bad verdict, held or at capture) and survived
+  ``fill_random``. ``m74`` makes ``FILL_SELECT`` always select channel 0 and
+  survived ``random``. A probe of all 19 decoder tests (``run.py --test
+  test-feed-decoder``) had the three killed by ``fill``, which their rows now
+  name.
+* ``m80`` assigns ``'0`` to an enum and does not build, see above.
+* ``m79`` changes the reset value of ``sum_low_q``, the low number at the
+  packet end, which ``end_q`` loads at the edge that sets ``sum_valid_q``, so
+  it is read only after it was loaded. It survived ``test-feed-decoder
+  reset`` and is proved equivalent on ``lpt_seq_tracker`` alone. The first
+  proof left only ``sum_low_q`` unmatched and failed at ``next_low_q``,
+  whose partition took ``sum_valid_q`` as a free input. With ``sum_valid_q``
+  also unmatched (``nomatch=sum_valid_q``), ``equiv.py --only m79 --jobs 1``
+  proved all 1,523 partitions by SAT-based induction in 11 min 31 s, and
+  ``run.py --only m79 --jobs 1`` then accepted the row as survived and proved
+  equivalent, with exit code 0.
+
 Rows m66 to m68 were run in the same way with ``--only m66,m67,m68`` on the
 design of commit ea24df7 merged with the pointer write test. The baseline
 passed, and ``m66`` and ``m67`` are killed by ``session_pointer_write``
@@ -432,9 +494,22 @@ its row now names.
    ``m66``, feed_decoder, control, ``tb-test session_pointer_write``, killed
    ``m67``, feed_decoder, data, ``tb-test session_pointer_write``, killed
    ``m68``, feed_decoder, control, ``tb-test session_split``, killed (survived ``session_pointer_write``)
+   ``m69``, index_est, control, ``test-index-est fills``, killed
+   ``m70``, index_est, control, ``test-index-est reset``, killed
+   ``m71``, feed_decoder, data, ``test-feed-decoder fill``, killed (survived ``fill_random``)
+   ``m72``, feed_decoder, data, ``test-feed-decoder fill``, killed (survived ``fill_random``)
+   ``m73``, feed_decoder, data, ``test-feed-decoder fill``, killed
+   ``m74``, feed_decoder, control, ``test-feed-decoder fill``, killed (survived ``random``)
+   ``m75``, fut_book, data, ``tb-test ab_futures``, killed
+   ``m76``, fut_book, control, ``tb-test ab_futures``, killed
+   ``m77``, fut_book, control, ``tb-test ab_futures``, killed (``reg_reset`` fails on the unchanged design)
+   ``m78``, feed_decoder, data, ``test-feed-decoder fill``, killed
+   ``m79``, feed_decoder, control, ``test-feed-decoder reset``, survived (proved equivalent)
+   ``m80``, feed_decoder, data, ``test-feed-decoder lines``, build error (row left the table)
+   ``m81``, feed_decoder, data, ``test-feed-decoder fill``, killed
 
-Five mutants survive their test and are proved equivalent: ``m05``, ``m10``
-and ``m58`` below, and ``m60`` and ``m61`` above.
+Six mutants survive their test and are proved equivalent: ``m05``, ``m10``
+and ``m58`` below, and ``m60``, ``m61`` and ``m79`` above.
 
 * ``m05`` leaves ``op_q.valid`` set when a lane accepts the operation. The bit
   is read only while ``state_q`` is ``StOffer``, every entry into ``StOffer``
