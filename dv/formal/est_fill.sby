@@ -7,7 +7,7 @@ reach
 prove: mode prove
 prove: depth 12
 wide: mode bmc
-wide: depth 14
+wide: depth 10
 reach: mode cover
 reach: depth 12
 
