@@ -1,12 +1,16 @@
 Formal verification
 ===================
 
-Five properties of the trigger and order paths are proved with SymbiYosys:
+Seven properties of the trigger and order paths are proved with SymbiYosys:
 the fixed lookup latency, the risk limits of every passed order, the inverted
 FCS of an order whose trigger frame failed, the order and verdict of the
-responses in the risk gate's response queue, and that no traffic on port 2
+responses in the risk gate's response queue, that no traffic on port 2
 stops the decoder's response stream or puts a session segment behind one that
-awaits its verdict. Each is proved on one unit, with the unit's ports driven
+awaits its verdict, that the decoder delivers each sequence number of a
+channel once and keeps every open fill range below the channel's expected
+number, and that a refused fill changes neither its price row nor an
+accumulator of the estimator. Each is proved on one unit (two for the
+decoder's fill ranges), with the unit's ports driven
 freely except for the assumptions listed under each unit. The last property
 is split across four units, and every assumption of one of them is an
 assertion proved on another. The risk gate and the order transmitter are
@@ -302,6 +306,69 @@ names and ``risk_limit`` had a four-entry task in place of
      - bounded, 24 steps
      - 41 s
      - reached at step 15
+
+The fill proofs were not part of that run. ``make formal-seq_fill`` and
+``make formal-est_fill``, each with ``SBY="sby -j 2"`` and run one after the
+other on commit 9c2ccce, passed every task with the times below (3 min 25 s
+and 17 s for the two files), beside other jobs of the machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target and task
+     - Assertions
+     - Size
+     - Engine
+     - Kind
+     - Time
+     - Result
+   * - ``formal-seq_fill`` ``bounded``
+     - ``a_one_record_per_number``, ``a_range_below_expected``,
+       ``a_range_in_order``, ``a_range_never_grows``
+     - tracker and fault unit, 2 channels used, numbers below 32, counts up
+       to 3, windows up to 31 cycles
+     - smtbmc yices
+     - bounded, 18 steps
+     - 204 s
+     - no counterexample
+   * - ``formal-seq_fill`` ``reach``
+     - ``c_open``, ``c_filled``, ``c_fill_record``, ``c_expire``,
+       ``c_second_gap``, ``c_load_close``, ``c_restore_close``,
+       ``c_skipped_bad`` (covers)
+     - the same
+     - smtbmc yices
+     - bounded, 24 steps
+     - 15 s
+     - each reached, at steps 3 to 11
+   * - ``formal-est_fill`` ``prove``
+     - ``a_refused_writes_nothing``, ``a_refused_adds_nothing``,
+       ``a_fill_decided``, ``a_row_as_left``
+     - one lane of ``TwoRowCfg``, numbers below 8, load counts and prices
+       below 4
+     - abc pdr
+     - unbounded
+     - 12 s
+     - proved
+   * - ``formal-est_fill`` ``wide``
+     - the same
+     - one lane of ``TwoRowCfg``, every bit free
+     - smtbmc bitwuzla
+     - bounded, 10 steps
+     - 16 s
+     - no counterexample
+   * - ``formal-est_fill`` ``reach``
+     - ``c_refused``, ``c_refused_forward`` (covers)
+     - as ``prove``
+     - smtbmc bitwuzla
+     - bounded, 12 steps
+     - 13 s
+     - reached at step 5
+
+An earlier form of ``wide`` with 14 steps took 8 min 12 s, so it was cut to
+10 steps. On the decoder wrapper, abc pdr ran the range assertions and the
+record assertion as two tasks for 12 minutes each without a result, and
+both were stopped (undecided, not a pass), and abc bmc3 reached 17 steps of
+the bounded task in 7.6 minutes, so the task runs smtbmc yices.
 
 Outside that run, ``make formal-risk_limit`` took 274 s for ``induct``
 (139 s) and ``reach`` side by side, before ``induct_full_table`` was added,
@@ -682,6 +749,54 @@ bugs, applied only to the copies.
 All thirteen copies failed as the table shows in one run of ``make
 formal-planted``, two copies at a time, which took 12.1 minutes (11 to 275 s
 a copy).
+
+Seven further rows plant bugs of the fill feature, in copies of
+``lpt_est_lane.sv`` for ``est_fill`` and of ``lpt_seq_tracker.sv`` for
+``seq_fill``. A ``prove`` task that runs abc pdr is checked with abc bmc3 to
+the row's depth, because pdr only proves.
+
+.. list-table:: Deliberate test bugs of the fill proofs
+   :header-rows: 1
+
+   * - Row
+     - Change in the copy
+     - Task
+     - Result
+   * - ``fill_load_count_ignored``
+     - a fill is newer only by its number, whatever the load counts
+     - ``est_fill`` ``prove``
+     - ``a_fill_decided`` fails at step 5
+   * - ``refused_fill_forwarded``
+     - the forward register takes the word of a refused fill, so the next
+       operation on the row sees the fill's fields
+     - ``est_fill`` ``prove``
+     - ``a_fill_decided`` fails at step 6
+   * - ``refused_fill_written``
+     - a refused fill writes its row
+     - ``est_fill`` ``prove``
+     - ``a_refused_writes_nothing`` fails at step 5
+   * - ``refused_fill_added``
+     - a refused fill enables its products
+     - ``est_fill`` ``prove``
+     - ``a_refused_adds_nothing`` fails at step 8
+   * - ``fill_low_falls``
+     - the lowest unfilled number after a fill packet is its end, also when
+       that lies below the number before
+     - ``seq_fill`` ``bounded``
+     - ``a_range_never_grows`` fails at step 13
+   * - ``fill_past_range``
+     - the fill span of a packet ends one message past the range
+     - ``seq_fill`` ``bounded``
+     - ``a_one_record_per_number`` fails at step 11
+   * - ``range_holds_first_live``
+     - an opened range ends at the packet's own number instead of the one
+       below
+     - ``seq_fill`` ``bounded``
+     - ``a_range_below_expected`` fails at step 6
+
+The seven copies failed as the table shows when run with ``run_planted.py
+--only`` and one copy at a time (4 to 19 s a copy). The whole target was not
+run with them.
 The step of a result is the cycle after reset in which the assertion first
 fails. The target is not part of ``make ci``, because it would add about 12
 minutes to the formal step.
@@ -1129,6 +1244,145 @@ to ``lpt_feed_resp``. The parser proof reads ``lpt_hdr_parser.sv``,
 ``lpt_hdr_tcp.sv`` and ``lpt_hdr_groups.sv``, with the group table's answers
 left free, so its file list follows any change of the parser's files.
 
+Feed decoder fill ranges
+------------------------
+
+``seq_fill.sby`` proves two properties of the gap fill of section "Feed lines
+and gap fill" of the feed decoder: no sequence number of a channel is
+delivered twice between the channel's sequence loads and the bad verdicts
+that restore it, and an open range lies wholly below the channel's expected
+number and never grows. The proof holds ``lpt_seq_tracker`` and
+``lpt_feed_faults``, which keeps the fill ranges beside the faults that close
+them, wired to each other as in ``lpt_feed_decoder``. The wrapper
+``lpt_seq_fill_formal`` stands in for the framer and the extraction stage and
+drives the packets.
+
+.. list-table:: Assertions of the decoder fill proof
+   :header-rows: 1
+
+   * - Assertion
+     - Holds
+   * - ``a_one_record_per_number``
+     - a channel and sequence number that were delivered are not delivered
+       again before a sequence load of the channel or a bad verdict that
+       restores it (held or at capture)
+   * - ``a_range_below_expected``
+     - the highest number of an open range is below the channel's
+       speculative expected number, except while the packet that opened it
+       has not been captured
+   * - ``a_range_in_order``
+     - an open range has its lowest unfilled number at or below its highest
+   * - ``a_range_never_grows``
+     - in consecutive cycles of an open range, the highest number stays and
+       the lowest unfilled number does not fall
+
+The records are modelled from the tracker's decision. Message *i* of a
+packet counts as delivered when *i* is below the packet's done count and at
+or above the skip count (``skip_o``) or inside the fill span (``fill_first_o``
+up to ``fill_end_o``), which is how ``lpt_feed_extract`` takes those counts.
+The extraction stage also drops a fill record once the range has closed, so
+the model can count a fill that is never sent, which makes the check
+stricter and not weaker. In the capture cycle, three cycles after the
+packet's end, the message picked by the free input ``pick_i`` is handed to
+``lpt_seq_record_props``, which follows one delivered number at a time,
+picked by ``track_i``. A delivery whose own frame is restored in its capture
+cycle is not followed. The extraction stage itself, and that its records
+carry the numbers of this model, are not part of the proof.
+
+The wrapper assumes:
+
+* reset in the first cycle;
+* one packet at a time, its first beat at least four cycles after the end of
+  the packet before, so that the capture of that packet has written the
+  expected number. The engine puts at least six beats of Ethernet, IPv4 and
+  UDP headers there, which is argued and not proved;
+* the header done once, at least one cycle after the first beat, and the end
+  in the cycle of the header or later, or without a header. The header is
+  whole at the end exactly when it was done, as the framer flags it;
+* the sequence number, count, channel and frame ID constant over a packet,
+  and a done count no larger than the count;
+* a sequence load only while no packet is open, the tracker is idle and no
+  first beat is in the cycle, which the register unit keeps by loading only
+  while the decoder is idle.
+
+Every other input is free in every cycle: the verdict broadcast and
+scoreboard, the window, the line of each packet, the link state, a malformed
+finding on either channel and the host's fault clear. The masks are not
+written and the response stream's inputs are zero, as on port 0.
+
+The proof is made at a small size. Only channels 0 and 1 carry packets,
+loads, findings and clears, so the state of the other 14 channels stays at
+reset. Sequence numbers and loaded values are below 32, counts are 0 to 3
+and the window is 0 to 31 cycles. The gap too long (cause 4) cannot occur at
+this size, and a one-beat packet, which has no header and decodes nothing, is
+not driven.
+
+The checkers also run in simulation. ``lpt_seq_range_props`` is bound to
+``lpt_seq_tracker`` (``dv/formal/lpt_seq_range_bind.sv``) and
+``lpt_seq_record_props`` to ``lpt_feed_decoder``
+(``dv/formal/lpt_seq_record_bind.sv``), where it takes the records on
+``trig_o`` and follows each one for 100,000 cycles, so that one test checks
+many numbers. Both are in the top-level and the decoder testbenches. With them
+bound, ``make test-feed-decoder FD_TESTS="fill lines fill_random"`` (12 runs)
+and ``make tb-test TB_ONLY="ab_futures ab_fill_basic
+review_ab2_refused_forward"`` passed. Other tests were not run with them. On a
+copy of the RTL in which a duplicate packet is decoded whole (``skip_d`` of
+the duplicate case set to zero), ``ab_fill_basic`` failed, with two reports of
+``p_one_record_per_number`` among the testbench's own errors.
+
+Estimator fill refusal
+----------------------
+
+``est_fill.sby`` proves on one lane of the estimator that a refused fill
+changes no price row and no accumulator, as section "Fill records" of the
+index estimator gives it. The lane is built with ``TwoRowCfg`` of
+``lpt_est_fill_formal_pkg`` (one index of two constituents, so two price
+rows, and two slots). The checker ``lpt_est_fill_props`` is bound into
+``lpt_est_lane`` (``dv/formal/lpt_est_fill_bind.sv``) and read with it, and
+the wrapper ``lpt_est_fill_formal`` takes its outputs, which the script
+connects after flattening.
+
+The checker keeps every price row as the lane's writes to the price arrays
+left it, and takes a row into account once it has been written. A feed update
+is followed from ``slot_i`` to stage 3, where the checker decides by the rule
+of the specification whether a fill record of a constituent is refused: the
+row's load count equals the record's and the record's number is not above the
+row's.
+
+.. list-table:: Assertions of the estimator fill proof
+   :header-rows: 1
+
+   * - Assertion
+     - Holds
+   * - ``a_refused_writes_nothing``
+     - a refused fill writes neither the price arrays nor the fresh flag
+   * - ``a_refused_adds_nothing``
+     - three cycles after a refused fill, the lane's products carry no enable,
+       no touched index and no fill update, so no accumulator changes
+   * - ``a_fill_decided``
+     - the lane applies or refuses every fill record of a constituent as the
+       rule gives (``fill_applied_o`` and ``fill_refused_o``)
+   * - ``a_row_as_left``
+     - every operation in stage 3 sees the price, tag, number and load count
+       of its row as the earlier operations left it, so a refused fill is
+       never forwarded to the operation behind it
+
+The multipliers, the slot record table and the weight tables are cut out
+and their outputs left free, because the properties read none of them. A read
+of a row in the cycle of its write gives x, as in the macros, and is left
+free. The wrapper starts in reset, keeps a host operation unchanged until the
+lane takes it and clears the tables only while no operation is in the lane.
+Everything else is free. The tasks ``prove`` and ``reach`` narrow the numbers
+to 3 free low bits, the load counts to 2 and the prices and host values to
+2, and the wrapper sets the other bits to zero so that synthesis drops them.
+The task ``wide`` leaves every bit free and is bounded.
+
+The checker also runs in the estimator's testbench and the top-level
+testbench. With it bound, ``make test-index-est INDEX_EST_ONLY=fills`` (four
+builds) passed. On a copy of the RTL with the test bug
+``refused_fill_forwarded`` below, every build of that test failed, with all
+four assertions of the checker reporting.
+
 Coverage
 --------
 
@@ -1159,6 +1413,17 @@ Limitations
   those bytes are the patched template.
 * The risk gate proof does not cover the token bucket, and its quantities
   are below 256.
+* The decoder fill properties are checked for 18 cycles from reset only,
+  which holds at most three captured packets, on two channels,
+  with numbers below 32, counts up to 3 and windows up to 31 cycles. Induction
+  with abc pdr on the same wrapper did not close: the task of the range
+  assertions and the task of the record assertion were each stopped
+  undecided after 12 minutes. A gap too long (cause 4) and a one-beat packet
+  are not reached, and the records are those of the tracker's decision, not
+  those of the extraction stage.
+* The estimator fill proof is unbounded only with numbers below 8, load
+  counts below 4 and prices below 4, on a lane of two price rows. With every
+  bit free it is bounded (``wide``).
 * The response stream and session proofs hold for the units as connected in
   ``lpt_top``, which was read and not proved. They say nothing of the
   response queue, whose loss at a 33rd frame group is reached by the
