@@ -1,19 +1,20 @@
 Formal verification
 ===================
 
-Seven properties of the trigger and order paths are proved with SymbiYosys:
+Five properties of the trigger and order paths are proved with SymbiYosys:
 the fixed lookup latency, the risk limits of every passed order, the inverted
 FCS of an order whose trigger frame failed, the order and verdict of the
-responses in the risk gate's response queue, that no traffic on port 2
+responses in the risk gate's response queue, and that no traffic on port 2
 stops the decoder's response stream or puts a session segment behind one that
-awaits its verdict, that the decoder delivers each sequence number of a
-channel once and keeps every open fill range below the channel's expected
-number, and that a refused fill changes neither its price row nor an
-accumulator of the estimator. Each is proved on one unit (two for the
-decoder's fill ranges), with the unit's ports driven
+awaits its verdict. Each is proved on one unit, with the unit's ports driven
 freely except for the assumptions listed under each unit. The last property
 is split across four units, and every assumption of one of them is an
-assertion proved on another. The risk gate and the order transmitter are
+assertion proved on another. Two properties of feed lines A and B are
+checked in the same way: that a refused fill changes neither its price row
+nor an accumulator of the estimator, which is proved, and that the decoder
+delivers each sequence number of a channel once and keeps every open fill
+range below the channel's expected number, which is checked for a bounded
+number of cycles only. The risk gate and the order transmitter are
 built with ``ReducedCfg`` (two contracts), the response queue with two or
 four entries through its parameters, and the lookup has the same size in
 every build. The risk gate has the shipped order table of 64 entries and
