@@ -393,11 +393,13 @@ which sends no fill record, and the decoder tests of its map
 for ``m77``, and decoder tests of the fill feature (``fill``,
 ``fill_random``, ``random``, ``reset`` and ``lines``) for the decoder rows.
 
-* ``tb-test reg_reset`` fails on the merged design, because the decoder's
-  ``BLOCKED`` register reads 0x0000FFFF right after reset on every port where
-  the test expects the table's reset value of 0. So ``m77`` (the book's
-  ``FILLS_APPLIED`` counter reset to all ones) was not run against it, and
-  ``ab_futures``, which reads that counter, kills it.
+* ``tb-test reg_reset`` failed on those commits, because the decoder's
+  ``BLOCKED`` register read 0x0000FFFF right after reset on every port while
+  the test expected the table's reset value of 0. Every channel is faulted
+  while the link is down, and the test already made that exception for
+  ``FAULT`` only. So ``m77`` (the book's ``FILLS_APPLIED`` counter reset to
+  all ones) was not run against it, and ``ab_futures``, which reads that
+  counter, kills it.
 * ``m71`` and ``m72`` zero the channel in the event data of a range fault of
   cause 6 (a bad verdict, held or at capture) and survived
   ``fill_random``. ``m74`` makes ``FILL_SELECT`` always select channel 0 and
