@@ -73,7 +73,7 @@ endfunction
 function automatic logic [31:0] build_value(input reg_entry_t r);
   if (r.unit == "global" && r.name == "STATUS") return 32'h1;
   if (r.unit inside {"lookup", "estimator"} && r.name == "STATUS") return r.reset | 32'h1;
-  if (r.unit == "decoder" && r.name == "FAULT") return 32'hFFFF;
+  if (r.unit == "decoder" && r.name inside {"FAULT", "BLOCKED"}) return 32'hFFFF;
   if (r.name == "BUILD0") return {16'h0, 8'(Cfg.NumContracts), 8'(Cfg.NumIndices)};
   if (r.name == "BUILD1") return {16'(Cfg.NumSlots), 16'(Cfg.NumConstituents)};
   return r.reset;
@@ -980,6 +980,7 @@ task automatic run_test(input string name);
     "ab_fill_swap": test_ab_fill_swap();
     "ab_fill_live_same_cycle": test_ab_fill_live_same_cycle();
     "ab_random": test_ab_random();
+    "ab_range_faults": test_ab_range_faults();
     default: begin
       bit known;
       run_trading_test(name, known);
