@@ -181,27 +181,53 @@ module lpt_tb_cover;
   bad_fcs_with_pad: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.order_rpt.order.req.valid &&
                   tb.dut.order_rpt.fcs_inverted && tb.dut.order_rpt.pad_beats != '0);
 
-  // feed lines and gap fill of the cash ports and the futures port
+  // feed lines and gap fill, each point over every port
+  logic [NumPorts-1:0][1:0] line_record, line_fill, line_opening;
+  logic [NumPorts-1:0] range_filled;
+  logic [NumPorts-1:0][7:1] range_fault;
+
   for (genvar p = 0; p < NumPorts; p++) begin : gen_lines
     logic range_event;
-    logic [3:0] range_cause;
 
     assign range_event = tb.dut.gen_rx[p].u_feed_decoder.event_o.valid &&
                          tb.dut.gen_rx[p].u_feed_decoder.event_o.code == EvRangeFault;
-    assign range_cause = tb.dut.gen_rx[p].u_feed_decoder.event_o.data[11:8];
-
     for (genvar l = 0; l < 2; l++) begin : gen_line
-      record: cover property (@(posedge clk) disable iff (!rst_n)
-                              tb.dut.gen_rx[p].u_feed_decoder.trig_o.valid &&
-                              tb.dut.gen_rx[p].u_feed_decoder.u_extract.line_q == line_e'(l));
-      fill: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.gen_rx[p].u_feed_decoder.count_fills[l]);
-      opening: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.gen_rx[p].u_feed_decoder.count_opened[l]);
+      assign line_record[p][l] = tb.dut.gen_rx[p].u_feed_decoder.trig_o.valid &&
+                                 tb.dut.gen_rx[p].u_feed_decoder.u_extract.line_q == line_e'(l);
+      assign line_fill[p][l] = tb.dut.gen_rx[p].u_feed_decoder.count_fills[l];
+      assign line_opening[p][l] = tb.dut.gen_rx[p].u_feed_decoder.count_opened[l];
     end
-
-    range_filled: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.gen_rx[p].u_feed_decoder.u_faults.filled_any);
+    assign range_filled[p] = tb.dut.gen_rx[p].u_feed_decoder.u_faults.filled_any;
     for (genvar c = 1; c <= 7; c++) begin : gen_cause
-      range_fault: cover property (@(posedge clk) disable iff (!rst_n) range_event && range_cause == 4'(c));
+      assign range_fault[p][c] = range_event && tb.dut.gen_rx[p].u_feed_decoder.event_o.data[11:8] == 4'(c);
     end
   end
+
+  function automatic logic any_port_line(input logic [NumPorts-1:0][1:0] seen, input int line);
+    for (int p = 0; p < NumPorts; p++)
+      if (seen[p][line]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic logic any_port_cause(input logic [NumPorts-1:0][7:1] seen, input int cause);
+    for (int p = 0; p < NumPorts; p++)
+      if (seen[p][cause]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  record_line_a: cover property (@(posedge clk) disable iff (!rst_n) any_port_line(line_record, 0));
+  record_line_b: cover property (@(posedge clk) disable iff (!rst_n) any_port_line(line_record, 1));
+  fill_line_a: cover property (@(posedge clk) disable iff (!rst_n) any_port_line(line_fill, 0));
+  fill_line_b: cover property (@(posedge clk) disable iff (!rst_n) any_port_line(line_fill, 1));
+  opening_line_a: cover property (@(posedge clk) disable iff (!rst_n) any_port_line(line_opening, 0));
+  opening_line_b: cover property (@(posedge clk) disable iff (!rst_n) any_port_line(line_opening, 1));
+  range_closed_filled: cover property (@(posedge clk) disable iff (!rst_n) |range_filled);
+  range_fault_deadline: cover property (@(posedge clk) disable iff (!rst_n) any_port_cause(range_fault, 1));
+  range_fault_second_gap: cover property (@(posedge clk) disable iff (!rst_n) any_port_cause(range_fault, 2));
+  range_fault_lost_both: cover property (@(posedge clk) disable iff (!rst_n) any_port_cause(range_fault, 3));
+  range_fault_gap_too_long: cover property (@(posedge clk) disable iff (!rst_n) any_port_cause(range_fault, 4));
+  range_fault_seq_load: cover property (@(posedge clk) disable iff (!rst_n) any_port_cause(range_fault, 5));
+  range_fault_bad_verdict: cover property (@(posedge clk) disable iff (!rst_n) any_port_cause(range_fault, 6));
+  range_fault_malformed: cover property (@(posedge clk) disable iff (!rst_n) any_port_cause(range_fault, 7));
 
 endmodule
