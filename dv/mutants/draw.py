@@ -15,6 +15,7 @@ SEED = "lapis"
 REMOVED = {
     "m17": ("rtl/lpt_reset_sync.sv", 19, "sync_q[Stages+1] indexes past the synchronizer and does not elaborate"),
     "m47": ("rtl/lpt_tx_regs.sv", 461, "host_buf_q[2*word-1] indexes below the buffer for word 0 and does not elaborate"),
+    "m80": ("rtl/lpt_seq_tracker.sv", 396, "'0 assigned to the enum next_line_q does not elaborate"),
 }
 # constant tables written by a generator, left out of the draw
 GENERATED = {"rtl/lpt_kalman_seed.sv"}
@@ -702,15 +703,59 @@ def changed_lines(revision, paths):
     return changed
 
 
-def follow(table):
-    """Point each row at the line holding its old text, the nearest one if several do."""
+def moved_line(revision, path, number):
+    """Line that line number of the file at the revision has now, or None when it was changed."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", path], capture_output=True,
+                          text=True, check=True).stdout
+    shift = 0
+    for old_start, old_count, new_start, new_count in re.findall(
+            r"^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        old_first = int(old_start)
+        old_lines = 1 if old_count == "" else int(old_count)
+        new_lines = 1 if new_count == "" else int(new_count)
+        # a pure insertion names the line before it
+        if old_lines == 0:
+            if old_first < number:
+                shift += new_lines
+            continue
+        if old_first + old_lines - 1 < number:
+            shift += new_lines - old_lines
+        elif old_first <= number:
+            return None
+    return number + shift
+
+
+def follow(table, revision=None):
+    """Point each row at the line holding its old text.
+
+    With a revision, the row's line is carried through the diff from that revision, so a text that
+    stands on several lines keeps its own. Without one, the nearest line holding the text is taken.
+    """
     with open(table) as handle:
         rows = list(csv.DictReader(handle))
+    earlier = {}
+    if revision:
+        text = subprocess.run(["git", "show", f"{revision}:{table}"], capture_output=True, text=True,
+                              check=True).stdout
+        earlier = {row["id"]: row for row in csv.DictReader(text.splitlines())}
     gone = []
     for row in rows:
         with open(row["file"]) as handle:
             lines = handle.read().split("\n")
         number = int(row["line"])
+        if revision:
+            # the line from the table at the revision, as the table may have moved since
+            start = earlier.get(row["id"])
+            if start is None or start["file"] != row["file"] or start["old"] != row["old"]:
+                if not (number <= len(lines) and lines[number - 1].strip() == row["old"]):
+                    gone.append(row["id"])
+                continue
+            moved = moved_line(revision, row["file"], int(start["line"]))
+            if moved is not None and moved <= len(lines) and lines[moved - 1].strip() == row["old"]:
+                row["line"] = str(moved)
+            else:
+                gone.append(row["id"])
+            continue
         if number <= len(lines) and lines[number - 1].strip() == row["old"]:
             continue
         found = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
@@ -724,6 +769,30 @@ def follow(table):
         writer.writerows(rows)
     if gone:
         sys.exit(f"old text no longer in its file: {' '.join(gone)}")
+
+
+def check(table):
+    """Fail unless every row's old text stands on its line."""
+    with open(table) as handle:
+        rows = list(csv.DictReader(handle))
+    wrong = []
+    for row in rows:
+        try:
+            with open(row["file"]) as handle:
+                lines = handle.read().split("\n")
+        except OSError:
+            wrong.append(f"{row['id']}: {row['file']} cannot be read")
+            continue
+        number = int(row["line"])
+        if number > len(lines) or lines[number - 1].strip() != row["old"]:
+            found = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+            where = f"found on line(s) {' '.join(map(str, found))}" if found else "not in the file"
+            wrong.append(f"{row['id']}: old text not on {row['file']}:{number}, {where}")
+    for line in wrong:
+        print(line)
+    if wrong:
+        sys.exit(f"{table}: {len(wrong)} of {len(rows)} rows off their line")
+    print(f"{table}: every one of {len(rows)} rows holds its old text on its line")
 
 
 def main():
@@ -746,10 +815,18 @@ def main():
                         help="draw only from lines added or changed since this revision")
     parser.add_argument("--follow", action="store_true",
                         help="move each row to the line that now holds its old text and stop")
+    parser.add_argument("--since", metavar="REV",
+                        help="with --follow, carry each row's line through the diff from this revision, "
+                             "at which the table was last right")
+    parser.add_argument("--check", action="store_true",
+                        help="fail when a row's old text is not on its line, and change nothing")
     args = parser.parse_args()
 
+    if args.check:
+        check(args.table)
+        return
     if args.follow:
-        follow(args.table)
+        follow(args.table, args.since)
         return
 
     check_operator_list(args.operators)
