@@ -3,7 +3,8 @@ Layout
 
 The layout is of the reduced build of ``rtl/lpt_reduced.f`` (1 index of 64
 constituents, 2 contracts), taken unit by unit. The reduced build is still
-about 527,000 cells with 84 macros (526,556 by ``make pnr-synth-top``), far past the 40,000-cell size of one
+about 614,000 cells with 84 macros (614,029 by ``make pnr-synth-top`` at commit
+``8fe20f1``), far past the 40,000-cell size of one
 layout, because the receive lanes, parsers, feed decoders, decision unit and
 risk gate do not shrink with the index and contract counts.
 
@@ -34,10 +35,10 @@ Blocks
      - Cells after synthesis
    * - ``index_est``
      - ``lpt_index_est``
-     - 107,057
+     - 143,669
    * - ``feed_decoder_2``
      - ``lpt_feed_decoder``, ``Port`` 2 (futures and responses)
-     - 47,624
+     - 65,356
    * - ``kalman``
      - ``lpt_kalman`` (basis filter)
      - 43,426
@@ -46,7 +47,7 @@ Blocks
      - 41,385
    * - ``feed_decoder_0``, ``feed_decoder_1``
      - ``lpt_feed_decoder``, ``Port`` 0 and 1 (cash ports)
-     - 36,209 and 36,052
+     - 53,531 and 53,358
    * - ``order_tx``
      - ``lpt_order_tx``
      - 35,957
@@ -58,13 +59,13 @@ Blocks
      - 31,605
    * - ``hdr_parser_2``
      - ``lpt_hdr_parser``, ``Port`` 2 (with the session's segment decode)
-     - 27,611
+     - 27,810
    * - ``hdr_parser_0``, ``hdr_parser_1``
      - ``lpt_hdr_parser``, ``Port`` 0 and 1
-     - 24,751 each
+     - 25,223 each
    * - ``inst_lookup``
      - ``lpt_inst_lookup``, ``Lane`` 0 and 1
-     - 9,145
+     - 10,030
    * - ``rx_0``, ``rx_1``, ``rx_2``
      - ``lpt_rx_pcs`` and ``lpt_rx_mac`` of one port, ``Port`` 0, 1 and 2
      - 7,465 each
@@ -74,7 +75,7 @@ Blocks
      - 6,395
    * - ``fut_book``
      - ``lpt_fut_book``
-     - 6,282
+     - 9,193
    * - ``tcp_session``
      - ``lpt_tcp_session``
      - 3,708
@@ -229,13 +230,24 @@ Results
 -------
 
 Every block routes with no DRC violation and no unrouted net, and meets setup
-and hold at both corners (``make pnr``). Every figure comes from one ``make
-pnr`` of all 19 blocks with its defaults, at commit ``6509bd7``, and the
-equivalence column from one ``make pnr-eq`` on the same layouts. The commits
-after it change tests, documents and make rules outside ``rtl``, ``syn`` and
-``tools``, and no file in those folders. The complete run before it, at
-commit ``96ddfc7`` with the same RTL, constraints and layout settings, and
-earlier runs of single blocks gave the same figures for every block.
+and hold at both corners (``make pnr``). The rows of the nine blocks whose RTL
+changed for the feed lines A and B (``index_est``, ``feed_decoder_0`` to
+``_2``, ``hdr_parser_0`` to ``_2``, ``inst_lookup`` and ``fut_book``) come
+from one ``make pnr`` with ``PNR_BLOCKS`` naming those nine blocks and the
+defaults otherwise, at commit ``8fe20f1``, and their equivalence from one ``make
+pnr-eq`` on the same layouts. The rows of the other ten blocks come from the
+complete run of all 19 blocks at commit ``6509bd7`` and the ``make pnr-eq``
+on its layouts. The source files of their units did not change between the
+two commits, and the package change adds fields only to the beat, record and
+lookup types, which none of them uses. ``make eq-rtl EQ_REV=6509bd7
+EQ_PARAMETERS=-`` proved ``lpt_decision``, ``lpt_kalman``, ``lpt_order_tx``,
+``lpt_tcp_session``, ``lpt_time``, ``lpt_rx_mac`` and ``lpt_tx_idle`` of the
+default build unchanged against that commit. The same check did not run on
+``lpt_risk_gate`` and ``lpt_event_log``, whose register-file macros it
+cannot read, nor on ``lpt_csr`` and ``lpt_rx_pcs``, whose old reference
+holds an unknown value. The complete run at commit ``96ddfc7`` with the
+release 1.0 RTL, constraints and layout settings, and earlier runs of single
+blocks gave the same figures as commit ``6509bd7`` for every block.
 
 .. list-table::
    :header-rows: 1
@@ -253,28 +265,28 @@ earlier runs of single blocks gave the same figures for every block.
      - Unrouted nets
      - Equivalence
    * - ``index_est``
-     - 110,635
+     - 124,702
      - 41.1%
-     - 126,850
+     - 165,135
      - 8
-     - 138.1
-     - 34.8
-     - 478.8
-     - 16.3
+     - 136.6
+     - 34.3
+     - 444.6
+     - 16.8
      - 0
-     - 0 of 127,363
+     - 0 of 166,571
      - proved
    * - ``feed_decoder_2``
-     - 20,107
-     - 43.6%
-     - 56,963
+     - 27,493
+     - 43.4%
+     - 77,618
      - 0
-     - 240.4
-     - 32.7
-     - 475.8
-     - 20.9
+     - 221.5
+     - 29.8
+     - 462.0
+     - 22.5
      - 0
-     - 0 of 55,957
+     - 0 of 76,279
      - proved
    * - ``kalman``
      - 18,658
@@ -301,28 +313,28 @@ earlier runs of single blocks gave the same figures for every block.
      - 0 of 54,352
      - proved
    * - ``feed_decoder_0``
-     - 15,813
-     - 43.2%
-     - 42,797
+     - 23,098
+     - 42.9%
+     - 62,474
      - 0
-     - 261.6
-     - 30.1
-     - 534.1
-     - 25.9
+     - 383.4
+     - 31.1
+     - 532.5
+     - 22.3
      - 0
-     - 0 of 41,475
+     - 0 of 60,887
      - proved
    * - ``feed_decoder_1``
-     - 15,788
-     - 43.5%
-     - 42,886
+     - 23,044
+     - 43.1%
+     - 62,462
      - 0
-     - 396.3
-     - 29.4
-     - 529.4
-     - 18.9
+     - 333.2
+     - 29.5
+     - 534.2
+     - 22.0
      - 0
-     - 0 of 41,565
+     - 0 of 60,860
      - proved
    * - ``order_tx``
      - 14,600
@@ -361,52 +373,52 @@ earlier runs of single blocks gave the same figures for every block.
      - 0 of 41,478
      - proved
    * - ``hdr_parser_2``
-     - 11,684
-     - 43.7%
-     - 33,313
+     - 11,797
+     - 43.8%
+     - 33,701
      - 0
-     - 100.6
-     - 26.7
-     - 528.0
-     - 26.9
+     - 122.9
+     - 28.3
+     - 530.1
+     - 25.3
      - 0
-     - 0 of 32,374
+     - 0 of 32,757
      - proved
    * - ``hdr_parser_0``
-     - 10,518
-     - 43.3%
-     - 29,242
+     - 10,678
+     - 43.1%
+     - 29,516
      - 0
-     - 80.6
-     - 30.8
-     - 527.3
-     - 28.9
+     - 202.7
+     - 28.5
+     - 528.6
+     - 28.6
      - 0
-     - 0 of 28,246
+     - 0 of 28,511
      - proved
    * - ``hdr_parser_1``
-     - 10,518
-     - 43.3%
-     - 29,242
+     - 10,678
+     - 43.1%
+     - 29,516
      - 0
-     - 80.6
-     - 30.8
-     - 527.3
-     - 28.9
+     - 202.7
+     - 28.5
+     - 528.6
+     - 28.6
      - 0
-     - 0 of 28,246
+     - 0 of 28,511
      - proved
    * - ``inst_lookup``
-     - 90,036
+     - 90,408
      - 40.9%
-     - 19,355
+     - 22,657
      - 48
-     - 409.9
-     - 42.0
-     - 531.8
-     - 10.3
+     - 349.7
+     - 23.7
+     - 507.0
+     - 21.1
      - 0
-     - 0 of 18,742
+     - 0 of 20,001
      - proved
    * - ``rx_0``
      - 3,162
@@ -457,16 +469,16 @@ earlier runs of single blocks gave the same figures for every block.
      - 0 of 9,454
      - proved
    * - ``fut_book``
-     - 2,943
-     - 44.8%
-     - 8,285
+     - 4,286
+     - 43.6%
+     - 11,353
      - 0
-     - 432.9
-     - 22.9
-     - 539.5
-     - 19.8
+     - 441.0
+     - 33.1
+     - 546.2
+     - 18.5
      - 0
-     - 0 of 7,972
+     - 0 of 10,987
      - proved
    * - ``tcp_session``
      - 1,709
@@ -485,7 +497,12 @@ Cells are the standard cells of the routed block with taps, ties and repair
 buffers, without fillers, and the area is that of the die. Slacks are in
 picoseconds, from the final report timed with extracted parasitics.
 
-The complete ``make pnr`` took 4,432 s of wall time by its own count, two
+The layout of the nine changed blocks at commit ``8fe20f1`` took 809 s of
+wall time by its own count, two layouts at a time on two cores each, with the
+synthesis of the nine blocks included, from 58 s (``fut_book``) to 362 s
+(``index_est``) a layout, beside simulation jobs on the other cores.
+
+The complete ``make pnr`` at commit ``6509bd7`` took 4,432 s of wall time by its own count, two
 layouts at a time on two cores each. Synthesis of the 19 blocks took about
 990 s of it, and the layouts took from 70 s (``fut_book``) to 2,109 s
 (``index_est``) each. A CI run and simulation jobs shared the eight-core
@@ -564,17 +581,22 @@ at the end.
 Results
 ^^^^^^^
 
-The routed netlists of all 19 blocks are proved equal to their RTL. The
-routed column comes from one ``make pnr-eq PNR_EQ_JOBS=3`` over all 19 blocks
-on the layouts of the complete run above, at commit ``6509bd7``, which took
+The routed netlists of all 19 blocks are proved equal to their RTL. For the
+nine blocks laid out again at commit ``8fe20f1``, the routed column comes from
+one ``make pnr-eq PNR_EQ_JOBS=3`` with ``PNR_BLOCKS`` naming them, on those
+layouts, which took 172 s of wall time, and the synthesized column from the
+same call with ``PNR_EQ_NETLIST=synth`` on their synthesis, which took 152 s.
+For the other ten blocks the routed column comes from one ``make pnr-eq
+PNR_EQ_JOBS=3`` over all 19 blocks on the layouts of the complete run above,
+at commit ``6509bd7``, which took
 464 s of wall time. Each block ran on one thread within the default budget of
 1,200 s, and the risk gate, the longest, took 462 s. The same call on the
 layouts of commit ``96ddfc7`` took 314 s (295 s for the risk gate), and
 earlier routed checks of the risk gate with the same layout figures took
 446 s, 352 s and 202 s, beside other jobs.
 
-The synthesized column comes from one ``make pnr-eq PNR_EQ_JOBS=3
-PNR_EQ_NETLIST=synth`` over all 19 blocks at commit ``6509bd7``, on the
+For the other ten blocks the synthesized column comes from one ``make pnr-eq
+PNR_EQ_JOBS=3 PNR_EQ_NETLIST=synth`` over all 19 blocks at commit ``6509bd7``, on the
 synthesis of the complete layout run, which took 1,489 s of wall time while
 a CI run shared the machine with a load of about 28. It proved 18 blocks and
 gave no answer for the risk gate within its budget of 1,200 s. A second call
@@ -598,14 +620,14 @@ are the checker's own.
      - 1,493
      - 424
      - allowed
-     - proved, 509 s
-     - proved, 148 s
+     - proved, 114 s
+     - proved, 131 s
    * - ``feed_decoder_2``
-     - 575
+     - 648
      - 0
      - none
-     - proved, 417 s
-     - proved, 115 s
+     - proved, 90 s
+     - proved, 105 s
    * - ``kalman``
      - 546
      - 0
@@ -619,17 +641,17 @@ are the checker's own.
      - proved, 317 s
      - proved, 462 s
    * - ``feed_decoder_0``
-     - 310
+     - 383
      - 0
      - none
-     - proved, 280 s
-     - proved, 63 s
+     - proved, 60 s
+     - proved, 66 s
    * - ``feed_decoder_1``
-     - 310
+     - 383
      - 0
      - none
-     - proved, 300 s
-     - proved, 65 s
+     - proved, 61 s
+     - proved, 72 s
    * - ``order_tx``
      - 1,189
      - 0
@@ -649,29 +671,29 @@ are the checker's own.
      - proved, 125 s
      - proved, 40 s
    * - ``hdr_parser_2``
-     - 397
+     - 398
      - 0
      - none
-     - proved, 227 s
-     - proved, 42 s
+     - proved, 27 s
+     - proved, 25 s
    * - ``hdr_parser_0``
-     - 397
+     - 398
      - 0
      - none
-     - proved, 179 s
-     - proved, 31 s
+     - proved, 18 s
+     - proved, 24 s
    * - ``hdr_parser_1``
-     - 397
+     - 398
      - 0
      - none
-     - proved, 196 s
-     - proved, 34 s
+     - proved, 19 s
+     - proved, 23 s
    * - ``inst_lookup``
-     - 468
+     - 614
      - 3,600
      - none
-     - proved, 63 s
-     - proved, 11 s
+     - proved, 6 s
+     - proved, 6 s
    * - ``rx_0``
      - 338
      - 0
@@ -700,8 +722,8 @@ are the checker's own.
      - 1,151
      - 0
      - none
-     - proved, 21 s
-     - proved, 5 s
+     - proved, 4 s
+     - proved, 4 s
    * - ``tcp_session``
      - 443
      - 0
@@ -775,8 +797,12 @@ Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
 The gate-level runs use the netlist of the whole reduced build, which ``make
-pnr-synth-top`` synthesizes at the slow corner (526,556 cells, 118,555 of them
-registers, in the run below at commit ``6509bd7``). It is not laid out.
+pnr-synth-top`` synthesizes at the slow corner (614,029 cells, 141,497 of them
+registers, in the run below at commit ``8fe20f1``). It is not laid out. Both
+runs below used that netlist, ``make gls`` with the make file of commit
+``634e1f3``, which adds ``ab_fill_basic`` to its tests. Release 1.0 gave
+526,556 cells and 118,555 registers at commit ``6509bd7``, and the same two
+checks passed on that netlist with ``orders_directed`` alone.
 
 .. list-table::
    :header-rows: 1
@@ -784,16 +810,18 @@ registers, in the run below at commit ``6509bd7``). It is not laid out.
    * - Check
      - Make target
      - Result
-   * - ``orders_directed`` on the synthesized netlist against the C model
+   * - ``orders_directed`` and ``ab_fill_basic`` on the synthesized
+       netlist against the C model
      - ``make gls``
      - passed: 8 orders at a latency of 29 cycles and 11 report records
-       compared
+       compared in ``orders_directed``, 3 orders at 29 cycles and 10 records
+       in ``ab_fill_basic``
    * - every output known after reset, from unknown values
      - ``make gls-xstart``
      - passed: 15 output ports, every control output known in each of 256
        cycles after the reset
 
-``make gls`` runs the top-level testbench with ``TB_REDUCED`` and
+``make gls`` runs the tests of ``GLS_TESTS`` in the top-level testbench with ``TB_REDUCED`` and
 ``TB_NETLIST`` defined, the netlist, the cell models of the platform and the
 macro models of ``rtl/macros`` in place of the RTL, without timing checks.
 Under ``TB_NETLIST`` the testbench leaves out its cover points and the forced
@@ -815,10 +843,13 @@ Synthesis of the default build
 
 ``make synth`` synthesizes the default build of ``rtl/lpt.f`` flattened at
 the slow corner, and then a second time with every module kept whole, so that
-its cell report gives each unit's own cells and registers. The second run
-gives a somewhat larger total than the flattened one (611,561 cells and
-137,220 registers). Both come from one ``make synth`` at commit ``e3221f0``, whose
-RTL, constraints and synthesis settings are those of release 1.0.
+its cell report gives each unit's own cells and registers. The flattened run
+gives 678,867 cells (151,808 registers) and meets the clock of 2.560 ns with
+58 ps to spare by the synthesis estimate of the layout, with the latest path
+in a multiplier of the index estimator. The second run gives a somewhat
+larger total. Both come from one ``make synth`` at commit ``17afb47``, whose
+RTL is that of the feed lines A and B. Release 1.0 gave 611,561 cells
+(137,220 registers) and 39 ps of margin at commit ``e3221f0``.
 
 .. list-table::
    :header-rows: 1
@@ -829,67 +860,67 @@ RTL, constraints and synthesis settings are those of release 1.0.
      - Registers
    * - ``lpt_feed_decoder``
      - 3
-     - 121,704
-     - 24,423
+     - 176,656
+     - 35,322
    * - ``lpt_decision``
      - 1
-     - 114,013
+     - 113,899
      - 31,475
    * - ``lpt_index_est``
      - 1
-     - 87,482
-     - 14,586
+     - 88,428
+     - 15,676
    * - ``lpt_hdr_parser``
      - 3
-     - 78,759
-     - 16,055
+     - 79,831
+     - 16,256
    * - ``lpt_kalman``
      - 1
-     - 63,507
+     - 64,368
      - 13,097
    * - ``lpt_risk_gate``
      - 1
-     - 54,532
+     - 54,469
      - 10,658
    * - ``lpt_order_tx``
      - 1
-     - 37,130
+     - 37,811
      - 8,241
    * - ``lpt_event_log``
      - 1
-     - 30,683
-     - 7,484
+     - 30,954
+     - 7,472
+   * - ``lpt_fut_book``
+     - 1
+     - 15,382
+     - 5,257
    * - ``lpt_rx_mac``
      - 3
-     - 14,640
+     - 14,684
      - 2,832
    * - ``lpt_inst_lookup``
      - 2
-     - 9,438
-     - 1,748
-   * - ``lpt_fut_book``
-     - 1
-     - 9,357
-     - 3,285
+     - 10,267
+     - 2,186
    * - ``lpt_rx_pcs``
      - 3
-     - 7,312
+     - 7,408
      - 1,500
    * - ``lpt_time``
      - 1
-     - 4,250
+     - 4,225
      - 920
    * - ``lpt_tcp_session``
      - 1
-     - 3,702
+     - 3,607
      - 857
    * - ``lpt_csr``
      - 1
-     - 1,245
+     - 1,267
      - 226
    * - ``lpt_tx_idle``
      - 2
-     - 505
+     - 504
      - 244
    * - ``lpt_reset_sync``
      - 1
@@ -897,9 +928,9 @@ RTL, constraints and synthesis settings are those of release 1.0.
      - 2
    * - top level
      - 1
-     - 82
+     - 89
      - 0
    * - total
      - 28
-     - 638,345
-     - 137,633
+     - 703,853
+     - 152,221
