@@ -25,10 +25,17 @@ Targets not met
        Skew against that register and the wire between two blocks are not
        counted.
    * - layout block sizes
-     - Four blocks are laid out whole past the 40,000-cell size of a
-       layout, each of them one unit: the index estimator (107,057 cells
-       after synthesis), the port 2 feed decoder (47,624), the basis filter
-       (43,426) and the risk gate (41,385).
+     - Six blocks are laid out whole past the 40,000-cell size of a layout,
+       each of them one unit: the index estimator (143,669 cells after
+       synthesis), the three feed decoders (65,356 on port 2, 53,531 and
+       53,358 on ports 0 and 1), the basis filter (43,426) and the risk gate
+       (41,385). The feed decoders of ports 0 and 1 passed 40,000 cells for
+       the first time with the fill ranges of the feed lines A and B, 16
+       channels of a 64-bit low number, a 64-bit high number and a 24-bit
+       deadline each, and the four 65-bit differences of the classification.
+       A decoder keeps one port's channel state, which its sequence tracker,
+       fault unit and extraction stage read in the same cycles, so it is not
+       split into blocks.
    * - register-file abstracts
      - The layout reads copies of the platform's ``fakeregfile`` abstracts
        whose M4 obstruction covers the whole macro, as in the fakeram
@@ -270,6 +277,37 @@ Verification not complete
        because the check with registers paired gave no answer (synthesis
        drops 10 of the reference's registers). Port 1 differs from port 0
        only in a parameter value and was not run.
+   * - feed line proofs
+     - The decoder's feed line properties (no sequence number delivered twice
+       between a load and a restoring bad verdict, an open range below the
+       expected number, in order and never growing) are checked by
+       ``seq_fill.sby`` to 18 steps only, with two channels, numbers below
+       32, counts up to 3 and windows up to 31 cycles. Induction by pdr on
+       each half of the properties was stopped undecided after 12 minutes,
+       and a bounded run to more steps took longer than CI allows. The
+       proof also assumes that a port's next packet starts at least four
+       cycles after the last one ends, which the headers give but which is
+       not proved. The estimator's refused-fill properties are proved by
+       induction only with numbers below 8, load counts below 4 and prices
+       below 4, and with every bit free to 10 steps (``est_fill.sby``).
+   * - feed line cases not in the top-level tests
+     - A fault in the cycle in which the closing fill packet is captured, and
+       a range kept from opening by a fault of its compare cycle, are checked
+       by the decoder's unit testbench only (``fill`` and ``deadline`` of
+       ``make test-feed-decoder``). That a book side emptied by a fault
+       forgets its number cannot be seen at the ports and is checked by
+       ``make test-fut-book`` only.
+   * - feed line model
+     - The C model drops a fill record whose range has closed before it only
+       for a close that it knows when the record leaves its queue, which
+       covers the deadline and faults of earlier cycles. A close by the held
+       verdict of the packet before, in the middle of a fill packet, is not
+       modelled, and neither are three coinciding cases that no test reaches:
+       a deadline in the cycle of another range fault of the same port (the
+       dropped event is not counted), a fault clear still pending when a
+       packet is classified, and a malformed finding of the opening packet
+       in its compare cycle, which keeps the range shut on the design and
+       opens it in the model.
 
 Weaknesses
 ----------
@@ -418,3 +456,20 @@ Weaknesses
        of the proof wrappers that repeat each other. None of it was moved
        into a shared module, because every RTL change makes the layout and
        equivalence of its blocks run again.
+   * - host price numbers
+     - A host price write stores the number and load count staged in
+       ``STG_SEQ_LO``, ``STG_SEQ_HI`` and ``STG_LOAD_COUNT``, which reset to
+       0. A price written with number 0 therefore refuses a later fill of
+       message 0 of the same load count, so the host must stage the number
+       of the snapshot its prices come from, as the estimator section
+       requires.
+   * - load count wrap
+     - The channel load count that stands beside each stored number is 8
+       bits wide, so a price row or book side not written during a multiple
+       of 256 sequence loads of its channel compares by number alone, and a
+       fill can then be refused against a number from before those loads.
+   * - estimator lane length
+     - ``lpt_est_lane.sv`` holds about 620 lines of logic after the fill
+       check, a little past the 600 lines at which a module is split. It was
+       not split, because the lane's stages read one another's registers in
+       every cycle.
