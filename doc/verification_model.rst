@@ -342,7 +342,12 @@ load count and a known bit, a live record always writes it, a fill writes a
 side that is not known, has another load count or holds a lower number, and a
 clear by a fault pulse or by the host forgets both sides. A fill record takes
 the lane and book stages of a live record, changes the state that later
-decisions read, and starts no decision and no filter observation.
+decisions read, and starts no decision and no filter observation. A fill
+record whose range is no longer open in the cycle before its record cycle is
+dropped and not counted in ``CNT_FILLS``. The model sees the closes that it
+knows when the record leaves its queue (the deadline and faults of earlier
+cycles), and not a close by the held verdict of the packet before that falls
+in the middle of a fill packet.
 
 The model reads the following points of the specification in its own way,
 and the testbench depends on them.
