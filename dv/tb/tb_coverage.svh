@@ -44,6 +44,30 @@ task automatic run_coverage_test(input string name);
     "kalman_random": test_kalman_random();
     "kalman_dense": test_kalman_dense();
     "reset_model_compare": test_reset_model_compare();
+`elsif TB_COVERAGE_PART_3
+    // feed lines a and b with gap fill
+    "ab_fill_basic": test_ab_fill_basic();
+    "review_ab1_seq_load": test_review_ab1_seq_load();
+    "review_ab2_refused_forward": test_review_ab2_refused_forward();
+    "review_ab3_host_price": test_review_ab3_host_price();
+    "review_ab3_load_lower": test_review_ab3_load_lower();
+    "review_ab4_filter": test_review_ab4_filter();
+    "review_ab5_skipped_bad": test_review_ab5_skipped_bad();
+    "ab_both_lost": test_ab_both_lost();
+    "ab_deadline": test_ab_deadline();
+    "ab_second_gap": test_ab_second_gap();
+    "ab_gap_too_long": test_ab_gap_too_long();
+    "ab_fill_mixed": test_ab_fill_mixed();
+    "ab_fill_multi": test_ab_fill_multi();
+    "ab_bad_open": test_ab_bad_open();
+    "ab_bad_fill": test_ab_bad_fill();
+    "ab_window_write": test_ab_window_write();
+    "ab_reset_mid_fill": test_ab_reset_mid_fill();
+    "ab_futures": test_ab_futures();
+    "ab_fill_swap": test_ab_fill_swap();
+    "ab_fill_live_same_cycle": test_ab_fill_live_same_cycle();
+    "ab_random": test_ab_random();
+    "ab_range_faults": test_ab_range_faults();
 `endif
     default: fail($sformatf("test %s is not in this part of the coverage build", name));
   endcase
