@@ -31,8 +31,8 @@ CI_TARGETS_unit := model-test test-feed-decoder test-index-est test-order-tx tes
 CI_TARGETS_tb := tb-test tb-pcap-check kalman-accuracy
 CI_TARGETS_tb-random := tb-test-random
 CI_TARGETS_builds := test-builds
-# The unit testbenches' coverage runs go beside the two top-level images rather than after them,
-# one unit at a time, because the image compilers already take about 8 GB.
+# The unit testbenches' coverage runs go beside the top-level images rather than after them,
+# one unit at a time, because the two image compilers at work at once take up to about 16 GB.
 CI_TARGETS_coverage := coverage-tb-images coverage-units + coverage-tb-runs + coverage-report
 CI_TARGETS_mutants := mutants
 CI_TARGETS_mutants-tx := mutants-tx-extra
