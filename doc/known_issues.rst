@@ -70,24 +70,27 @@ Verification not complete
    * - Item
      - State
    * - coverage build
-     - The Verilator build of the top-level testbench holds 38 of the 152
-       tests of ``dv/tests/tests.txt``, in the two parts of
-       ``dv/tb/tb_coverage.svh``, and ``make coverage`` prints the other 114.
+     - The Verilator build of the top-level testbench holds 60 of the 152
+       tests of ``dv/tests/tests.txt``, in the three parts of
+       ``dv/tb/tb_coverage.svh``, and ``make coverage`` prints the other 92.
        Verilator 5.052 inlines every task into one coroutine in each image,
        and the compiler's time and memory grow about linearly with its size.
-       The two parts make 27 and 29 MB of C++ in their coroutine files, and
+       Parts 1 and 2 make 27 and 29 MB of C++ in their coroutine files, and
        ``make coverage`` built them side by side in 527 s and 497 s (572 s
        and 539 s in a second run), with up to 7.7 GB of compiler memory for
        both (sampled every 10 s). The single image before the split made
-       54 MB and took 927 s and 8.1 GB. Verilated in three groups outside
-       the target, 79 of the tests left out make between 17,000 and 136,000
-       lines of C++ each, most of them 20,000 to 40,000, and the compiler
-       needs about 0.15 GB for every MB. The parts are therefore bounded by
-       the memory of two compilers running at once, not by their build time.
-       The two ``review_tr`` tests and the eleven session tests added after
-       that were not measured. None of the 22 feed line tests (``ab_*`` and
-       ``review_ab*``) is in a part, so the top-level coverage counts none
-       of the lines and branches that they reach.
+       54 MB and took 927 s and 8.1 GB. Part 3 holds the 22 feed line tests
+       (``ab_*`` and ``review_ab*``) and makes 59 MB. Built alone by its
+       image rule while other jobs shared the machine, it took 970 s, with
+       8.0 GB in its largest compiler process and up to 10.7 GB for the
+       whole build (sampled every 5 s). Three images at once could therefore
+       exceed 20 GB, so ``make coverage-tb-images`` compiles two at a time,
+       part 3 first. Verilated in three groups outside the target, 79 of the
+       tests left out make between 17,000 and 136,000 lines of C++ each,
+       most of them 20,000 to 40,000, and the compiler needs about 0.15 GB
+       for every MB. The parts are therefore bounded by compiler memory, not
+       by their build time. The two ``review_tr`` tests and the eleven
+       session tests added after that were not measured.
        The reduced and corner builds and the memory macro models are not
        counted.
    * - frame end cover point
