@@ -43,7 +43,7 @@ CI_FLAGS_unit := -j5 -O
 CI_FLAGS_coverage := -j2 -O
 # the filter accuracy check runs its tests again in the same folder, so the step keeps its order
 CI_FLAGS_tb := -j1
-CI_TB_JOBS ?= 4
+CI_TB_JOBS ?= 6
 CI_COV_JOBS ?= 6
 
 # The steps of many short simulations run at a lower priority. The coverage builds and the proofs of
