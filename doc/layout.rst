@@ -846,7 +846,11 @@ the slow corner, and then a second time with every module kept whole, so that
 its cell report gives each unit's own cells and registers. The flattened run
 gives 678,867 cells (151,808 registers) and meets the clock of 2.560 ns with
 58 ps to spare by the synthesis estimate of the layout, with the latest path
-in a multiplier of the index estimator. The second run gives a somewhat
+in a multiplier of the index estimator. The run reports only that path, so
+every other path, the estimator's accumulator loop and the 64-bit number
+compares of the decoder, estimator and book among them, meets the clock with
+at least that margin by the same estimate. The layouts of the changed blocks
+in the reduced build give their own slack (Results above). The second run gives a somewhat
 larger total. Both come from one ``make synth`` at commit ``17afb47``, whose
 RTL is that of the feed lines A and B. Release 1.0 gave 611,561 cells
 (137,220 registers) and 39 ps of margin at commit ``e3221f0``.
