@@ -52,10 +52,13 @@ package lpt_pkg;
     NumRespGroups: 32
   };
 
-  // fixed sizes
+  // fixed sizes, NumPorts counting the ports that carry market data
   localparam int unsigned NumPorts = 3;
   localparam int unsigned NumCashPorts = 2;
   localparam int unsigned FutPort = 2;
+  localparam int unsigned NumLinks = 4;
+  localparam int unsigned OrderPort1 = 3;
+  localparam int unsigned NumSessions = 2;
   localparam int unsigned MaxIndices = 8;
   localparam int unsigned MaxContracts = 8;
   localparam int unsigned MaxConstituents = 1024;
@@ -286,6 +289,49 @@ package lpt_pkg;
     logic [15:0] length;
   } seg_hdr_t;
 
+  // order session states, held by the failover unit
+  typedef enum logic [1:0] {
+    SessDown = 2'd0,
+    SessStandby = 2'd1,
+    SessActive = 2'd2
+  } sess_state_e;
+
+  // cause of a session failure
+  typedef enum logic [2:0] {
+    FailNone = 3'd0,
+    FailReset = 3'd1,
+    FailClose = 3'd2,
+    FailGap = 3'd3,
+    FailLost = 3'd4,
+    FailTimeout = 3'd5,
+    FailLink = 3'd6
+  } fail_cause_e;
+
+  // failure of one session, from its session unit to the failover unit
+  typedef struct packed {
+    logic valid;
+    fail_cause_e cause;
+  } sess_fail_t;
+
+  // failover state as the risk gate and the transmitters see it: fail in
+  // the down cycle d only, down from d + 1 until the host makes the session
+  // standby again
+  typedef struct packed {
+    logic enable;
+    logic active;
+    logic halt;
+    logic [NumSessions-1:0] fail;
+    logic [NumSessions-1:0] down;
+  } fo_state_t;
+
+  // how an order of a session that went down was resolved
+  typedef enum logic [1:0] {
+    ResolveNone = 2'd0,
+    ResolvePurged = 2'd1,
+    ResolvePoisoned = 2'd2,
+    ResolveOrphaned = 2'd3
+  } resolve_e;
+
   // host frame report from the transmitter
   typedef struct packed {
     logic valid;
@@ -384,11 +430,12 @@ package lpt_pkg;
     book_t book;
   } order_req_t;
 
-  // order passed by the risk gate
+  // order passed by the risk gate, with the session that sends it
   typedef struct packed {
     order_req_t req;
     logic [OrderIdW-1:0] order_id;
     logic [EntryW-1:0] entry;
+    logic session;
   } order_t;
 
   // open quantity given back by the transmitter
@@ -398,6 +445,8 @@ package lpt_pkg;
     logic [ContractW-1:0] contract;
     side_e side;
     logic [SizeW-1:0] qty;
+    logic session;
+    resolve_e resolve;
   } release_t;
 
   // order report from the transmitter
@@ -407,6 +456,7 @@ package lpt_pkg;
     logic [31:0] tcp_seq;
     logic [7:0] pad_beats;
     logic fcs_inverted;
+    resolve_e resolve;
   } order_rpt_t;
 
   // outcome of a response judged by the risk gate
@@ -416,7 +466,10 @@ package lpt_pkg;
     RespDropped = 4'd2,
     RespUnknown = 4'd3,
     RespStale = 4'd4,
-    RespNotResponse = 4'd5
+    RespNotResponse = 4'd5,
+    RespOrphan = 4'd6,
+    RespHostFill = 4'd7,
+    RespHostClose = 4'd8
   } resp_outcome_e;
 
   // response record for the event log
@@ -429,6 +482,8 @@ package lpt_pkg;
     logic signed [PriceW-1:0] price;
     logic [SizeW-1:0] size;
     logic [SizeW-1:0] leaves;
+    logic session;
+    logic not_applied;
   } resp_rec_t;
 
   // event record before the log stamps it
@@ -459,6 +514,12 @@ package lpt_pkg;
   localparam logic [7:0] EvOrderPoisoned = 8'h40;
   localparam logic [7:0] EvSegment = 8'h50;
   localparam logic [7:0] EvSessionHalt = 8'h51;
+  localparam logic [7:0] EvSessionDown = 8'h52;
+  localparam logic [7:0] EvFailover = 8'h53;
+  localparam logic [7:0] EvNoStandby = 8'h54;
+  localparam logic [7:0] EvHostSwitch = 8'h55;
+  localparam logic [7:0] EvSwitchRefused = 8'h56;
+  localparam logic [7:0] EvSessionStandby = 8'h57;
 
   // event sources
   localparam int unsigned EvSrcPcs = 0;
@@ -468,7 +529,12 @@ package lpt_pkg;
   localparam int unsigned EvSrcOrderTx = 9;
   localparam int unsigned EvSrcSession = 10;
   localparam int unsigned EvSrcRiskAlert = 11;
-  localparam int unsigned NumEventSources = 12;
+  localparam int unsigned EvSrcPcs3 = 12;
+  localparam int unsigned EvSrcRespDecoder = 13;
+  localparam int unsigned EvSrcSession1 = 14;
+  localparam int unsigned EvSrcOrderTx1 = 15;
+  localparam int unsigned EvSrcFailover = 16;
+  localparam int unsigned NumEventSources = 17;
 
   // internal register bus, one request outstanding per target
   typedef struct packed {
@@ -517,6 +583,13 @@ package lpt_pkg;
   localparam int unsigned TgtOrderTx = 20;
   localparam int unsigned TgtEventLog = 21;
   localparam int unsigned TgtSession = 22;
-  localparam int unsigned NumTargets = 23;
+  localparam int unsigned TgtPcs3 = 23;
+  localparam int unsigned TgtMac3 = 24;
+  localparam int unsigned TgtParser3 = 25;
+  localparam int unsigned TgtRespDecoder = 26;
+  localparam int unsigned TgtOrderTx1 = 27;
+  localparam int unsigned TgtSession1 = 28;
+  localparam int unsigned TgtFailover = 29;
+  localparam int unsigned NumTargets = 30;
 
 endpackage
