@@ -89,21 +89,32 @@ module lpt_hdr_parser
   assign udp_length_now = layout.port_high ? word_at(data, 6) : word_at(data, 2);
   assign udp_ok_now = udp_length_now == layout.udp_expect;
 
-  lpt_hdr_groups u_groups (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .write_i    (group_write),
-      .index_i    (group_index),
-      .word_i     (group_word),
-      .wdata_i    (reg_req_i.wdata),
-      .wstrb_i    (reg_req_i.wstrb),
-      .rdata_o    (group_rdata),
-      .dest_addr_i(layout.dest_addr),
-      .dest_port_i(dest_port_now),
-      .hit_o      (hit_now),
-      .channel_o  (channel_now),
-      .line_o     (line_now)
-  );
+  // port 3 takes session segments only, so it has no group table
+  if (Port != OrderPort1) begin : gen_groups
+    lpt_hdr_groups u_groups (
+        .clk        (clk),
+        .rst_ni     (rst_ni),
+        .write_i    (group_write),
+        .index_i    (group_index),
+        .word_i     (group_word),
+        .wdata_i    (reg_req_i.wdata),
+        .wstrb_i    (reg_req_i.wstrb),
+        .rdata_o    (group_rdata),
+        .dest_addr_i(layout.dest_addr),
+        .dest_port_i(dest_port_now),
+        .hit_o      (hit_now),
+        .channel_o  (channel_now),
+        .line_o     (line_now)
+    );
+  end else begin : gen_no_groups
+    logic unused_groups;
+    assign unused_groups = group_write ^ (|group_index) ^ (|group_word) ^ (|dest_port_now)
+                         ^ (|layout.dest_addr);
+    assign group_rdata = '0;
+    assign hit_now = 1'b0;
+    assign channel_now = '0;
+    assign line_now = LineA;
+  end
 
   assign port_beat = examined && (beat_index == BeatW'(layout.port_beat));
 
@@ -353,8 +364,9 @@ module lpt_hdr_parser
 
   // registers and counters
   lpt_hdr_regs #(
-      .req_t(req_t),
-      .rsp_t(rsp_t)
+      .req_t    (req_t),
+      .rsp_t    (rsp_t),
+      .HasGroups(Port != OrderPort1)
   ) u_regs (
       .clk          (clk),
       .rst_ni       (rst_ni),
@@ -397,5 +409,12 @@ module lpt_hdr_parser
   a_decision_late :
   assert property (@(posedge clk) disable iff (!rst_ni) decision_beat |-> beat_index >= BeatW'(5))
   else $error("decision before the header checks end");
+
+  if (Port == OrderPort1) begin : gen_port3_checks
+    a_port3_tcp_only :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+      pbeat_o.pay |-> pbeat_o.kind == PayTcp && pbeat_o.channel == '0)
+    else $error("payload other than a session segment on port 3");
+  end
 
 endmodule

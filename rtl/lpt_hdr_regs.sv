@@ -4,6 +4,7 @@ module lpt_hdr_regs
 #(
     parameter type req_t = reg_req_t,
     parameter type rsp_t = reg_rsp_t,
+    parameter bit HasGroups = 1'b1,
     localparam int unsigned GroupW = $clog2(NumGroups)
 ) (
     input  logic                clk,
@@ -46,7 +47,7 @@ module lpt_hdr_regs
   assign request = reg_req_i.valid && !ack_q;
   assign write = ack_q && reg_req_i.valid && reg_req_i.write;
   assign counter_clear = write && (addr == AddrClear) && reg_req_i.wstrb[0] && reg_req_i.wdata[0];
-  assign group_access = (addr[13:10] == AddrGroupRegion) && (addr[3:2] != 2'd3);
+  assign group_access = HasGroups && (addr[13:10] == AddrGroupRegion) && (addr[3:2] != 2'd3);
   assign group_index_o = addr[9:4];
   assign group_word_o = addr[3:2];
 
@@ -116,5 +117,11 @@ module lpt_hdr_regs
   a_ack_request :
   assert property (@(posedge clk) disable iff (!rst_ni) reg_rsp_o.ack |-> reg_req_i.valid)
   else $error("register ack without a request");
+
+  if (!HasGroups) begin : gen_no_group_checks
+    a_no_group_write :
+    assert property (@(posedge clk) disable iff (!rst_ni) !group_write_o)
+    else $error("group write on a parser without a group table");
+  end
 
 endmodule

@@ -17,6 +17,8 @@ module lpt_hdr_walk
 );
 
   localparam int unsigned SumW = 21;
+  localparam bit TcpOnly = Port == OrderPort1;
+  localparam bit TcpPort = (Port == FutPort) || TcpOnly;
 
   localparam logic [15:0] TypeIpv4 = 16'h0800;
   localparam logic [15:0] TypeVlan = 16'h8100;
@@ -185,8 +187,12 @@ module lpt_hdr_walk
       default: ;
     endcase
 
-    tcp_now = (Port == FutPort) && (protocol == ProtoTcp);
-    fail_protocol = (protocol != ProtoUdp) && !tcp_now;
+    tcp_now = TcpPort && (protocol == ProtoTcp);
+    if (TcpOnly) begin
+      fail_protocol = capture_protocol && !tcp_now;
+    end else begin
+      fail_protocol = (protocol != ProtoUdp) && !tcp_now;
+    end
     header_fail = 1'b1;
     if (fail_ethertype) begin
       header_class = ClassEthertype;
@@ -315,5 +321,12 @@ module lpt_hdr_walk
   assert property (@(posedge clk) disable iff (!rst_ni)
     beat_i && capture_ihl && !header_fail |-> ihl_now >= 4'd5)
   else $error("header length below five words passed the check");
+
+  if (TcpOnly) begin : gen_tcp_only_checks
+    a_tcp_only :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+      beat_i && capture_protocol && !header_fail |-> tcp_now)
+    else $error("frame other than tcp passed the protocol check of port 3");
+  end
 
 endmodule

@@ -1,9 +1,11 @@
 module lpt_tcp_session
   import lpt_pkg::*;
 #(
+    parameter int unsigned Session = 0,
     parameter type sess_cfg_t = lpt_pkg::sess_cfg_t,
     parameter type seg_hdr_t = lpt_pkg::seg_hdr_t,
     parameter type seg_rpt_t = lpt_pkg::seg_rpt_t,
+    parameter type fail_t = lpt_pkg::sess_fail_t,
     parameter type req_t = reg_req_t,
     parameter type rsp_t = reg_rsp_t
 ) (
@@ -13,9 +15,11 @@ module lpt_tcp_session
     input  vbus_t            vbus_i,
     input  vflag_t           lost_i,
     input  logic      [ 3:0] lost_cause_i,
+    input  logic             link_up_i,
     output sess_cfg_t        session_o,
     output logic      [31:0] rcv_ptr_o,
     output logic             halt_o,
+    output fail_t            fail_o,
     output vflag_t           drop_o,
     output seg_rpt_t         seg_rpt_o,
     output event_t           event_o,
@@ -29,6 +33,10 @@ module lpt_tcp_session
   localparam int unsigned FlagFin = 0;
   localparam int unsigned FlagSyn = 1;
   localparam int unsigned FlagRst = 2;
+  localparam bit HasLink = Session != 0;
+  localparam logic [7:0] EventSource = 8'((Session == 0) ? EvSrcSession : EvSrcSession1);
+  localparam logic [3:0] CauseTimeout = 4'd8;
+  localparam logic [3:0] CauseLink = 4'd9;
 
   localparam logic [13:0] AddrClear = 14'h000;
   localparam logic [13:0] AddrControl = 14'h004;
@@ -39,6 +47,7 @@ module lpt_tcp_session
   localparam logic [13:0] AddrRcvPtr = 14'h018;
   localparam logic [13:0] AddrSpecPtr = 14'h01C;
   localparam logic [13:0] AddrCountBase = 14'h020;
+  localparam logic [13:0] AddrTimeout = 14'h040;
 
   function automatic logic [CountW-1:0] count_up(logic [CountW-1:0] count, logic enable);
     return (enable && !(&count)) ? count + 1'b1 : count;
@@ -122,6 +131,10 @@ module lpt_tcp_session
   logic lost_verdict;
   logic [3:0] verdict_cause;
 
+  // receive timer and link of port 3
+  logic expire;
+  logic link_loss;
+
   // a start with the followed ID means the ID was reused, so the segment's own done was lost
   assign done_hit = vbus_i.done && (vbus_i.done_id == pend_id_q);
   assign start_hit = vbus_i.start && (vbus_i.start_id == pend_id_q);
@@ -138,7 +151,7 @@ module lpt_tcp_session
   assign lost_now = lost_i.valid && !lost_followed;
   assign lost_verdict = verdict && (lost_q || lost_followed);
   assign verdict_cause = lost_q ? lost_cause_q : lost_cause_i;
-  assign halt_set = kind_halt || lost_verdict || lost_now;
+  assign halt_set = kind_halt || lost_verdict || lost_now || expire || link_loss;
 
   // register bus
   logic ack_q;
@@ -254,6 +267,81 @@ module lpt_tcp_session
     end
   end
 
+  // receive timer, restarted by good segments and the host, off at zero
+  logic [31:0] timeout_q;
+  logic [31:0] timeout_written;
+  logic [31:0] timeout_next;
+  logic [31:0] left_q;
+  logic timeout_write;
+  logic enable_write;
+  logic restart;
+
+  assign timeout_write = write && (addr == AddrTimeout);
+  assign enable_write = write && (addr == AddrControl) && reg_req_i.wstrb[0] && reg_req_i.wdata[0];
+  assign timeout_written = strobe_merge(timeout_q, reg_req_i.wdata, reg_req_i.wstrb);
+  assign timeout_next = timeout_write ? timeout_written : timeout_q;
+  assign restart = !enable_q || (verdict && verdict_good) || timeout_write || enable_write;
+  assign expire = !restart && (left_q == 32'd1);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_q <= '0;
+      left_q <= '0;
+    end else begin
+      timeout_q <= timeout_next;
+      if (restart) begin
+        left_q <= timeout_next;
+      end else if (left_q != '0) begin
+        left_q <= left_q - 1'b1;
+      end
+    end
+  end
+
+  // one loss per outage, and enabling with the link down counts as one
+  logic link_armed_q;
+
+  assign link_loss = HasLink && enable_q && !link_up_i && link_armed_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_armed_q <= 1'b1;
+    end else begin
+      link_armed_q <= !(enable_q && !link_up_i);
+    end
+  end
+
+  // failure in the cycle whose edge first sets the halt, the lowest cause
+  // winning. It is not registered here, because the failover unit registers
+  // it and must show the down cycle in the first cycle of the halt.
+  fail_cause_e fail_cause;
+  logic failing;
+
+  assign failing = halt_set && !halt_q && enable_q;
+
+  always_comb begin
+    if (kind_halt) begin
+      case (pend_kind_q)
+        SegReset: fail_cause = FailReset;
+        SegOutOfOrder: fail_cause = FailGap;
+        default: fail_cause = FailClose;
+      endcase
+    end else if (lost_verdict || lost_now) begin
+      fail_cause = FailLost;
+    end else if (expire) begin
+      fail_cause = FailTimeout;
+    end else if (link_loss) begin
+      fail_cause = FailLink;
+    end else begin
+      fail_cause = FailNone;
+    end
+  end
+
+  always_comb begin
+    fail_o = '0;
+    fail_o.valid = failing;
+    fail_o.cause = failing ? fail_cause : FailNone;
+  end
+
   assign session_o.enable = enable_q;
   assign session_o.halted = halt_q;
   assign session_o.expected = spec_q;
@@ -297,20 +385,30 @@ module lpt_tcp_session
       if (segment_i.valid && kind inside {SegOutOfOrder, SegDuplicate}) begin
         event_q.valid  <= 1'b1;
         event_q.code   <= EvSegment;
-        event_q.source <= 8'(EvSrcSession);
+        event_q.source <= EventSource;
         event_q.data   <= {5'd0, kind, 4'd0, segment_i.frame_id, segment_i.seq};
       end else if (kind_halt || lost_verdict) begin
         event_q.valid <= 1'b1;
         event_q.code <= EvSessionHalt;
-        event_q.source <= 8'(EvSrcSession);
+        event_q.source <= EventSource;
         event_q.data <= {
           5'd0, pend_kind_q, lost_verdict ? verdict_cause : 4'd0, pend_id_q, pend_seq_q
         };
       end else if (lost_now) begin
         event_q.valid  <= 1'b1;
         event_q.code   <= EvSessionHalt;
-        event_q.source <= 8'(EvSrcSession);
+        event_q.source <= EventSource;
         event_q.data   <= {5'd0, SegDropped, lost_cause_i, lost_i.frame_id, commit_q};
+      end else if (expire) begin
+        event_q.valid  <= 1'b1;
+        event_q.code   <= EvSessionHalt;
+        event_q.source <= EventSource;
+        event_q.data   <= {5'd0, SegDropped, CauseTimeout, 4'd0, commit_q};
+      end else if (link_loss) begin
+        event_q.valid  <= 1'b1;
+        event_q.code   <= EvSessionHalt;
+        event_q.source <= EventSource;
+        event_q.data   <= {5'd0, SegDropped, CauseLink, 4'd0, commit_q};
       end
     end
   end
@@ -345,6 +443,7 @@ module lpt_tcp_session
       AddrPorts: rdata_d = {remote_port_q, local_port_q};
       AddrRcvPtr: rdata_d = commit_q;
       AddrSpecPtr: rdata_d = spec_q;
+      AddrTimeout: rdata_d = timeout_q;
       default: begin
         mapped = 1'b0;
         for (int count = 0; count < NumKinds; count++) begin
@@ -418,6 +517,28 @@ module lpt_tcp_session
   assert property (@(posedge clk) disable iff (!rst_ni) segment_i.halted |-> !admitted)
   else $error("segment admitted while halted");
 
+  a_timer_bound :
+  assert property (@(posedge clk) disable iff (!rst_ni) left_q <= timeout_q)
+  else $error("receive timer above its timeout");
+
+  a_timer_enabled :
+  assert property (@(posedge clk) disable iff (!rst_ni) expire |-> enable_q && timeout_q != '0)
+  else $error("receive timer expired while off or disabled");
+
+  a_fail_halts :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    fail_o.valid |=> halt_o && !$past(halt_o) && $past(fail_o.cause) != FailNone)
+  else $error("session failure without its halt");
+
+  a_fail_once :
+  assert property (@(posedge clk) disable iff (!rst_ni) fail_o.valid |=> !fail_o.valid)
+  else $error("session failure reported twice");
+
+  a_fail_when_enabled :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    halt_o && !$past(halt_o) && $past(enable_q) |-> $past(fail_o.valid))
+  else $error("halt of an enabled session without a failure");
+
   a_ack_pulse :
   assert property (@(posedge clk) disable iff (!rst_ni) reg_rsp_o.ack |=> !reg_rsp_o.ack)
   else $error("register ack longer than one cycle");
@@ -425,5 +546,16 @@ module lpt_tcp_session
   a_ack_request :
   assert property (@(posedge clk) disable iff (!rst_ni) reg_rsp_o.ack |-> reg_req_i.valid)
   else $error("register ack without a request");
+
+  // session 0 has no link of its own
+  if (!HasLink) begin : gen_no_link
+    logic unused_link;
+    assign unused_link = link_up_i;
+
+    a_no_link_failure :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+      !(fail_o.valid && fail_o.cause == FailLink))
+    else $error("link failure of a session without a link");
+  end
 
 endmodule

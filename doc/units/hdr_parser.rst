@@ -4,12 +4,13 @@ Header parser
 ``lpt_hdr_parser`` checks the Ethernet, VLAN, IPv4 and UDP headers of every
 frame of one port as its beats pass, matches the frame against the multicast
 group table, and marks the payload bytes of accepted frames. On port 2 it also
-takes the TCP segments of the order session, checks their TCP checksum and
-passes the payload of the segments that the session admits. It never holds
-or reorders a beat. Every beat on ``beat_i`` in cycle *m* leaves on
+takes the TCP segments of order session 0, checks their TCP checksum and
+passes the payload of the segments that the session admits. On port 3 it takes
+only the TCP segments of order session 1 and has no group table. It never
+holds or reorders a beat. Every beat on ``beat_i`` in cycle *m* leaves on
 ``pbeat_o`` in cycle *m* + 1 with the same ``valid``, ``sof``, ``eof``,
 ``data``, ``frame_id`` and ``stamp``. Only the payload fields depend on the
-checks. There are three instances (parameter ``Port``).
+checks. There are four instances (parameter ``Port``, 0 to 3).
 
 In trigger terms a beat of a block on the pins in cycle *t* leaves the parser
 in cycle *t* + 4 (``OffPriceBeat``).
@@ -47,11 +48,13 @@ Ports
    * - ``session_i``
      - in
      - ``sess_cfg_t``
-     - session addresses, ports, enable, halt and speculative pointer
+     - session addresses, ports, enable, halt and speculative pointer, of
+       session 0 on port 2 and of session 1 on port 3
    * - ``segment_o``
      - out
      - ``seg_hdr_t``
-     - header of each session segment, to the session
+     - header of each session segment, to the session (and on port 3 to the
+       response decoder)
    * - ``reg_req_i``, ``reg_rsp_o``
      - in, out
      - ``req_t``, ``rsp_t``
@@ -134,7 +137,7 @@ one that fails. Once dropped, a frame is not checked further.
      - ``DROP_FRAGMENT``
    * - 5
      - protocol
-     - protocol is 17 (UDP), or 6 (TCP) on port 2
+     - protocol is 17 (UDP) on ports 0 to 2, or 6 (TCP) on ports 2 and 3
      - ``DROP_PROTOCOL``
    * - 6
      - header checksum
@@ -166,10 +169,11 @@ simply ends. Its payload has no ``pay_last``, and its verdict from the MAC is
 bad, or the feed decoder finds it malformed.
 
 On ports 0 and 1, protocol 6 counts in ``DROP_PROTOCOL`` like any other
-protocol. TCP frames on port 2 follow the next section.
+protocol. TCP frames on ports 2 and 3 follow the next section, and port 3 has
+a section of its own after it.
 
-TCP on port 2
--------------
+TCP on ports 2 and 3
+--------------------
 
 A TCP frame has the IPv4 layout above with these fields after the TCP header
 start U = E + 4 IHL:
@@ -264,12 +268,40 @@ the MAC's flag window, so its verdict is bad. Every session segment is
 checked, admitted or not, and no other frame raises ``flag_o``. On ports 0
 and 1 ``flag_o`` is always low.
 
+Port 3
+------
+
+Port 3 carries only the segments of order session 1, so its parser is built
+with the TCP path alone. It admits a frame only when it is an IPv4 TCP segment
+of session 1's four-tuple, and every other frame is dropped in its decision
+beat or earlier, before any payload flag is set. The checks of the table above
+run in the same order, with these differences:
+
+- Check 5 passes only protocol 6, so UDP and every other protocol count in
+  ``DROP_PROTOCOL``.
+- Checks 6 to 8 are those of a TCP frame (IPv4 header checksum, TCP header,
+  session), made in the decision beat *q* as on port 2. A TCP frame whose
+  addresses and ports are not session 1's, and every TCP frame while session
+  1 is disabled, counts in ``DROP_TCP``.
+- There is no group table and no UDP check, so ``DROP_UDP_LENGTH`` and
+  ``DROP_GROUP`` stay 0, and the group entry offsets 0x1000 to 0x13FC are
+  unmapped and answer ``err`` (SLVERR at the host).
+
+Admission, the segment header, the TCP checksum and ``flag_o`` follow the
+rules for port 2, with ``session_i`` carrying session 1's settings. The
+payload beats of an admitted segment carry ``kind`` PayTcp, ``channel`` 0 and
+``line`` LineA, and they go to the response decoder of port 3. Port 3's
+counters obey the rules of every instance, so ``FRAMES`` equals ``ACCEPTED``
+plus the drop counters plus ``SHORT``. A frame without an IPv4 EtherType, a
+UDP frame and a foreign TCP segment therefore each leave exactly one count,
+in ``DROP_ETHERTYPE``, ``DROP_PROTOCOL`` and ``DROP_TCP``.
+
 Group table
 -----------
 
-The table has 64 entries of {valid, destination address (48 bits), UDP
-destination port (16 bits), channel (4 bits), line (1 bit)}, written by the
-host as plain registers. The destination address register holds frame byte 0
+Ports 0 to 2 have a group table of 64 entries of {valid, destination address
+(48 bits), UDP destination port (16 bits), channel (4 bits), line (1 bit)},
+written by the host as plain registers. The destination address register holds frame byte 0
 in bits 47:40. The match is made in the beat that holds the UDP destination
 port, against the table as it is in that cycle. Every valid entry whose
 address and port both equal the frame's is a hit, and the lowest-numbered hit
@@ -446,7 +478,7 @@ are defined in ``lpt_hdr_pkg``.
    * - ``lpt_hdr_walk``
      - checks 1 to 5, layout registers and the IPv4 header checksum
    * - ``lpt_hdr_groups``
-     - group table and its match
+     - group table and its match, not built on port 3
    * - ``lpt_hdr_tcp``
      - TCP fields, TCP checksum, session match and admission
    * - ``lpt_hdr_regs``
@@ -457,7 +489,9 @@ are defined in ``lpt_hdr_pkg``.
 The parser was a single module up to commit 6e4cd3c. ``make eq-rtl
 EQ_REV=6e4cd3c`` proved the split parser equal to that module for ``Port`` 0
 and 2 at the default build, through a netlist of the split parser that the
-equivalence checker found equal to both versions of the RTL.
+equivalence checker found equal to both versions of the RTL. After port 3 was
+added, ``make eq-rtl EQ_REV=2e07a1a`` proved the parser equal to that of
+release 1.1 for ``Port`` 0 and 2 in the same way.
 
 Registers
 ---------
@@ -469,7 +503,7 @@ Registers
 Counters are 32 bits, saturate at 0xFFFF_FFFF and are cleared by
 ``COUNTER_CLEAR``. A frame's counter increments at the edge that ends the
 cycle in which the beat that classifies it is on ``beat_i`` (``FRAMES`` at its
-``sof`` beat), and a clear at the same edge wins. Group
+``sof`` beat), and a clear at the same edge wins. On ports 0 to 2 group
 entry *i* has its three registers at 0x1000 + 16 *i*, 0x1004 + 16 *i* and
 0x1008 + 16 *i*, and offset 0x100C + 16 *i* is unmapped. Register access
 follows the rules of the receive PCS (acknowledge in the cycle after the
@@ -480,6 +514,6 @@ Reset
 -----
 
 Reset clears the counters and every group entry (all invalid, all fields
-zero), ends any frame in progress and drops a TCP check in progress. ``pbeat_o.valid`` is low from reset
+zero, ports 0 to 2), ends any frame in progress and drops a TCP check in progress. ``pbeat_o.valid`` is low from reset
 until the next beat. A beat that arrives without a frame in progress and
 without ``sof`` is passed with no payload flags.

@@ -1,17 +1,26 @@
 Order session
 ~~~~~~~~~~~~~
 
-``lpt_tcp_session`` keeps the receive state of the order session on port 2.
-It holds the expected sequence number of the venue's byte stream in two
-copies, a speculative pointer that decides which segments the header parser
-admits and a committed pointer (the receive pointer) that advances only with
-a good verdict. The committed pointer is the acknowledgment number of later
+``lpt_tcp_session`` keeps the receive state of one order session. It holds
+the expected sequence number of the venue's byte stream in two copies, a
+speculative pointer that decides which segments the header parser admits and
+a committed pointer (the receive pointer) that advances only with a good
+verdict. The committed pointer is the acknowledgment number of later
 orders. The unit classifies every session segment, reports it, and halts
 trading when the venue resets or closes the session, a segment shows a gap or
-the feed decoder loses an order response. A segment that starts below the
-pointer and ends above it is trimmed: its new bytes are admitted from the
-pointer, as a venue's retransmission cut at other boundaries needs. There is
-one instance.
+its decoder loses an order response, and it reports each failure of the
+session to the failover unit. A segment that starts below the pointer and ends
+above it is trimmed: its new bytes are admitted from the pointer, as a venue's
+retransmission cut at other boundaries needs.
+
+There are two instances, set by the parameter ``Session``. Session 0 takes the
+segments of port 2 and the responses lost by the port 2 feed decoder, and its
+events carry source ``EvSrcSession``. Session 1 takes the segments of port 3
+and the responses lost by the response decoder, watches port 3's link, and
+its events carry source ``EvSrcSession1``. In the rest of this section *its
+port* is port 2 for session 0 and port 3 for session 1, and *its decoder* is
+the port 2 feed decoder or the response decoder. Session 0 with ``TIMEOUT`` at
+0 behaves exactly as the single session of release 1.1.
 
 Ports
 ^^^^^
@@ -34,16 +43,21 @@ Ports
    * - ``segment_i``
      - in
      - ``seg_hdr_t``
-     - header of each session segment from the header parser of port 2
+     - header of each session segment from the header parser of its port
    * - ``vbus_i``
      - in
      - ``vbus_t``
-     - verdict broadcast of port 2
+     - verdict broadcast of its port
    * - ``lost_i``, ``lost_cause_i``
      - in
      - ``vflag_t``, 4 bits
-     - responses lost by the feed decoder of port 2, with the segment's frame
-       ID and the cause
+     - responses lost by its decoder, with the segment's frame ID and the
+       cause
+   * - ``link_up_i``
+     - in
+     - 1
+     - session 1: block lock without hi-BER on port 3 (``status_o`` of port
+       3's PCS). Session 0 ignores it.
    * - ``session_o``
      - out
      - ``sess_cfg_t``
@@ -56,11 +70,15 @@ Ports
      - out
      - 1
      - trading halted by the session
+   * - ``fail_o``
+     - out
+     - ``sess_fail_t``
+     - failure of the session and its cause, in the cycle before the
+       down cycle, to the failover unit
    * - ``drop_o``
      - out
      - ``vflag_t``
-     - admitted segment dropped by a ``RCV_PTR`` write, to the feed decoder
-       of port 2
+     - admitted segment dropped by a ``RCV_PTR`` write, to its decoder
    * - ``seg_rpt_o``
      - out
      - ``seg_rpt_t``
@@ -191,7 +209,7 @@ segment at a time and asserts this.
 Lost responses
 ^^^^^^^^^^^^^^
 
-The feed decoder pulses ``lost_i.valid`` for one cycle *p* when it drops
+Its decoder pulses ``lost_i.valid`` for one cycle *p* when it drops
 order responses for good, either because the response stream of a segment is
 malformed (cause 5 or 6) or because the stream has stopped (cause 7). A lost
 fill or done leaves the position and open quantity wrong, so the session
@@ -218,11 +236,107 @@ Halt
 ^^^^
 
 ``halt_o`` is the ``halted`` bit of ``STATUS``. It is set at the edges given
-above for a verdict and for a lost response, and stays set until the host
-writes 1 to ``CONTROL.halt_clear``. If a set and a clear fall on the same
+above for a verdict and for a lost response, and at the edges given below for
+a receive timeout and for the loss of port 3's link, and stays set until the
+host writes 1 to ``CONTROL.halt_clear``. If a set and a clear fall on the same
 edge, the halt stays set. While the session is halted every session segment is classified
-``SegDropped``, so nothing is admitted and the pointers keep their values. The
-risk gate stops trading while ``halt_o`` is high.
+``SegDropped``, so nothing is admitted and the pointers keep their values.
+With failover disabled the risk gate stops trading while ``halt_o`` of either
+session is high.
+
+Receive timeout
+^^^^^^^^^^^^^^^
+
+The timer halts a session whose venue has gone silent. Let *T* be the value
+of ``TIMEOUT``. The timer restarts in cycle *r* when any of these holds in
+*r*:
+
+- the verdict of a followed segment is good, whatever the segment's kind
+  (a heartbeat, a pure acknowledgment and a duplicate all count);
+- a write to ``TIMEOUT`` is acknowledged;
+- a write to ``CONTROL`` with ``enable`` 1 is acknowledged;
+- ``CONTROL.enable`` is clear.
+
+A segment dropped by a ``RCV_PTR`` write has no verdict and does not restart
+the timer. With *T* above 0, the timer expires in cycle *e* = *r* + *T*, *r*
+being the last restart, if no restart falls in cycles *r* + 1 to *e*. A restart
+in *e* wins over the expiry. The value of *T* is the one in force after the
+edge that ends *r*, so a write of ``TIMEOUT`` counts its new value from its
+own acknowledge cycle. The timer expires once and then waits for the next
+restart. Because ``enable`` and ``halt_clear`` share ``CONTROL``, a halt clear
+that keeps the session enabled (a write of 0x3) restarts the timer too. With
+*T* equal to 0 it never expires. An expiry sets the halt at the
+edge that ends *e*, so ``halt_o`` reads set from cycle *r* + *T* + 1.
+
+Link of port 3
+^^^^^^^^^^^^^^
+
+Session 1 watches ``link_up_i``, which is high while port 3's PCS reports
+block lock without hi-BER. The link is lost in cycle *n* when
+``CONTROL.enable`` is set in *n*, ``link_up_i`` is low in *n*, and in cycle
+*n* - 1 ``link_up_i`` was high, ``CONTROL.enable`` was clear or the unit was
+in reset. An outage is one loss however long it lasts, and enabling the
+session while the link is down is a loss in the first enabled cycle. A loss
+sets the halt at the edge that ends *n*, so ``halt_o`` reads set from *n* +
+1, the cycle after the one in which ``status_o`` of the PCS first shows no
+block lock or hi-BER. Session 0 never takes this cause, because the loss of
+port 2's link is handled by the feed decoder of port 2 and is not a session
+failure.
+
+Failures
+^^^^^^^^
+
+Every cause of a halt is a failure of the session. The down cycle *d* of a
+failure is the first cycle in which ``halt_o`` reads set. ``fail_o``
+carries ``valid`` and the cause in cycle *d* - 1 only, the cycle whose ending
+edge sets the halt, and the failover unit registers it so that its own output
+shows the failure in cycle *d*. A failure is reported only
+when the halt was clear before the edge that sets it and ``CONTROL.enable``
+was set in the cycle that ends with that edge. An edge that sets a halt that is
+already set therefore reports nothing, and a session that is disabled never
+fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Code
+     - Set by
+     - *d*
+   * - ``FailReset``
+     - 1
+     - the good verdict of a ``SegReset`` segment
+     - *v* + 1
+   * - ``FailClose``
+     - 2
+     - the good verdict of a ``SegFin`` segment, or of a ``SegTrimmed``
+       segment with FIN
+     - *v* + 1
+   * - ``FailGap``
+     - 3
+     - the good verdict of a ``SegOutOfOrder`` segment
+     - *v* + 1
+   * - ``FailLost``
+     - 4
+     - the verdict of a segment marked lost, or a lost response without a
+       marked segment
+     - *v* + 1, or *p* + 1
+   * - ``FailTimeout``
+     - 5
+     - an expiry of the receive timer
+     - *r* + *T* + 1
+   * - ``FailLink``
+     - 6
+     - a loss of port 3's link, session 1 only
+     - *n* + 1
+
+When causes set the halt at the same edge, ``fail_o`` carries the one with the
+lowest code. ``fail_o.cause`` is ``FailNone`` while ``valid`` is low. With
+failover disabled the halt is all that a failure does, and the host clears it
+as before. The halt and ``fail_o`` do not depend on the failover unit, so with
+failover enabled the session still halts and freezes its pointers, and the
+host opens it again with ``RCV_PTR`` and ``CONTROL.halt_clear`` before it makes
+the session standby.
 
 Records and events
 ^^^^^^^^^^^^^^^^^^
@@ -246,7 +360,8 @@ received, also for a trimmed segment.
      - ``SegCommitted`` for a good verdict, ``SegDropped`` for a bad one
      - *v* + 1
 
-``event_o`` carries these events of source ``EvSrcSession``. Their data holds
+``event_o`` carries these events, of source ``EvSrcSession`` for session 0 and
+``EvSrcSession1`` for session 1. Their data holds
 the kind in bits 42:40, the cause in bits 39:36, the frame ID in bits 35:32
 and the sequence number in bits 31:0.
 
@@ -271,8 +386,20 @@ and the sequence number in bits 31:0.
        ``SegDropped``, the frame ID of ``lost_i`` and the committed pointer
        of cycle *p* in place of the sequence number
      - *p* + 1
+   * - 0x51
+     - ``EvSessionHalt``
+     - halt set by the receive timer, with kind ``SegDropped``, frame ID 0 and
+       the committed pointer of cycle *e* in place of the sequence number
+     - *e* + 1
+   * - 0x51
+     - ``EvSessionHalt``
+     - halt set by a loss of port 3's link, with kind ``SegDropped``, frame
+       ID 0 and the committed pointer of cycle *n* in place of the sequence
+       number
+     - *n* + 1
 
-The cause is ``lost_cause_i`` for a halt by a lost response and 0 otherwise.
+The cause is ``lost_cause_i`` for a halt by a lost response, 8 for a halt by
+the receive timer, 9 for a halt by the link and 0 otherwise.
 An edge that sets the halt logs an event also when the halt is set already.
 
 A record or event never meets another of the unit in one cycle, because *v*
@@ -280,14 +407,16 @@ is at least *d* + 5 and the next segment's *d* is at least *v* + 3. A lost
 response of a marked segment is logged at its verdict, so it meets no other
 event either. Should a halt without a marked segment fall in the cycle of an
 ``EvSegment`` event or of another halt event, the ``EvSegment`` event or the
-event of the verdict is sent and the other is not.
+event of the verdict is sent and the other is not. Of the halts without a
+segment, a lost response takes precedence over the receive timer and the timer
+over the link, and only the first event of that order is sent in a cycle.
 
 Host access
 ^^^^^^^^^^^
 
 The host sets the session's addresses and ports and its pointer, and then
-sets ``CONTROL.enable``. While the session is disabled, the parser drops every
-TCP frame of port 2 in ``DROP_TCP``. To open a session, the host enables it
+sets ``CONTROL.enable``. While the session is disabled, the parser of its port
+drops every TCP frame in ``DROP_TCP``. To open a session, the host enables it
 before the venue's SYN-ACK arrives. That segment is classified ``SegReset``
 and halts the session, and its record gives the venue's initial sequence
 number *I*. The host then writes *I* + 1 to ``RCV_PTR`` and clears the halt.
@@ -299,7 +428,7 @@ can be good. The lost responses are never applied, so the host reconciles the
 positions and open orders with the venue before it clears the halt. A clear alone lets the venue's retransmission in
 again, which halts once more if the venue sends the same malformed bytes. To
 move past them, the host writes the first byte of the next whole message to
-``RCV_PTR``, writes ``RESP_RESET`` of the port 2 decoder and then clears the
+``RCV_PTR``, writes ``RESP_RESET`` of its decoder and then clears the
 halt. A stopped stream always needs ``RESP_RESET``. A clear does not remove
 the mark of a segment whose verdict is still to come, so the halt is set again
 at that verdict.
@@ -337,6 +466,7 @@ ignored, ``err`` for unmapped offsets).
 Reset
 ^^^^^
 
-Reset clears every register, both pointers and the halt, disables the session
-and drops the segment being followed with its lost mark. ``seg_rpt_o.valid`` and
+Reset clears every register, both pointers and the halt, disables the session,
+stops the receive timer and drops the segment being followed with its lost
+mark. ``fail_o.valid`` is low from reset until the first failure. ``seg_rpt_o.valid`` and
 ``event_o.valid`` are low from reset until the first session segment.

@@ -16,7 +16,7 @@ module lpt_hdr_parser_reach_formal
   seg_hdr_t segment_o;
   reg_rsp_t reg_rsp_o;
 
-  // built for port 2 by the proof script
+  // built for port 2 or port 3 by the proof script
   lpt_hdr_parser u_dut (
       .clk      (clk),
       .rst_ni   (rst_ni),

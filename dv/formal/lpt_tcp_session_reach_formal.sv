@@ -24,6 +24,7 @@ module lpt_tcp_session_reach_formal
   sess_cfg_t session_o;
   logic [31:0] rcv_ptr_o;
   logic halt_o;
+  sess_fail_t fail_o;
   seg_rpt_t seg_rpt_o;
   event_t event_o;
   reg_rsp_t reg_rsp_o;
@@ -35,9 +36,11 @@ module lpt_tcp_session_reach_formal
       .vbus_i      (vbus_i),
       .lost_i      (lost_i),
       .lost_cause_i(lost_cause_i),
+      .link_up_i   (1'b1),
       .session_o   (session_o),
       .rcv_ptr_o   (rcv_ptr_o),
       .halt_o      (halt_o),
+      .fail_o      (fail_o),
       .drop_o      (),
       .seg_rpt_o   (seg_rpt_o),
       .event_o     (event_o),

@@ -1,6 +1,7 @@
 [tasks]
 mac
 parser
+parser3
 decoder
 decoder_reach
 session
@@ -9,6 +10,7 @@ session_reach
 [options]
 mac: mode prove
 parser: mode prove
+parser3: mode prove
 decoder: mode prove
 session: mode prove
 decoder_reach: mode cover
@@ -19,6 +21,7 @@ session_reach: depth 24
 [engines]
 mac: abc pdr
 parser: abc pdr
+parser3: abc pdr
 decoder: abc pdr
 session: abc pdr
 decoder_reach: smtbmc yices
@@ -40,8 +43,14 @@ parser: read_slang lpt_pkg.sv lpt_frame_monitor_formal.sv lpt_hdr_parser_reach_f
 parser: hierarchy -top lpt_hdr_parser_reach_formal
 parser: flatten
 # the group table matches udp frames only, so its answers are left free
-parser: cutpoint lpt_hdr_parser_reach_formal/w:u_dut.u_groups.hit_o lpt_hdr_parser_reach_formal/w:u_dut.u_groups.channel_o lpt_hdr_parser_reach_formal/w:u_dut.u_groups.rdata_o
+parser: cutpoint lpt_hdr_parser_reach_formal/w:u_dut.gen_groups.u_groups.hit_o lpt_hdr_parser_reach_formal/w:u_dut.gen_groups.u_groups.channel_o lpt_hdr_parser_reach_formal/w:u_dut.gen_groups.u_groups.rdata_o
 parser: prep -top lpt_hdr_parser_reach_formal
+
+# header parser of port 3, which has no group table
+parser3: read_slang --ignore-assertions -G Port=3 lpt_pkg.sv lpt_hdr_pkg.sv lpt_hdr_groups.sv lpt_hdr_tcp.sv lpt_hdr_walk.sv lpt_hdr_regs.sv lpt_hdr_parser.sv --top lpt_hdr_parser
+parser3: read_slang lpt_pkg.sv lpt_frame_monitor_formal.sv lpt_hdr_parser_reach_formal.sv --top lpt_hdr_parser_reach_formal
+parser3: hierarchy -top lpt_hdr_parser_reach_formal
+parser3: prep -top lpt_hdr_parser_reach_formal
 
 # response stream of the port 2 decoder
 decoder: read_slang --ignore-assertions lpt_pkg.sv lpt_feed_resp.sv --top lpt_feed_resp
