@@ -3,7 +3,7 @@
 module tb_xstart;
 
   localparam real ClockPeriodNs = 2.560;
-  localparam int unsigned NumPorts = 3;
+  localparam int unsigned NumLinks = 4;
   localparam int unsigned BlockW = 66;
   localparam int unsigned ResetCycles = 16;
   localparam int unsigned WatchCycles = 256;
@@ -14,10 +14,10 @@ module tb_xstart;
   always #(ClockPeriodNs / 2) clk = ~clk;
 
   // inputs idle and known, outputs left to the design
-  logic [NumPorts*BlockW-1:0] rx_block = '0;
-  logic [NumPorts-1:0] rx_block_valid = '0;
-  logic [NumPorts-1:0] rx_slip;
-  logic [NumPorts*BlockW-1:0] tx_block;
+  logic [NumLinks*BlockW-1:0] rx_block = '0;
+  logic [NumLinks-1:0] rx_block_valid = '0;
+  logic [NumLinks-1:0] rx_slip;
+  logic [NumLinks*BlockW-1:0] tx_block;
   logic awready;
   logic wready;
   logic bvalid;
@@ -70,11 +70,11 @@ module tb_xstart;
   int unsigned unknown_cycles[string];
   int unsigned unknown_at_start = 0;
 
-  task automatic count_start(logic [NumPorts*BlockW-1:0] value);
+  task automatic count_start(logic [NumLinks*BlockW-1:0] value);
     if ($isunknown(value)) unknown_at_start++;
   endtask
 
-  task automatic watch(string name, logic [NumPorts*BlockW-1:0] value);
+  task automatic watch(string name, logic [NumLinks*BlockW-1:0] value);
     if (!unknown_cycles.exists(name)) unknown_cycles[name] = 0;
     if ($isunknown(value)) unknown_cycles[name]++;
   endtask
