@@ -310,11 +310,10 @@ module lpt_tcp_session
     end
   end
 
-  // failure in the cycle whose edge first sets the halt, the lowest cause
-  // winning. It is not registered here, because the failover unit registers
-  // it and must show the down cycle in the first cycle of the halt.
+  // failure at the edge that first sets the halt, the lowest cause winning
   fail_cause_e fail_cause;
   logic failing;
+  fail_t fail_q;
 
   assign failing = halt_set && !halt_q && enable_q;
 
@@ -336,11 +335,16 @@ module lpt_tcp_session
     end
   end
 
-  always_comb begin
-    fail_o = '0;
-    fail_o.valid = failing;
-    fail_o.cause = failing ? fail_cause : FailNone;
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_q <= '0;
+    end else begin
+      fail_q.valid <= failing;
+      fail_q.cause <= failing ? fail_cause : FailNone;
+    end
   end
+
+  assign fail_o = fail_q;
 
   assign session_o.enable = enable_q;
   assign session_o.halted = halt_q;
@@ -527,7 +531,7 @@ module lpt_tcp_session
 
   a_fail_halts :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    fail_o.valid |=> halt_o && !$past(halt_o) && $past(fail_o.cause) != FailNone)
+    fail_o.valid |-> halt_o && fail_o.cause != FailNone)
   else $error("session failure without its halt");
 
   a_fail_once :
@@ -535,8 +539,7 @@ module lpt_tcp_session
   else $error("session failure reported twice");
 
   a_fail_when_enabled :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-    halt_o && !$past(halt_o) && $past(enable_q) |-> $past(fail_o.valid))
+  assert property (@(posedge clk) disable iff (!rst_ni) failing |=> fail_o.valid)
   else $error("halt of an enabled session without a failure");
 
   a_ack_pulse :

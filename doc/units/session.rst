@@ -73,8 +73,8 @@ Ports
    * - ``fail_o``
      - out
      - ``sess_fail_t``
-     - failure of the session and its cause, in the cycle before the
-       down cycle, to the failover unit
+     - failure of the session and its cause, from a register, to the
+       failover unit
    * - ``drop_o``
      - out
      - ``vflag_t``
@@ -287,10 +287,8 @@ Failures
 ^^^^^^^^
 
 Every cause of a halt is a failure of the session. The down cycle *d* of a
-failure is the first cycle in which ``halt_o`` reads set. ``fail_o``
-carries ``valid`` and the cause in cycle *d* - 1 only, the cycle whose ending
-edge sets the halt, and the failover unit registers it so that its own output
-shows the failure in cycle *d*. A failure is reported only
+failure is the first cycle in which ``halt_o`` reads set, and ``fail_o``
+carries ``valid`` and the cause in cycle *d* only. A failure is reported only
 when the halt was clear before the edge that sets it and ``CONTROL.enable``
 was set in the cycle that ends with that edge. An edge that sets a halt that is
 already set therefore reports nothing, and a session that is disabled never

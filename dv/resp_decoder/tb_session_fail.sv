@@ -79,8 +79,8 @@ module tb_session_fail;
   always @(negedge clk) begin
     if (rst_n) begin
       for (int index = 0; index < 2; index++) begin
-        check(fail[index].valid == (cycle + 1 == fail_cycle[index]), $sformatf(
-              "session %0d fail_o valid %0b, expected in the cycle before %0d",
+        check(fail[index].valid == (cycle == fail_cycle[index]), $sformatf(
+              "session %0d fail_o valid %0b, expected in cycle %0d",
               index,
               fail[index].valid,
               fail_cycle[index]
