@@ -27,7 +27,8 @@ CI_LOGS = $(BUILD)/ci
 CI_TARGETS_lint := lint
 CI_TARGETS_doc := doc
 CI_TARGETS_elab := elab
-CI_TARGETS_unit := model-test test-feed-decoder test-index-est test-order-tx test-kalman test-fut-book
+CI_TARGETS_unit := model-test test-feed-decoder test-index-est test-order-tx test-kalman test-fut-book \
+  test-failover test-resp-decoder
 CI_TARGETS_tb := tb-test tb-pcap-check kalman-accuracy
 CI_TARGETS_tb-random := tb-test-random
 CI_TARGETS_builds := test-builds
@@ -96,6 +97,8 @@ MODEL_BUILD = $(BUILD)/model
 -include dv/order_tx/order_tx.mk
 -include dv/kalman/kalman.mk
 -include dv/fut_book/fut_book.mk
+-include dv/failover/failover.mk
+-include dv/resp_decoder/resp_decoder.mk
 -include dv/tb/tb.mk
 -include dv/tb/kalman_accuracy.mk
 -include dv/mutants/mutants.mk
@@ -129,7 +132,8 @@ sw/lpt_regs.h: sw/gen_regs.py $(wildcard doc/regs/*.csv)
 	python3 sw/gen_regs.py doc/regs $@
 
 # every self-checking test on fixed seeds
-test: model-test test-feed-decoder test-index-est test-order-tx test-kalman test-fut-book tb-test tb-pcap-check kalman-accuracy test-builds tb-test-random
+test: model-test test-feed-decoder test-index-est test-order-tx test-kalman test-fut-book test-failover \
+  test-resp-decoder tb-test tb-pcap-check kalman-accuracy test-builds tb-test-random
 
 # the whole top-level list again with every register of the engine started from random values
 tb-test-random:

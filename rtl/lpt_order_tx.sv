@@ -2,6 +2,7 @@ module lpt_order_tx
   import lpt_pkg::*;
 #(
     parameter cfg_t Cfg = DefaultCfg,
+    parameter int unsigned Session = 0,
     parameter type order_t = lpt_pkg::order_t,
     parameter type rpt_t = lpt_pkg::order_rpt_t,
     parameter type host_t = lpt_pkg::host_rpt_t,
@@ -14,6 +15,8 @@ module lpt_order_tx
     input order_t                order_i,
     input logic                  order_req_valid_i,
     input logic                  kill_i,
+    input logic                  fail_i = 1'b0,
+    input logic                  down_i = 1'b0,
     input vbus_t  [NumPorts-1:0] vbus_i,
     input vsb_t   [NumPorts-1:0] vsb_i,
     input tod_t                  tod_i,
@@ -40,6 +43,7 @@ module lpt_order_tx
   localparam int unsigned HostFields = 5;
   localparam int unsigned PadW = 8;
   localparam int unsigned AheadW = LatRisk - 1;
+  localparam int unsigned EventSource = (Session == 0) ? EvSrcOrderTx : EvSrcOrderTx1;
 
   // configuration and session
   logic [TemplateWords-1:0][63:0] template_words;
@@ -79,7 +83,21 @@ module lpt_order_tx
   logic pop;
   logic go;
   logic purge;
+  logic purge_kill;
+  logic purge_fail;
   logic ready_q;
+
+  // session failure
+  logic fail;
+  logic down;
+  logic fcs_sent_q;
+  logic poison_q;
+  logic fail_window;
+  logic poison_now;
+  logic fcs_inverted;
+  resolve_e resolve_q;
+  logic purge_report_q;
+  order_t purge_order_q;
 
   // verdict state of each queue slot and of the order in flight
   logic [QueueSlotW-1:0] write_slot_q;
@@ -88,6 +106,7 @@ module lpt_order_tx
   logic [QueueDepth-1:0][NumPorts-1:0] slot_bad_q;
   logic [QueueDepth-1:0][NumPorts-1:0][FrameIdW-1:0] slot_id_q;
   logic [QueueDepth-1:0] slot_kill_q;
+  logic [QueueDepth-1:0] slot_fail_q;
   logic [QueueDepth-1:0][NumPorts-1:0] slot_need;
   logic [QueueDepth-1:0][NumPorts-1:0] slot_bad;
   logic [NumPorts-1:0] capture_need;
@@ -169,46 +188,50 @@ module lpt_order_tx
       .req_t(req_t),
       .rsp_t(rsp_t)
   ) u_regs (
-      .clk             (clk),
-      .rst_ni          (rst_ni),
-      .reg_req_i       (reg_req_i),
-      .reg_rsp_o       (reg_rsp_o),
-      .template_o      (template_words),
-      .template_len_o  (template_len),
-      .max_frame_len_o (max_frame_len),
-      .ip_base_o       (ip_base),
-      .tcp_base_o      (tcp_base),
-      .field_offset_o  (field_offset),
-      .field_enable_o  (field_enable),
-      .instrument_o    (instrument),
-      .host_words_o    (host_words),
-      .host_len_o      (host_len),
-      .host_patch_o    (host_patch),
-      .host_invert_o   (host_invert),
-      .host_ip_base_o  (host_ip_base),
-      .host_tcp_base_o (host_tcp_base),
-      .host_offset_o   (host_offset),
-      .host_enable_o   (host_enable),
-      .host_pending_o  (host_pending),
-      .host_start_i    (host_go),
-      .host_end_i      (host_end),
-      .ip_id_o         (ip_id),
-      .send_ptr_o      (send_ptr),
-      .rcv_ptr_i       (rcv_ptr_i),
-      .ip_id_step_i    (go || (host_go && host_patch)),
-      .send_advance_i  (frame_end && !inverted && (!cur_host_q || cur_patch_q)),
-      .send_host_i     (cur_host_q),
-      .count_sent_i    (order_end),
-      .count_poisoned_i(poison_end),
-      .count_purged_i  (purge),
-      .count_missing_i (order_end && missing),
-      .pad_beats_i     (pad_beats),
-      .queue_count_i   (queue_count),
-      .busy_i          (frame_busy)
+      .clk                  (clk),
+      .rst_ni               (rst_ni),
+      .reg_req_i            (reg_req_i),
+      .reg_rsp_o            (reg_rsp_o),
+      .template_o           (template_words),
+      .template_len_o       (template_len),
+      .max_frame_len_o      (max_frame_len),
+      .ip_base_o            (ip_base),
+      .tcp_base_o           (tcp_base),
+      .field_offset_o       (field_offset),
+      .field_enable_o       (field_enable),
+      .instrument_o         (instrument),
+      .host_words_o         (host_words),
+      .host_len_o           (host_len),
+      .host_patch_o         (host_patch),
+      .host_invert_o        (host_invert),
+      .host_ip_base_o       (host_ip_base),
+      .host_tcp_base_o      (host_tcp_base),
+      .host_offset_o        (host_offset),
+      .host_enable_o        (host_enable),
+      .host_pending_o       (host_pending),
+      .host_start_i         (host_go),
+      .host_end_i           (host_end),
+      .ip_id_o              (ip_id),
+      .send_ptr_o           (send_ptr),
+      .rcv_ptr_i            (rcv_ptr_i),
+      .ip_id_step_i         (go || (host_go && host_patch)),
+      .send_advance_i       (frame_end && !inverted && !poison_now && (!cur_host_q || cur_patch_q)),
+      .send_host_i          (cur_host_q),
+      .count_sent_i         (order_end),
+      .count_poisoned_i     (poison_end),
+      .count_purged_i       (purge_kill),
+      .count_fail_purged_i  (purge_fail),
+      .count_fail_poisoned_i(poison_end && poison_now),
+      .count_missing_i      (order_end && missing),
+      .pad_beats_i          (pad_beats),
+      .queue_count_i        (queue_count),
+      .busy_i               (frame_busy)
   );
 
-  // order queue
-  assign push = order_i.req.valid;
+  // order queue, shared with the other session's transmitter
+  assign push = order_i.req.valid && (order_i.session == 1'(Session));
+  assign fail = fail_i;
+  assign down = down_i;
 
   lpt_fifo #(
       .Depth (QueueDepth),
@@ -228,9 +251,14 @@ module lpt_order_tx
   assign frame_end = beat_valid && beat_term;
   assign order_end = frame_end && !cur_host_q;
   assign host_end = frame_end && cur_host_q;
-  assign poison_end = order_end && inverted;
-  assign go = frame_ready && !queue_empty && !slot_kill_q[read_slot_q] && !kill_i;
-  assign purge = !queue_empty && slot_kill_q[read_slot_q] && !poison_end;
+  assign poison_end = order_end && (inverted || poison_now);
+  assign go = frame_ready && !queue_empty && !slot_kill_q[read_slot_q] && !slot_fail_q[read_slot_q] &&
+      !kill_i && !down;
+
+  // a failure purge gives a report as well, so it waits for any order's frame end
+  assign purge_kill = !queue_empty && slot_kill_q[read_slot_q] && !poison_end;
+  assign purge_fail = !queue_empty && slot_fail_q[read_slot_q] && !order_end;
+  assign purge = purge_kill || purge_fail;
   assign pop = go || purge;
 
   // a host frame takes the port only with no order queued, arriving or in the risk gate
@@ -280,6 +308,7 @@ module lpt_order_tx
       slot_bad_q <= '0;
       slot_id_q <= '0;
       slot_kill_q <= '0;
+      slot_fail_q <= '0;
       flight_need_q <= '0;
       flight_bad_q <= '0;
       flight_id_q <= '0;
@@ -287,14 +316,18 @@ module lpt_order_tx
       slot_need_q <= slot_need;
       slot_bad_q  <= slot_bad;
       for (int slot = 0; slot < QueueDepth; slot++) begin
-        slot_kill_q[slot] <= slot_kill_q[slot] || kill_i;
+        if (!slot_kill_q[slot] && !slot_fail_q[slot]) begin
+          slot_kill_q[slot] <= kill_i && !(fail || down);
+          slot_fail_q[slot] <= fail || down;
+        end
       end
 
       if (push) begin
         write_slot_q <= write_slot_q + QueueSlotW'(1);
         slot_need_q[write_slot_q] <= capture_need;
         slot_bad_q[write_slot_q] <= capture_bad;
-        slot_kill_q[write_slot_q] <= kill_i;
+        slot_kill_q[write_slot_q] <= kill_i && !(fail || down);
+        slot_fail_q[write_slot_q] <= fail || down;
         for (int port = 0; port < NumPorts; port++) begin
           slot_id_q[write_slot_q][port] <= order_i.req.trig[port].frame_id;
         end
@@ -345,6 +378,40 @@ module lpt_order_tx
       started_q <= start;
       if (start) begin
         cur_host_q <= host_go;
+      end
+    end
+  end
+
+  // a failure poisons the order in flight until its first fcs byte is encoded
+  assign fail_window  = !cur_host_q && !fcs_sent_q;
+  assign poison_now   = poison_q || (fail && fail_window);
+  assign fcs_inverted = inverted || poison_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fcs_sent_q <= 1'b1;
+      poison_q   <= 1'b0;
+      resolve_q  <= ResolveNone;
+    end else begin
+      if (start) begin
+        fcs_sent_q <= 1'b0;
+        poison_q   <= go && fail;
+      end else begin
+        if (beat_valid && beat_fcs) begin
+          fcs_sent_q <= 1'b1;
+        end
+        if (fail && fail_window) begin
+          poison_q <= 1'b1;
+        end
+      end
+      if (order_end) begin
+        if (poison_now) begin
+          resolve_q <= ResolvePoisoned;
+        end else if (!inverted && fail && fcs_sent_q) begin
+          resolve_q <= ResolveOrphaned;
+        end else begin
+          resolve_q <= ResolveNone;
+        end
       end
     end
   end
@@ -463,7 +530,7 @@ module lpt_order_tx
       .beat_term_i (beat_term),
       .fcs_lane_i  (fcs_lane),
       .beat_data_i (beat_data),
-      .invert_i    (inverted),
+      .invert_i    (inverted || poison_now),
       .tx_block_o  (tx_block_o)
   );
 
@@ -474,9 +541,11 @@ module lpt_order_tx
       host_valid_q <= 1'b0;
       release_q <= '0;
       event_q <= '0;
+      purge_report_q <= 1'b0;
     end else begin
       report_valid_q <= order_end;
       host_valid_q <= host_end;
+      purge_report_q <= purge_fail;
 
       release_q <= '0;
       if (poison_end) begin
@@ -485,24 +554,35 @@ module lpt_order_tx
         release_q.contract <= cur_order_q.req.contract;
         release_q.side <= cur_order_q.req.side;
         release_q.qty <= cur_order_q.req.qty;
+        release_q.session <= 1'(Session);
+        release_q.resolve <= poison_now ? ResolvePoisoned : ResolveNone;
       end else if (purge) begin
         release_q.valid <= 1'b1;
         release_q.entry <= head.entry;
         release_q.contract <= head.req.contract;
         release_q.side <= head.req.side;
         release_q.qty <= head.req.qty;
+        release_q.session <= 1'(Session);
+        release_q.resolve <= purge_fail ? ResolvePurged : ResolveNone;
       end
 
       event_q <= '0;
       if (poison_end) begin
         event_q.valid <= 1'b1;
         event_q.code <= EvOrderPoisoned;
-        event_q.source <= 8'(EvSrcOrderTx);
+        event_q.source <= 8'(EventSource);
         event_q.data[EntryW-1:0] <= cur_order_q.entry;
         event_q.data[8+:ContractW] <= cur_order_q.req.contract;
         event_q.data[16] <= missing;
+        event_q.data[17] <= poison_now;
         event_q.data[24+:PadW] <= pad_beats;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (purge_fail) begin
+      purge_order_q <= head;
     end
   end
 
@@ -510,12 +590,23 @@ module lpt_order_tx
   // after the terminate block, so the report needs no copy of them
   always_comb begin
     report_o = '0;
-    report_o.order = cur_order_q;
-    report_o.order.req.valid = report_valid_q;
-    report_o.tx_stamp = cur_stamp_q;
-    report_o.tcp_seq = cur_seq_q;
-    report_o.pad_beats = pad_beats;
-    report_o.fcs_inverted = inverted;
+    if (purge_report_q) begin
+      report_o.order = purge_order_q;
+      report_o.order.req.valid = 1'b1;
+      report_o.resolve = ResolvePurged;
+    end else begin
+      report_o.order = cur_order_q;
+      report_o.order.req.valid = report_valid_q;
+      report_o.tx_stamp = cur_stamp_q;
+      report_o.tcp_seq = cur_seq_q;
+      report_o.pad_beats = pad_beats;
+      report_o.fcs_inverted = fcs_inverted;
+      report_o.resolve = resolve_q;
+      // a failure in the report cycle itself still orphans a good frame
+      if (report_valid_q && (resolve_q == ResolveNone) && !fcs_inverted && fail) begin
+        report_o.resolve = ResolveOrphaned;
+      end
+    end
   end
 
   always_comb begin
@@ -540,8 +631,22 @@ module lpt_order_tx
     (write_slot_q - read_slot_q) == queue_count[QueueSlotW-1:0])
   else $error("verdict slots out of step with the order queue");
   a_killed_never_start :
-  assert property (@(posedge clk) disable iff (!rst_ni) go |-> !slot_kill_q[read_slot_q] && !kill_i)
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    go |-> !slot_kill_q[read_slot_q] && !slot_fail_q[read_slot_q] && !kill_i)
   else $error("a purged order started");
+  a_one_mark :
+  assert property (@(posedge clk) disable iff (!rst_ni) !(|(slot_kill_q & slot_fail_q)))
+  else $error("an order marked by both kill and failure");
+  a_no_start_down :
+  assert property (@(posedge clk) disable iff (!rst_ni) down |-> !go)
+  else $error("an order started on a down port");
+  a_fail_poisons_fcs :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    beat_valid && beat_fcs && !cur_host_q && (poison_q || fail) |-> poison_now)
+  else $error("a failure before the fcs left it good");
+  a_reports_apart :
+  assert property (@(posedge clk) disable iff (!rst_ni) !(purge_report_q && report_valid_q))
+  else $error("purge report met a frame report");
   a_poisoned_fcs :
   assert property (@(posedge clk) disable iff (!rst_ni)
     beat_valid && beat_fcs && (|flight_bad_q) |-> inverted)
@@ -561,9 +666,7 @@ module lpt_order_tx
     host_go |-> queue_empty && !push && !order_req_valid_i && !(|request_q))
   else $error("host frame started with an order queued, arriving or requested");
   a_order_requested :
-  assert property (@(posedge clk) disable iff (!rst_ni) order_i.req.valid |-> $past(
-      order_req_valid_i, LatRisk
-  ))
+  assert property (@(posedge clk) disable iff (!rst_ni) push |-> $past(order_req_valid_i, LatRisk))
   else $error("order arrived without its request from the decision unit");
   a_host_fcs :
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -571,7 +674,7 @@ module lpt_order_tx
   else $error("host frame fcs or pad not as asked");
   a_release_with_poison :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    report_valid_q && inverted |-> release_q.valid && (release_q.entry == cur_order_q.entry))
+    report_valid_q && fcs_inverted |-> release_q.valid && (release_q.entry == cur_order_q.entry))
   else $error("poisoned report without its release");
   a_tx_sync_header :
   assert property (@(posedge clk) disable iff (!rst_ni) started_q |-> tx_block_o[1:0] == 2'b01)

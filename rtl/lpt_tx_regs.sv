@@ -49,6 +49,8 @@ module lpt_tx_regs
     input logic       count_sent_i,
     input logic       count_poisoned_i,
     input logic       count_purged_i,
+    input logic       count_fail_purged_i,
+    input logic       count_fail_poisoned_i,
     input logic       count_missing_i,
     input logic [7:0] pad_beats_i,
     input logic [2:0] queue_count_i,
@@ -89,6 +91,8 @@ module lpt_tx_regs
   localparam logic [WordAddrW-1:0] AddrPadBeats = 12'h033;
   localparam logic [WordAddrW-1:0] AddrMissing = 12'h034;
   localparam logic [WordAddrW-1:0] AddrHostSent = 12'h035;
+  localparam logic [WordAddrW-1:0] AddrFailPurged = 12'h036;
+  localparam logic [WordAddrW-1:0] AddrFailPoisoned = 12'h037;
   localparam logic [WordAddrW-1:0] AddrTemplateBase = 12'h040;
   localparam logic [WordAddrW-1:0] AddrHostBufBase = 12'h080;
 
@@ -120,6 +124,8 @@ module lpt_tx_regs
   logic [31:0] purged_q;
   logic [31:0] pad_beats_q;
   logic [31:0] missing_q;
+  logic [31:0] fail_purged_q;
+  logic [31:0] fail_poisoned_q;
 
   logic ack_q;
   logic err_q;
@@ -197,6 +203,8 @@ module lpt_tx_regs
       AddrPurged: rdata = purged_q;
       AddrPadBeats: rdata = pad_beats_q;
       AddrMissing: rdata = missing_q;
+      AddrFailPurged: rdata = fail_purged_q;
+      AddrFailPoisoned: rdata = fail_poisoned_q;
       default: begin
         hit = 1'b0;
         for (int field = 0; field < NumFields; field++) begin
@@ -432,6 +440,8 @@ module lpt_tx_regs
       pad_beats_q <= '0;
       missing_q <= '0;
       host_sent_q <= '0;
+      fail_purged_q <= '0;
+      fail_poisoned_q <= '0;
     end else begin
       if (count_sent_i) begin
         sent_q <= sent_q + 32'd1;
@@ -448,6 +458,12 @@ module lpt_tx_regs
       end
       if (host_end_i) begin
         host_sent_q <= host_sent_q + 32'd1;
+      end
+      if (count_fail_purged_i) begin
+        fail_purged_q <= fail_purged_q + 32'd1;
+      end
+      if (count_fail_poisoned_i) begin
+        fail_poisoned_q <= fail_poisoned_q + 32'd1;
       end
     end
   end

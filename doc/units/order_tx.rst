@@ -2,7 +2,10 @@ Order transmitter
 ~~~~~~~~~~~~~~~~~
 
 ``lpt_order_tx`` turns each order passed by the risk gate into one Ethernet
-frame on the futures port. It holds the orders in a four-entry queue, patches
+frame on an order port. There are two instances, one per order session. The
+instance with parameter ``Session`` = 0 sends on port 2, and the one with
+``Session`` = 1 on port 3, and both have the same pipeline, registers and
+timing. Each holds the orders in a four-entry queue, patches
 a host-loaded template with the order's fields and the TCP session values,
 completes the IPv4 and TCP checksums on the fly, and encodes and scrambles the
 frame as 25GBASE-R blocks on ``tx_block_o``. The frame starts before the
@@ -36,7 +39,8 @@ Ports
    * - ``order_i``
      - in
      - ``order_t``
-     - passed order, ``order_i.req.valid`` for one cycle
+     - passed order, ``order_i.req.valid`` for one cycle, taken only when
+       ``order_i.session`` equals ``Session``
    * - ``order_req_valid_i``
      - in
      - 1
@@ -46,6 +50,15 @@ Ports
      - in
      - 1
      - purge the orders that have not started
+   * - ``fail_i``
+     - in
+     - 1
+     - ``fail[Session]`` of the failover unit's ``fo_state_t``, the down cycle
+       of the instance's session
+   * - ``down_i``
+     - in
+     - 1
+     - ``down[Session]`` of the failover unit's ``fo_state_t``
    * - ``vbus_i``
      - in
      - 3 x ``vbus_t``
@@ -61,11 +74,12 @@ Ports
    * - ``rcv_ptr_i``
      - in
      - 32
-     - receive pointer of the order session, from the session unit
+     - receive pointer of the instance's session, from its session unit
    * - ``tx_block_o``
      - out
      - 66
-     - transmitted block of port 2, one every cycle, from a register
+     - transmitted block of port 2 (``Session`` = 0) or port 3, one every
+       cycle, from a register
    * - ``order_room_o``
      - out
      - 1
@@ -77,12 +91,13 @@ Ports
    * - ``report_o``
      - out
      - ``order_rpt_t``
-     - order report when a frame ends, ``report_o.order.req.valid`` for one
-       cycle, from a register
+     - order report when a frame ends or a failure purges an order,
+       ``report_o.order.req.valid`` for one cycle, from a register
    * - ``event_o``
      - out
      - ``event_t``
-     - poisoned-order events, source 9, from a register
+     - poisoned-order events, source 9 (``EvSrcOrderTx``) for session 0 and
+       source 15 (``EvSrcOrderTx1``) for session 1, from a register
    * - ``host_rpt_o``
      - out
      - ``host_rpt_t``
@@ -91,7 +106,7 @@ Ports
    * - ``reg_req_i``, ``reg_rsp_o``
      - in, out
      - ``reg_req_t``, ``reg_rsp_t``
-     - register bus, region 0xC
+     - register bus, region 0xC, instance ``Session``
 
 Cycle names
 ^^^^^^^^^^^
@@ -358,7 +373,11 @@ In cycle *e* of each order, from registers:
   order, ``pad_beats`` = *P* and ``fcs_inverted``.
 * For a poisoned order (inverted FCS), ``release_o`` carries the order's
   ``entry``, ``req.contract``, ``req.side`` and ``req.qty``, and ``event_o``
-  carries ``EvOrderPoisoned`` with source 9 and the data below.
+  carries ``EvOrderPoisoned`` with the unit's source and the data below.
+
+Every ``release_o`` carries ``session`` equal to ``Session``. The ``resolve``
+field of ``release_o`` and ``report_o`` is ``ResolveNone`` except for the
+orders of a failed session (see Session failover).
 
 At the edge that ends cycle *e* - 1, ``SEND_PTR`` advances by
 ``TCP_PAYLOAD_LEN`` (modulo 2^32) when the FCS is good, and ``ORDERS_SENT``,
@@ -377,6 +396,8 @@ then lost. These counters count orders only.
      - ``req.contract``
    * - 16
      - a verdict was missing at the maximum frame length
+   * - 17
+     - the FCS was inverted because the session failed
    * - 31:24
      - *P*
    * - other
@@ -566,6 +587,112 @@ full, so the host can send a cancel right after a kill. Reset clears
 ``pending`` and ``busy``, forgets a host frame in flight, and returns the
 buffer and every host frame register to its reset value.
 
+Session failover
+^^^^^^^^^^^^^^^^
+
+The failover unit marks the down cycle *D* of the instance's session with
+``fail_i``, and ``down_i`` is set from *D* + 1 until
+the host makes the session standby again. In cycle *D* the transmitter
+resolves every order that it holds by the cycle *d* in which the order's start
+block is encoded, the cycle in which it leaves the queue. Its start block is on
+``tx_block_o`` in cycle *s* = *d* + 1. Let *c* be the cycle in which the block
+carrying the first FCS byte is encoded, so *c* = *e* - 1 when *F* mod 8 >= 4
+(the whole FCS is in the Terminate block) and *c* = *e* - 2 otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order in cycle *D*
+     - Outcome
+     - ``resolve``
+   * - in the queue and not leaving in *D*, or on ``order_i`` (*d* > *D*)
+     - purged, never starts
+     - ``ResolvePurged``
+   * - *d* <= *D* <= *c*
+     - sent in full with an inverted FCS
+     - ``ResolvePoisoned``
+   * - *c* < *D* <= *e*, FCS good
+     - sent in full with a good FCS
+     - ``ResolveOrphaned`` (report only)
+   * - *c* < *D* <= *e*, FCS inverted by a bad or missing verdict
+     - a poisoned order as in the release
+     - ``ResolveNone``
+
+An order that leaves the queue in cycle *D* therefore starts and is poisoned,
+and every order of the session that reaches ``order_i`` while
+``down_i`` is set is purged, so no order starts on the port after
+cycle *D*. Host frames are not affected. A host frame in progress is sent as
+written, and host frames start in any state of the session by the rules of
+Host frame start.
+
+Purge
+"""""
+
+``fail_i`` in cycle *D* marks every order that is in the queue in
+cycle *D* and does not leave it in *D*, and the order on ``order_i`` in cycle
+*D*. In every cycle with ``down_i`` set, the orders in the queue and the
+order on ``order_i`` are marked in the same way, and no order leaves the queue
+to start, so ``down_i`` alone (failover enabled while the session was down)
+purges as well. An order carries one mark, kill or failure,
+given by the first cycle that marks it, and a failure mark when ``kill_i`` and
+the failure mark it in the same cycle. It is then purged once and counted as
+purged by the failure.
+
+Marked orders leave the queue oldest first, one per cycle, from cycle *D* + 1
+on, by the rule of Kill. An order with a failure mark also does not leave the
+queue in cycle *e* - 1 of any order, because its report would meet that
+order's report, and it leaves one cycle later. In the cycle after an order with
+a failure mark leaves the queue:
+
+* ``release_o`` carries its ``entry``, ``req.contract``, ``req.side`` and
+  ``req.qty`` with ``resolve`` = ``ResolvePurged``,
+* ``report_o`` carries the order with ``order.req.valid`` set, ``resolve`` =
+  ``ResolvePurged`` and ``tx_stamp``, ``tcp_seq``, ``pad_beats`` and
+  ``fcs_inverted`` zero.
+
+``FAIL_PURGED`` counts at the edge where the order leaves the queue. Such an
+order gives no event and is not counted in ``ORDERS_PURGED``, ``ORDERS_SENT``
+or ``ORDERS_POISONED``. An order purged by kill gives a release with
+``resolve`` = ``ResolveNone`` and no report, as in the release.
+
+Poison
+""""""
+
+An order with *d* <= *D* <= *c* is sent with the pad that its verdicts give,
+and its FCS is inverted. Its frame end is that of a poisoned order:
+``report_o`` with ``fcs_inverted`` set, ``release_o``, ``EvOrderPoisoned``
+with data bit 17 set, ``ORDERS_SENT`` and ``ORDERS_POISONED`` count, and
+``SEND_PTR`` does not advance. ``report_o`` and ``release_o`` carry ``resolve``
+= ``ResolvePoisoned``, and ``FAIL_POISONED`` counts with ``ORDERS_POISONED``
+at the edge that ends cycle *e* - 1. The order counts here also when a bad
+trigger verdict would have inverted its FCS anyway.
+
+Orphan
+""""""
+
+An order whose good FCS was encoded before *D* is left to the risk gate. When
+*D* falls between *c* + 1 and *e*, its report in cycle *e* carries ``resolve``
+= ``ResolveOrphaned``, which is the only field of ``report_o`` that
+``fail_i`` of cycle *e* itself can change. An order reported before *D*
+carries ``ResolveNone``.
+
+Requests around a switch
+""""""""""""""""""""""""
+
+Both instances take the same ``order_req_valid_i``, the request of the decision
+unit, whatever session its order will go to. A request in cycle *q* can pass
+in cycle *q* + 2 to either session, because the active session is taken in
+cycle *q* + 1 by the risk gate. Every request therefore holds back the host
+frames of both ports for the cycles given in Host frame start, before and
+after a switch or failover alike. An order never waits for a host frame on
+its own port that had not started when its request left the decision unit,
+and its wait is bounded on its own port as under Wait of an order.
+
+Both instances have the same pipeline and the same rules, so an order on
+``order_i`` in cycle *o* has its start block on ``tx_block_o`` of its port in
+cycle *o* + 2 on an idle port. The latency L = 29 therefore holds on port 2 and
+port 3 with a spread of zero between them.
+
 Registers
 ^^^^^^^^^
 
@@ -608,4 +735,5 @@ block lock. Its descrambler gives errored blocks for the unscrambled ones and
 for the first scrambled block, and descrambles every later block correctly. ``release_o.valid``, ``report_o.order.req.valid``, ``host_rpt_o.valid`` and
 ``event_o.valid`` are low in reset and in the first cycle after it. Orders in
 the queue at reset are lost without a release, because the risk gate is reset
-at the same time.
+at the same time. Reset also forgets the failure marks and the failure
+outcome of the frame in progress.

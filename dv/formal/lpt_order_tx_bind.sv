@@ -9,6 +9,11 @@ bind lpt_order_tx lpt_order_tx_props u_order_tx_props (
     .release_o        (release_o),
     .report_o         (report_o),
     .tx_block_o       (tx_block_o),
+    .fail_i           (fail_i),
+    .down_i           (down_i),
+    .go_i             (go),
+    .head_id_i        (head.order_id),
+    .fcs_encoded_i    (beat_valid && beat_fcs),
     .capture_o        (),
     .tracking_o       (),
     .tracked_id_o     (),
@@ -23,5 +28,6 @@ bind lpt_order_tx lpt_order_tx_props u_order_tx_props (
     .line_open_next_o (),
     .line_crc_o       (),
     .line_crc_next_o  (),
-    .line_fcs_ok_o    ()
+    .line_fcs_ok_o    (),
+    .fail_hit_o       ()
 );

@@ -1,41 +1,48 @@
 module lpt_order_tx_formal
   import lpt_pkg::*;
-(
-    input logic                        clk,
-    input logic                        rst_ni,
-    input logic                        track_i,
-    input order_t                      order_i,
-    input logic                        order_req_valid_i,
-    input logic                        kill_i,
-    input vbus_t        [NumPorts-1:0] vbus_i,
-    input tod_t                        tod_i,
-    input logic         [        31:0] rcv_ptr_i,
-    input reg_req_t                    reg_req_i,
+#(
+    parameter bit Failover = 1'b0
+) (
+    input logic                    clk,
+    input logic                    rst_ni,
+    input logic                    track_i,
+    input order_t                  order_i,
+    input logic                    order_req_valid_i,
+    input logic                    kill_i,
+    input logic                    fail_i,
+    input logic                    down_i,
+    input vbus_t    [NumPorts-1:0] vbus_i,
+    input tod_t                    tod_i,
+    input logic     [        31:0] rcv_ptr_i,
+    input reg_req_t                reg_req_i,
 
     // transmitter state, which the proof script connects after flattening
-    input order_t [3:0]                                 queue_orders,
-    input logic   [1:0]                                 queue_read_q,
-    input logic   [1:0]                                 queue_write_q,
-    input logic   [2:0]                                 queue_count,
-    input logic   [1:0]                                 read_slot_q,
-    input logic   [1:0]                                 write_slot_q,
-    input logic   [3:0][NumPorts-1:0]                   slot_need_q,
-    input logic   [3:0][NumPorts-1:0]                   slot_bad_q,
-    input logic   [3:0][NumPorts-1:0][FrameIdW-1:0]     slot_id_q,
-    input logic                                         go,
-    input logic                                         purge,
-    input logic   [NumPorts-1:0]                        flight_need_q,
-    input logic   [NumPorts-1:0]                        flight_bad_q,
-    input logic   [NumPorts-1:0][FrameIdW-1:0]          flight_id_q,
-    input logic                                         cur_host_q,
-    input logic                                         frame_ready,
-    input logic                                         frame_active_q,
-    input logic                                         frame_last_q,
-    input logic                                         beat_valid,
-    input logic                                         beat_term,
-    input logic                                         beat_fcs,
-    input logic   [57:0]                                pcs_state_q,
-    input logic   [31:0]                                pcs_crc_q
+    input order_t [         3:0]                             queue_orders,
+    input logic   [         1:0]                             queue_read_q,
+    input logic   [         1:0]                             queue_write_q,
+    input logic   [         2:0]                             queue_count,
+    input logic   [         1:0]                             read_slot_q,
+    input logic   [         1:0]                             write_slot_q,
+    input logic   [         3:0][NumPorts-1:0]               slot_need_q,
+    input logic   [         3:0][NumPorts-1:0]               slot_bad_q,
+    input logic   [         3:0][NumPorts-1:0][FrameIdW-1:0] slot_id_q,
+    input logic                                              go,
+    input logic                                              purge,
+    input logic   [NumPorts-1:0]                             flight_need_q,
+    input logic   [NumPorts-1:0]                             flight_bad_q,
+    input logic   [NumPorts-1:0][FrameIdW-1:0]               flight_id_q,
+    input logic                                              cur_host_q,
+    input logic                                              frame_ready,
+    input logic                                              frame_active_q,
+    input logic                                              frame_last_q,
+    input logic                                              beat_valid,
+    input logic                                              beat_term,
+    input logic                                              beat_fcs,
+    input logic   [        57:0]                             pcs_state_q,
+    input logic   [        31:0]                             pcs_crc_q,
+    input logic   [         3:0]                             slot_fail_q,
+    input logic                                              poison_q,
+    input logic                                              purge_report_q
 );
 
   vsb_t [NumPorts-1:0] vsb_i;
@@ -54,6 +61,8 @@ module lpt_order_tx_formal
       .order_i          (order_i),
       .order_req_valid_i(order_req_valid_i),
       .kill_i           (kill_i),
+      .fail_i           (fail_i),
+      .down_i           (down_i),
       .vbus_i           (vbus_i),
       .vsb_i            (vsb_i),
       .tod_i            (tod_i),
@@ -83,6 +92,7 @@ module lpt_order_tx_formal
   logic [31:0] line_crc;
   logic [31:0] line_crc_next;
   logic line_fcs_ok;
+  logic fail_hit;
 
   lpt_order_tx_props u_props (
       .clk              (clk),
@@ -94,6 +104,11 @@ module lpt_order_tx_formal
       .release_o        (release_o),
       .report_o         (report_o),
       .tx_block_o       (tx_block_o),
+      .fail_i           (fail_i),
+      .down_i           (down_i),
+      .go_i             (go),
+      .head_id_i        (queue_orders[queue_read_q].order_id),
+      .fcs_encoded_i    (beat_valid && beat_fcs),
       .capture_o        (capture),
       .tracking_o       (tracking),
       .tracked_id_o     (tracked_id),
@@ -108,7 +123,8 @@ module lpt_order_tx_formal
       .line_open_next_o (line_open_next),
       .line_crc_o       (line_crc),
       .line_crc_next_o  (line_crc_next),
-      .line_fcs_ok_o    (line_fcs_ok)
+      .line_fcs_ok_o    (line_fcs_ok),
+      .fail_hit_o       (fail_hit)
   );
 
   logic [MaxOrderEntries-1:0] busy_entries;
@@ -176,6 +192,27 @@ module lpt_order_tx_formal
       .line_aligned_o    (line_aligned)
   );
 
+  // session failure as the failover unit gives it: a one-cycle fail of a session that is not
+  // down, then down from the next cycle until the host makes it standby
+  logic fail_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_q <= 1'b0;
+    end else begin
+      fail_q <= fail_i;
+    end
+  end
+
+  always_comb begin
+    if (!Failover || !rst_ni) begin
+      assume (!fail_i && !down_i);
+    end else begin
+      assume (!(fail_i && down_i));
+      assume (!fail_q || down_i);
+    end
+  end
+
   // start in reset
   logic first_cycle = 1'b1;
 
@@ -231,8 +268,10 @@ module lpt_order_tx_formal
     end
   end
 
+  // the other session's orders never enter this instance, so only its own are presented
   always_comb begin
     if (rst_ni && order_i.req.valid) begin
+      assume (order_i.session == 1'b0);
       assume (room_q);
       assume (order_i.order_id == {order_count_q, order_i.entry});
     end
@@ -248,10 +287,10 @@ module lpt_order_tx_formal
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       request_q <= '0;
-      acked_q <= 1'b0;
+      acked_q   <= 1'b0;
     end else begin
       request_q <= reg_req_i;
-      acked_q <= reg_rsp_o.ack;
+      acked_q   <= reg_rsp_o.ack;
     end
   end
 
@@ -311,6 +350,18 @@ module lpt_order_tx_formal
       a_decided_poisoned : assert (decided_poisoned);
       a_line_aligned : assert (line_aligned);
       a_line_fcs : assert (line_fcs_ok);
+      a_fail_poisons : assert (!(tracked_report && fail_hit) || report_o.fcs_inverted);
+      a_no_start_down : assert (!(down_i && go));
+      // without a failure the failure state stays clear, which the induction needs to know
+      a_no_failure_state :
+      assert (Failover || ((slot_fail_q == '0) && !poison_q && !purge_report_q && !fail_hit));
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && Failover) begin
+      c_fail_poisoned : cover (tracked_report && fail_hit);
+      c_fail_purged : cover (report_o.order.req.valid && (report_o.resolve == ResolvePurged));
     end
   end
 

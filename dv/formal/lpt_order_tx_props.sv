@@ -1,30 +1,36 @@
 module lpt_order_tx_props
   import lpt_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_ni,
-    input  logic                       track_i,
-    input  order_t                     order_i,
-    input  vbus_t        [NumPorts-1:0] vbus_i,
-    input  vsb_t         [NumPorts-1:0] vsb_i,
-    input  release_t                   release_o,
-    input  order_rpt_t                 report_o,
-    input  logic         [        65:0] tx_block_o,
-    output logic                       capture_o,
-    output logic                       tracking_o,
-    output logic         [OrderIdW-1:0] tracked_id_o,
-    output logic         [  EntryW-1:0] tracked_entry_o,
-    output logic                       tracked_report_o,
-    output logic         [NumPorts-1:0] verdict_pending_o,
-    output logic         [NumPorts-1:0] verdict_bad_o,
-    output logic [NumPorts-1:0][FrameIdW-1:0] verdict_frame_o,
-    output logic                       trigger_bad_o,
-    output logic                       trigger_pending_o,
-    output logic                       line_fresh_o,
-    output logic                       line_open_next_o,
-    output logic         [        31:0] line_crc_o,
-    output logic         [        31:0] line_crc_next_o,
-    output logic                       line_fcs_ok_o
+    input  logic                                    clk,
+    input  logic                                    rst_ni,
+    input  logic                                    track_i,
+    input  order_t                                  order_i,
+    input  vbus_t      [NumPorts-1:0]               vbus_i,
+    input  vsb_t       [NumPorts-1:0]               vsb_i,
+    input  release_t                                release_o,
+    input  order_rpt_t                              report_o,
+    input  logic       [        65:0]               tx_block_o,
+    input  logic                                    fail_i,
+    input  logic                                    down_i,
+    input  logic                                    go_i,
+    input  logic       [OrderIdW-1:0]               head_id_i,
+    input  logic                                    fcs_encoded_i,
+    output logic                                    capture_o,
+    output logic                                    tracking_o,
+    output logic       [OrderIdW-1:0]               tracked_id_o,
+    output logic       [  EntryW-1:0]               tracked_entry_o,
+    output logic                                    tracked_report_o,
+    output logic       [NumPorts-1:0]               verdict_pending_o,
+    output logic       [NumPorts-1:0]               verdict_bad_o,
+    output logic       [NumPorts-1:0][FrameIdW-1:0] verdict_frame_o,
+    output logic                                    trigger_bad_o,
+    output logic                                    trigger_pending_o,
+    output logic                                    line_fresh_o,
+    output logic                                    line_open_next_o,
+    output logic       [        31:0]               line_crc_o,
+    output logic       [        31:0]               line_crc_next_o,
+    output logic                                    line_fcs_ok_o,
+    output logic                                    fail_hit_o
 );
 
   // one order at a time is followed, picked by track_i when it enters
@@ -39,8 +45,9 @@ module lpt_order_tx_props
   logic tracked_purge;
 
   assign capture = order_i.req.valid && track_i && !tracking_q;
+  // a failure purge reports an order that never reached the line
   assign tracked_report = tracking_q && report_o.order.req.valid &&
-      (report_o.order.order_id == id_q);
+      (report_o.order.order_id == id_q) && (report_o.resolve != ResolvePurged);
   assign tracked_purge = tracking_q && release_o.valid && (release_o.entry == entry_q);
 
   // verdict of each trigger: scoreboard at entry, then every broadcast
@@ -55,8 +62,7 @@ module lpt_order_tx_props
       if (capture) begin
         frame = order_i.req.trig[port].frame_id;
         pending = order_i.req.trig[port].valid && vsb_i[port].pending[frame];
-        bad = order_i.req.trig[port].valid && !vsb_i[port].pending[frame] &&
-            vsb_i[port].bad[frame];
+        bad = order_i.req.trig[port].valid && !vsb_i[port].pending[frame] && vsb_i[port].bad[frame];
       end else begin
         frame = frame_q[port];
         pending = pending_q[port];
@@ -97,6 +103,37 @@ module lpt_order_tx_props
       end
     end
   end
+
+  // the session failed between the start of the followed order and its first fcs byte
+  logic started_q;
+  logic fcs_encoded_q;
+  logic fail_hit_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+      fcs_encoded_q <= 1'b0;
+      fail_hit_q <= 1'b0;
+    end else if (capture) begin
+      started_q <= 1'b0;
+      fcs_encoded_q <= 1'b0;
+      fail_hit_q <= 1'b0;
+    end else if (tracking_q) begin
+      if (!started_q && go_i && (head_id_i == id_q)) begin
+        started_q  <= 1'b1;
+        fail_hit_q <= fail_i;
+      end else if (started_q && !fcs_encoded_q) begin
+        if (fcs_encoded_i) begin
+          fcs_encoded_q <= 1'b1;
+        end
+        if (fail_i) begin
+          fail_hit_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign fail_hit_o = fail_hit_q;
 
   assign capture_o = capture;
   assign tracking_o = tracking_q;
@@ -156,21 +193,21 @@ module lpt_order_tx_props
   always_comb begin
     line_start = 1'b0;
     line_block = 1'b0;
-    line_term = 1'b0;
+    line_term  = 1'b0;
     line_count = 0;
     if (!line_fresh_q && (tx_block_o[1:0] == 2'b10)) begin
       line_block = 1'b1;
     end else if (!line_fresh_q && (tx_block_o[1:0] == 2'b01)) begin
       unique case (line_data[7:0])
-        8'h78: line_start = 1'b1;
-        8'h87: {line_term, line_count} = {1'b1, 32'd0};
-        8'h99: {line_term, line_count} = {1'b1, 32'd1};
-        8'haa: {line_term, line_count} = {1'b1, 32'd2};
-        8'hb4: {line_term, line_count} = {1'b1, 32'd3};
-        8'hcc: {line_term, line_count} = {1'b1, 32'd4};
-        8'hd2: {line_term, line_count} = {1'b1, 32'd5};
-        8'he1: {line_term, line_count} = {1'b1, 32'd6};
-        8'hff: {line_term, line_count} = {1'b1, 32'd7};
+        8'h78:   line_start = 1'b1;
+        8'h87:   {line_term, line_count} = {1'b1, 32'd0};
+        8'h99:   {line_term, line_count} = {1'b1, 32'd1};
+        8'haa:   {line_term, line_count} = {1'b1, 32'd2};
+        8'hb4:   {line_term, line_count} = {1'b1, 32'd3};
+        8'hcc:   {line_term, line_count} = {1'b1, 32'd4};
+        8'hd2:   {line_term, line_count} = {1'b1, 32'd5};
+        8'he1:   {line_term, line_count} = {1'b1, 32'd6};
+        8'hff:   {line_term, line_count} = {1'b1, 32'd7};
         default: ;
       endcase
     end
@@ -178,7 +215,7 @@ module lpt_order_tx_props
 
   always_comb begin
     line_open_next = line_start || (line_open_q && line_block);
-    line_crc_next = line_crc_q;
+    line_crc_next  = line_crc_q;
     if (line_start) begin
       line_crc_next = CrcStart;
     end else if (line_open_q && line_block) begin
@@ -236,6 +273,15 @@ module lpt_order_tx_props
   assert property (@(posedge clk) disable iff (!rst_ni)
     tracked_report && trigger_pending_o |-> report_o.fcs_inverted)
   else $error("order with an unresolved trigger frame left with a good fcs");
+
+  p_fail_poisons :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    tracked_report && fail_hit_q |-> report_o.fcs_inverted)
+  else $error("order in flight at its session's down cycle left with a good fcs");
+
+  p_no_start_down :
+  assert property (@(posedge clk) disable iff (!rst_ni) down_i |-> !go_i)
+  else $error("order started on a down port");
 
   p_line_fcs :
   assert property (@(posedge clk) disable iff (!rst_ni) line_fcs_ok_o)

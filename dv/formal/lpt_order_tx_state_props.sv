@@ -49,11 +49,11 @@ module lpt_order_tx_state_props
     input logic   [          31:0]                             pcs_crc_q,
 
     // line side of lpt_order_tx_props
-    input logic   [          65:0]                             tx_block_o,
-    input logic                                                line_fresh_i,
-    input logic                                                line_open_next_i,
-    input logic   [          31:0]                             line_crc_i,
-    input logic   [          31:0]                             line_crc_next_i,
+    input logic [65:0] tx_block_o,
+    input logic        line_fresh_i,
+    input logic        line_open_next_i,
+    input logic [31:0] line_crc_i,
+    input logic [31:0] line_crc_next_i,
 
     output logic [MaxOrderEntries-1:0] busy_entries_o,
     output logic                       queue_aligned_o,
@@ -72,13 +72,16 @@ module lpt_order_tx_state_props
   localparam int unsigned ReleaseHolder = QueueDepth + 1;
 
   logic report_valid;
+  logic purge_report;
   logic frame_end;
   logic purge_release;
   logic flight_live;
   logic undecided;
   logic [QueueDepth-1:0] slot_live;
 
-  assign report_valid = report_o.order.req.valid;
+  // a failure purge reports an order from the queue, not the one in flight
+  assign report_valid = report_o.order.req.valid && (report_o.resolve != ResolvePurged);
+  assign purge_report = report_o.order.req.valid && (report_o.resolve == ResolvePurged);
   assign frame_end = beat_valid && beat_term;
   assign purge_release = release_o.valid && !(report_valid && report_o.fcs_inverted);
   assign flight_live = !cur_host_q && (frame_active_q || beat_valid || report_valid);
@@ -172,7 +175,7 @@ module lpt_order_tx_state_props
       holder_entry[slot] = queue_orders[slot].entry;
       holder_id_ok[slot] = queue_orders[slot].order_id[EntryW-1:0] == queue_orders[slot].entry;
     end
-    holder_valid[FlightHolder]  = flight_live;
+    holder_valid[FlightHolder]  = flight_live && !purge_report;
     holder_entry[FlightHolder]  = report_o.order.entry;
     holder_id_ok[FlightHolder]  = report_o.order.order_id[EntryW-1:0] == report_o.order.entry;
     holder_valid[ReleaseHolder] = purge_release;
@@ -212,7 +215,7 @@ module lpt_order_tx_state_props
           (queue_orders[slot_q].entry == tracked_entry_i))) begin
         tracked_placed_o = 1'b0;
       end
-      if (in_flight_q && !(!cur_host_q && (report_o.order.order_id == tracked_id_i) &&
+      if (in_flight_q && !purge_report && !(!cur_host_q && (report_o.order.order_id == tracked_id_i) &&
           (report_o.order.entry == tracked_entry_i) &&
           (frame_active_q || frame_end || report_valid))) begin
         tracked_placed_o = 1'b0;
@@ -243,7 +246,7 @@ module lpt_order_tx_state_props
 
   // before the fcs decision nothing ends, after it a good fcs means clean verdicts
   assign undecided_quiet_o = !(in_flight_q && undecided) || (!frame_end && !report_valid);
-  assign decided_poisoned_o = !(in_flight_q && !undecided) || report_o.fcs_inverted ||
+  assign decided_poisoned_o = !(in_flight_q && !undecided) || purge_report || report_o.fcs_inverted ||
       (!(|tracked_pending_i) && !(|tracked_bad_i));
 
   // the line checker descrambles with the encoder's state and keeps its crc

@@ -45,12 +45,19 @@ def proof_script(sby_text):
             sections[name] = []
         elif name:
             sections[name].append(line)
+    # the proof task and its groups, for lines given to some tasks only (name:) or to all
+    # but some (~name:)
+    names = {"proof"}
+    for line in sections.get("tasks", []):
+        words = line.split()
+        if words and words[0] == "proof":
+            names.update(words[1:])
     script = []
     for line in sections["script"]:
-        task = re.match(r"^(\w+):\s*(.*)$", line)
-        if task and task.group(1) != "proof":
+        task = re.match(r"^(~?)(\w+):\s*(.*)$", line)
+        if task and ((task.group(2) in names) == (task.group(1) == "~")):
             continue
-        script.append(task.group(2) if task else line)
+        script.append(task.group(3) if task else line)
     files = [line.strip() for line in sections["files"] if line.strip()]
     return script, files
 

@@ -40,6 +40,8 @@ module tb;
   localparam logic [13:0] RegHostTcpCsumBase = 14'h03C;
   localparam logic [13:0] RegHostField0 = 14'h0A0;
   localparam logic [13:0] RegHostSent = 14'h0D4;
+  localparam logic [13:0] RegFailPurged = 14'h0D8;
+  localparam logic [13:0] RegFailPoisoned = 14'h0DC;
   localparam logic [13:0] RegHostBuf0 = 14'h200;
   localparam int HostWaitBound = 32;
   localparam int RequestAhead = 2;
@@ -64,6 +66,7 @@ module tb;
   order_t order_in;
   logic order_req_valid;
   logic kill;
+  fo_state_t fo_state;
   vbus_t [NumPorts-1:0] vbus;
   vsb_t [NumPorts-1:0] vsb;
   tod_t tod;
@@ -90,6 +93,8 @@ module tb;
     .order_i          (order_in),
     .order_req_valid_i(order_req_valid),
     .kill_i           (kill),
+    .fail_i           (fo_state.fail[0]),
+    .down_i           (fo_state.down[0]),
     .vbus_i           (vbus),
     .vsb_i            (vsb),
     .tod_i            (tod),
@@ -175,6 +180,10 @@ module tb;
     int pad_beats = 0;
     bit decided = 0;
     bit inverted = 0;
+    bit fail_mark = 0;
+    bit fail_poison = 0;
+    bit orphaned = 0;
+    int c = -1;
     bit missing = 0;
     int consistent = 0;
     bit host = 0;
@@ -220,6 +229,8 @@ module tb;
   logic [31:0] m_orders_purged;
   logic [31:0] m_pad_beats;
   logic [31:0] m_verdict_missing;
+  logic [31:0] m_fail_purged;
+  logic [31:0] m_fail_poisoned;
   bit m_consistent;
   logic [31:0] m_host_buf[64];
   logic [8:0] m_host_len;
@@ -263,6 +274,11 @@ module tb;
     CoverHostKill,
     CoverHostGapStart,
     CoverHostRequestHeld,
+    CoverFailPoison,
+    CoverFailOrphan,
+    CoverFailWithKill,
+    CoverFailPurgeBlocked,
+    CoverFailPurge,
     CoverLane0
   } cover_e;
   localparam int NumCovers = CoverLane0 + 8;
@@ -274,7 +290,8 @@ module tb;
                                     "kill_arrival", "start_after_purge", "send_ptr_write",
                                     "queue_full", "host_refused", "host_held",
                                     "host_wait_bound", "host_kill", "host_gap_start",
-                                    "host_request_held", "lane0", "lane1", "lane2", "lane3", "lane4",
+                                    "host_request_held", "fail_poison", "fail_orphan",
+                                    "fail_with_kill", "fail_purge_blocked", "fail_purge", "lane0", "lane1", "lane2", "lane3", "lane4",
                                     "lane5", "lane6", "lane7"};
   int last_purge = -10;
   order_rpt_t seen_reports[longint unsigned];
@@ -313,6 +330,8 @@ module tb;
     m_orders_purged = 0;
     m_pad_beats = 0;
     m_verdict_missing = 0;
+    m_fail_purged = 0;
+    m_fail_poisoned = 0;
     m_consistent = 0;
     foreach (m_host_buf[i]) m_host_buf[i] = 0;
     m_host_len = 60;
@@ -371,6 +390,8 @@ module tb;
       RegOrdersPurged: return m_orders_purged;
       RegPadBeats: return m_pad_beats;
       RegVerdictMissing: return m_verdict_missing;
+      RegFailPurged: return m_fail_purged;
+      RegFailPoisoned: return m_fail_poisoned;
       default: begin
         err = 1;
         return 0;
@@ -605,7 +626,7 @@ module tb;
     rec.decided = 1;
     rec.pad_beats = rec.pads;
     rec.missing = any_pending(rec);
-    rec.inverted = rec.missing || any_bad(rec) || rec.invert;
+    rec.inverted = rec.missing || any_bad(rec) || rec.invert || rec.fail_poison;
 
     // the pad formula of the specification must agree with the decisions taken cycle by cycle
     if (rec.missing) expected_pad = rec.pad_max;
@@ -629,6 +650,13 @@ module tb;
     rec.e = rec.s + 1 + rec.frame.size() / 8;
     rec.g = (rec.frame.size() % 8 <= 3) ? 1 : 2;
 
+    // the first fcs byte is encoded in the cycle after the decision, which the specification
+    // gives from the frame length
+    rec.c = x + 1;
+    if (rec.c != ((rec.frame.size() % 8 >= 4) ? rec.e - 1 : rec.e - 2))
+      fail($sformatf("reference: fcs encoded in %0d by decision, e %0d, length %0d", rec.c, rec.e,
+                     rec.frame.size()));
+
     if (rec.host) begin
       exp_host[rec.e] = '{
           valid: 1'b1,
@@ -641,13 +669,19 @@ module tb;
       };
       return;
     end
+    expect_frame_end(rec);
+  endfunction
 
+  function automatic void expect_frame_end(OrderRec rec);
+    resolve_e resolve;
+    resolve = rec.fail_poison ? ResolvePoisoned : (rec.orphaned ? ResolveOrphaned : ResolveNone);
     exp_report[rec.e] = '{
         order: rec.ord,
         tx_stamp: rec.stamp,
         tcp_seq: rec.seq,
         pad_beats: 8'(rec.pad_beats),
-        fcs_inverted: rec.inverted
+        fcs_inverted: rec.inverted,
+        resolve: resolve
     };
     if (rec.inverted) begin
       exp_release[rec.e] = '{
@@ -655,15 +689,35 @@ module tb;
           entry: rec.ord.entry,
           contract: rec.ord.req.contract,
           side: rec.ord.req.side,
-          qty: rec.ord.req.qty
+          qty: rec.ord.req.qty,
+          session: 1'b0,
+          resolve: rec.fail_poison ? ResolvePoisoned : ResolveNone
       };
       exp_event[rec.e] = '{
           valid: 1'b1,
           code: EvOrderPoisoned,
           source: 8'(EvSrcOrderTx),
-          data: {16'd0, 8'(rec.pad_beats), 7'd0, rec.missing, 5'd0, rec.ord.req.contract, 2'd0,
-                 rec.ord.entry}
+          data: {16'd0, 8'(rec.pad_beats), 6'd0, rec.fail_poison, rec.missing, 5'd0,
+                 rec.ord.req.contract, 2'd0, rec.ord.entry}
       };
+    end
+  endfunction
+
+  // a session failure in cycle x meets an order frame that started in x or earlier
+  function automatic void failure_hit(OrderRec rec, int x);
+    if (!rec.decided || x <= rec.c) begin
+      covers[CoverFailPoison]++;
+      if (rec.decided && !rec.fail_poison) begin
+        if (!rec.inverted)
+          for (int i = rec.frame.size() - 4; i < rec.frame.size(); i++) rec.frame[i] = ~rec.frame[i];
+        rec.inverted = 1;
+      end
+      rec.fail_poison = 1;
+      if (rec.decided) expect_frame_end(rec);
+    end else if (x <= rec.e && !rec.inverted) begin
+      covers[CoverFailOrphan]++;
+      rec.orphaned = 1;
+      expect_frame_end(rec);
     end
   endfunction
 
@@ -792,11 +846,13 @@ module tb;
     end
     if (report.order.req.valid !== report_expected.order.req.valid ||
         (report_expected.order.req.valid && report !== report_expected))
-      fail($sformatf("report_o id %x seq %x pad %0d inv %b stamp %x, expected id %x seq %x pad %0d inv %b stamp %x",
+      fail($sformatf({"report_o id %x seq %x pad %0d inv %b stamp %x resolve %0d, expected id %x ",
+                      "seq %x pad %0d inv %b stamp %x resolve %0d"},
                      report.order.order_id, report.tcp_seq, report.pad_beats, report.fcs_inverted,
-                     report.tx_stamp, report_expected.order.order_id, report_expected.tcp_seq,
-                     report_expected.pad_beats, report_expected.fcs_inverted,
-                     report_expected.tx_stamp));
+                     report.tx_stamp, report.resolve, report_expected.order.order_id,
+                     report_expected.tcp_seq, report_expected.pad_beats,
+                     report_expected.fcs_inverted, report_expected.tx_stamp,
+                     report_expected.resolve));
     if (exp_host.exists(x)) begin
       host_expected = exp_host[x];
       exp_host.delete(x);
@@ -850,6 +906,9 @@ module tb;
       fail("register request changed before its ack");
     end
 
+    // a failure can still change the report of this cycle
+    if (fail_now(x) && current != null && !current.host && x > current.d) failure_hit(current, x);
+
     check_outputs(x);
     room_prev = order_room;
 
@@ -870,6 +929,7 @@ module tb;
       if (!current.inverted) m_send_ptr += m_tcp_payload_len;
       m_orders_sent++;
       if (current.inverted) m_orders_poisoned++;
+      if (current.fail_poison) m_fail_poisoned++;
       m_pad_beats += current.pad_beats;
       if (current.missing) m_verdict_missing++;
     end
@@ -883,6 +943,8 @@ module tb;
         if (!queue[i].marked) begin
           queue[i].marked = 1;
           queue[i].mark_cycle = x;
+          queue[i].fail_mark = fail_now(x) || down_now(x);
+          if (queue[i].fail_mark) covers[CoverFailWithKill]++;
         end
       end
     end
@@ -890,7 +952,34 @@ module tb;
     // queue head leaves by purge or starts
     if (queue.size() > 0) begin
       OrderRec head = queue[0];
-      if (head.marked && head.mark_cycle < x) begin
+      if (head.marked && head.mark_cycle < x && head.fail_mark) begin
+        if (current != null && current.decided && !current.host && x == current.e - 1)
+          covers[CoverFailPurgeBlocked]++;
+        else begin
+          head.leave = x;
+          last_purge = x;
+          exp_release[x+1] = '{
+              valid: 1'b1,
+              entry: head.ord.entry,
+              contract: head.ord.req.contract,
+              side: head.ord.req.side,
+              qty: head.ord.req.qty,
+              session: 1'b0,
+              resolve: ResolvePurged
+          };
+          exp_report[x+1] = '{
+              order: head.ord,
+              tx_stamp: '0,
+              tcp_seq: '0,
+              pad_beats: '0,
+              fcs_inverted: 1'b0,
+              resolve: ResolvePurged
+          };
+          m_fail_purged++;
+          covers[CoverFailPurge]++;
+          void'(queue.pop_front());
+        end
+      end else if (head.marked && head.mark_cycle < x) begin
         if (current != null && current.decided && !current.host && current.inverted &&
             x == current.e - 1)
           covers[CoverPurgeBlocked]++;
@@ -902,12 +991,14 @@ module tb;
               entry: head.ord.entry,
               contract: head.ord.req.contract,
               side: head.ord.req.side,
-              qty: head.ord.req.qty
+              qty: head.ord.req.qty,
+              session: 1'b0,
+              resolve: ResolveNone
           };
           m_orders_purged++;
           void'(queue.pop_front());
         end
-      end else if (!head.marked && !kill && port_free(x)) begin
+      end else if (!head.marked && !kill && !down_now(x) && port_free(x)) begin
         if (frame_since_reset && x == current.e + current.g) covers[CoverGapStart]++;
         if (x == last_purge + 1) covers[CoverStartAfterPurge]++;
         head.d = x;
@@ -921,6 +1012,7 @@ module tb;
         frame_since_reset = 1;
         m_ip_id++;
         void'(queue.pop_front());
+        if (fail_now(x)) failure_hit(current, x);
       end
       if (m_host_pending) covers[CoverHostHeld]++;
     end else if (m_host_pending && !order_in.req.valid && port_free(x) &&
@@ -947,6 +1039,17 @@ module tb;
       hosts.push_back(host);
     end
 
+    // a failure or a down session marks what is left in the queue
+    if (fail_now(x) || down_now(x)) begin
+      foreach (queue[i]) begin
+        if (!queue[i].marked) begin
+          queue[i].marked = 1;
+          queue[i].mark_cycle = x;
+          queue[i].fail_mark = 1;
+        end
+      end
+    end
+
     // arriving order captures its triggers from the scoreboard
     if (order_in.req.valid) begin
       if (kill) covers[CoverKillArrival]++;
@@ -954,8 +1057,9 @@ module tb;
       arriving = new();
       arriving.ord = order_in;
       arriving.o = x;
-      arriving.marked = kill;
-      arriving.mark_cycle = kill ? x : -1;
+      arriving.marked = kill || fail_now(x) || down_now(x);
+      arriving.mark_cycle = arriving.marked ? x : -1;
+      arriving.fail_mark = fail_now(x) || down_now(x);
       for (int p = 0; p < NumPorts; p++) begin
         arriving.pending[p] = vsb[p].pending[order_in.req.trig[p].frame_id];
         arriving.bad[p] = !arriving.pending[p] && vsb[p].bad[order_in.req.trig[p].frame_id];
@@ -1036,6 +1140,9 @@ module tb;
   int driven_cycle = -1;
   vbus_t sched_vbus[NumPorts][int];
   bit sched_kill[int];
+  bit sched_fail[int];
+  int down_from = -1;
+  int down_until = -1;
   int sent_cycle[longint unsigned];
   logic [3:0] next_frame_id[NumPorts];
   longint unsigned order_counter;
@@ -1046,6 +1153,7 @@ module tb;
     order_in = '0;
     order_req_valid = 0;
     kill = 0;
+    fo_state = '0;
     rcv_ptr = 32'h0BAD_CAFE;
     vbus = '0;
     reg_req = '0;
@@ -1087,6 +1195,10 @@ module tb;
     driven_cycle = cyc;
     kill = sched_kill.exists(cyc);
     if (kill) sched_kill.delete(cyc);
+    fo_state = '0;
+    fo_state.fail[0] = sched_fail.exists(cyc);
+    if (fo_state.fail[0]) sched_fail.delete(cyc);
+    fo_state.down[0] = (cyc >= down_from) && (cyc < down_until);
     for (int p = 0; p < NumPorts; p++) begin
       if (sched_vbus[p].exists(cyc)) begin
         vbus[p] = sched_vbus[p][cyc];
@@ -1141,6 +1253,22 @@ module tb;
     next_frame_id[port]++;
     frame_start(port, id, at);
     return id;
+  endfunction
+
+  function automatic bit fail_now(int x);
+    return fo_state.fail[0] === 1'b1;
+  endfunction
+
+  function automatic bit down_now(int x);
+    return fo_state.down[0] === 1'b1;
+  endfunction
+
+  // the session fails in cycle at and stays down for the given number of cycles after it
+  function automatic void schedule_failure(int at, int down_cycles);
+    schedule_check(at);
+    sched_fail[at] = 1;
+    down_from = at + 1;
+    down_until = at + 1 + down_cycles;
   endfunction
 
   function automatic void schedule_kill(int at);
@@ -1225,7 +1353,7 @@ module tb;
           !order_req_valid && !order_in.req.valid && !kill && queue.size() == 0 &&
           !m_reg.pending &&
           sched_vbus[0].size() == 0 && sched_vbus[1].size() == 0 && sched_vbus[2].size() == 0 &&
-          sched_kill.size() == 0 &&
+          sched_kill.size() == 0 && sched_fail.size() == 0 && cyc >= down_until &&
           (current == null || (current.decided && cyc > current.e + current.g + 1)) &&
           !m_host_busy && exp_host.size() == 0 &&
           exp_release.size() == 0 && exp_report.size() == 0)
@@ -1299,6 +1427,9 @@ module tb;
     order_req_valid = 0;
     foreach (sched_vbus[p]) sched_vbus[p].delete();
     sched_kill.delete();
+    sched_fail.delete();
+    down_from = -1;
+    down_until = -1;
     reg_req = '0;
     foreach (next_frame_id[p]) next_frame_id[p] = 0;
     wait_cycles(cycles);

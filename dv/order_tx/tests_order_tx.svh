@@ -33,7 +33,11 @@
       "host_buffer_write",
       "host_poison_between",
       "host_random",
-      "reset_idle"
+      "reset_idle",
+      "fo6_offsets",
+      "fo_fcs_boundary",
+      "fo_queue_purge",
+      "fo_host_down"
   };
 
   int capture_count = 0;
@@ -1424,6 +1428,182 @@
     if (held != 100) fail($sformatf("testbench: reset held for %0d cycles", held));
   endtask
 
+  // session failover: outcome of one order by the report the transmitter gave
+  task automatic expect_resolved(order_t ord, resolve_e resolve, bit inverted);
+    if (!seen_reports.exists(ord.order_id)) begin
+      fail($sformatf("order %x gave no report", ord.order_id));
+      return;
+    end
+    if (seen_reports[ord.order_id].resolve != resolve ||
+        seen_reports[ord.order_id].fcs_inverted != inverted)
+      fail($sformatf("order %x resolved %s inverted %b, expected %s and %b", ord.order_id,
+                     seen_reports[ord.order_id].resolve.name(),
+                     seen_reports[ord.order_id].fcs_inverted, resolve.name(), inverted));
+    if (resolve == ResolvePurged && seen_reports[ord.order_id].tx_stamp != '0)
+      fail($sformatf("purged order %x reported a stamp", ord.order_id));
+  endtask
+
+  task automatic expect_count(logic [13:0] addr, int expected);
+    logic [31:0] value;
+    reg_read(addr, value);
+    if (value != 32'(expected)) fail($sformatf("counter %03x reads %0d, expected %0d", addr, value,
+                                               expected));
+  endtask
+
+  // failures from three cycles before to three after the start block's encode cycle d = o + 1
+  task automatic fo6_offsets();
+    order_t ord;
+    int o;
+    standard_layout();
+    load_instruments();
+    capture("fo6");
+    for (int offset = -3; offset <= 3; offset++) begin
+      o = cyc + 6;
+      ord = random_order();
+      send_order(ord, o);
+      schedule_failure(o + 1 + offset, 20);
+      wait_quiet();
+      expect_resolved(ord, offset < 0 ? ResolvePurged : ResolvePoisoned, offset >= 0);
+    end
+    expect_count(RegFailPurged, 3);
+    expect_count(RegFailPoisoned, 4);
+    expect_count(RegOrdersPurged, 0);
+    expect_count(RegOrdersPoisoned, 4);
+  endtask
+
+  // failures around the cycle c that encodes the first fcs byte and the frame end e
+  task automatic fo_fcs_boundary();
+    order_t ord;
+    int o;
+    int d;
+    int e;
+    int c;
+    int length;
+    int poisoned = 0;
+    capture("fo_fcs");
+    load_instruments();
+    for (int vlans = 0; vlans <= 1; vlans++) begin
+      standard_layout(vlans);
+      length = m_template_len + 4;
+      for (int offset = -1; offset <= 2; offset++) begin
+        o = cyc + 6;
+        d = o + 1;
+        e = d + 2 + length / 8;
+        c = (length % 8 >= 4) ? e - 1 : e - 2;
+        ord = random_order();
+        send_order(ord, o);
+        // offsets -1 and 0 fall on c - 1 and c, 1 and 2 on c + 1 and e + 1
+        schedule_failure(offset <= 0 ? c + offset : (offset == 1 ? c + 1 : e + 1), 12);
+        wait_quiet();
+        if (offset <= 0) begin
+          expect_resolved(ord, ResolvePoisoned, 1);
+          poisoned++;
+        end else if (offset == 1) begin
+          expect_resolved(ord, ResolveOrphaned, 0);
+        end else begin
+          expect_resolved(ord, ResolveNone, 0);
+        end
+      end
+      if (length % 8 < 4) begin
+        // e is a cycle after c + 1 only when the fcs spans two blocks
+        o = cyc + 6;
+        e = o + 3 + length / 8;
+        ord = random_order();
+        send_order(ord, o);
+        schedule_failure(e, 12);
+        wait_quiet();
+        expect_resolved(ord, ResolveOrphaned, 0);
+      end
+    end
+    expect_count(RegFailPoisoned, poisoned);
+    expect_count(RegFailPurged, 0);
+  endtask
+
+  // queued orders behind a padded frame, arrivals while down, and a kill in the failure cycle
+  task automatic fo_queue_purge();
+    order_t ord;
+    order_t first;
+    order_t queued[3];
+    logic [3:0] id;
+    int o;
+    int e;
+    int c;
+    int length;
+    standard_layout();
+    load_instruments();
+    capture("fo_queue");
+
+    o = cyc + 4;
+    first = random_order();
+    id = open_frame(0, cyc + 1);
+    set_trigger(first, 0, id);
+    frame_done(0, id, 1, o + 1 + m_template_len / 8 + 12);
+    send_order(first, o);
+    foreach (queued[i]) begin
+      queued[i] = random_order();
+      send_order(queued[i], o + 1 + i);
+    end
+    schedule_failure(o + 8, 30);
+    ord = random_order();
+    send_order(ord, o + 20);
+    wait_quiet();
+    expect_resolved(first, ResolvePoisoned, 1);
+    foreach (queued[i]) expect_resolved(queued[i], ResolvePurged, 0);
+    expect_resolved(ord, ResolvePurged, 0);
+
+    // a kill and a failure in one cycle purge once, as the failure
+    o = cyc + 4;
+    first = random_order();
+    id = open_frame(1, cyc + 1);
+    set_trigger(first, 1, id);
+    frame_done(1, id, 1, o + 1 + m_template_len / 8 + 12);
+    send_order(first, o);
+    ord = random_order();
+    send_order(ord, o + 2);
+    schedule_kill(o + 5);
+    schedule_failure(o + 5, 10);
+    wait_quiet();
+    expect_resolved(ord, ResolvePurged, 0);
+    expect_count(RegOrdersPurged, 0);
+
+    // the purge behind an order meets that order's e - 1 and waits a cycle
+    length = m_template_len + 4;
+    o = cyc + 4;
+    e = o + 3 + length / 8;
+    c = (length % 8 >= 4) ? e - 1 : e - 2;
+    first = random_order();
+    send_order(first, o);
+    ord = random_order();
+    send_order(ord, o + 2);
+    schedule_failure(e - 2, 10);
+    wait_quiet();
+    expect_resolved(first, (e - 2 <= c) ? ResolvePoisoned : ResolveOrphaned, e - 2 <= c);
+    expect_resolved(ord, ResolvePurged, 0);
+    expect_count(RegFailPurged, 6);
+  endtask
+
+  // host frames start and finish in every state of the session
+  task automatic fo_host_down();
+    logic [31:0] value;
+    capture("fo_host");
+    load_host_layout(100, 1, 0, 0);
+    schedule_failure(cyc + 3, 60);
+    wait_cycles(6);
+    host_send();
+    wait_host_idle();
+    wait_quiet();
+    load_host_layout(200, 1, 0, 0);
+    host_send();
+    wait_cycles(8);
+    schedule_failure(cyc + 2, 10);
+    wait_host_idle();
+    wait_quiet();
+    reg_read(RegHostSent, value);
+    if (value != 2) fail($sformatf("HOST_SENT %0d, expected 2", value));
+    expect_count(RegFailPurged, 0);
+    expect_count(RegFailPoisoned, 0);
+  endtask
+
   task automatic run_test(int index);
     case (TestNames[index])
       "reset_values": reset_values();
@@ -1461,6 +1641,10 @@
       "host_poison_between": host_poison_between();
       "host_random": host_random();
       "reset_idle": reset_idle();
+      "fo6_offsets": fo6_offsets();
+      "fo_fcs_boundary": fo_fcs_boundary();
+      "fo_queue_purge": fo_queue_purge();
+      "fo_host_down": fo_host_down();
       default: fail("testbench: unknown test");
     endcase
   endtask
