@@ -9,7 +9,9 @@ CR-4, each fixed in the specification and the RTL. A later review of the
 design added the RR findings, a further review of the design added CR-5 to
 CR-10, the review of the change to the filter engine added the FR findings,
 the review of trimmed session segments added the TR findings, and the review
-of the plan of feed lines A and B added the AB findings. The last
+of the plan of feed lines A and B added the AB findings, and the review of
+the plan of the second order port with session failover added the FO
+findings. The last
 column names the test or run that would fail on the old behaviour. A bare
 name is a test of ``make tb-test``, and the others name their make target.
 
@@ -561,3 +563,96 @@ plan. The last column names the test of ``make test`` that checks the case.
        changes nothing else.
      - ``review_ab5_skipped_bad`` (bad FCS on a trailing copy skipped whole
        while a range is open, then the fill closes the range with no fault)
+
+Second order port and session failover
+---------------------------------------
+
+The plan of the second order port with session failover was reviewed against
+the requirements before its RTL was written, with cases worked through the
+plan's text. Each finding below came with a failing case, and each was fixed
+in the plan. The last column names the test of ``make test`` that checks the
+case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FO-1
+     - After a planned switch, session 0 still receives fills while session 1
+       receives the responses to new orders, both as segments of 11-byte
+       responses. That is about 1.45 responses per cycle against one queue
+       written and drained once per cycle, so port 3's skid overflowed within
+       about nine cycles, and interleaved frames used up the 32 frame groups
+       after about 32 pending responses. A response was lost and the
+       queue-full halt was set.
+     - high
+     - One 256-entry response queue per order port, each with its own frame
+       groups and verdict input, and an apply stage that takes one response
+       from each queue per cycle. The order table takes two updates per
+       cycle (of different entries), and both may change one contract's
+       totals in the same cycle.
+     - ``review_fo1`` (both order ports receiving back-to-back minimum-length
+       responses at full rate, nothing lost, positions equal to the model)
+   * - FO-2
+     - Orphan O (buy 10) filled at the venue while session 1 traded. The host
+       read position 0, session 1's order N (buy 5) filled to 5, and the host
+       then wrote position 10 and released O. The engine held 10 against a
+       true 15, and a later buy of 10 passed a limit of 20 with a true
+       position of 25.
+     - high
+     - Host fill and host close by client order ID, which go through the
+       response apply stage at one edge and in order with the venue's
+       responses.
+     - ``review_fo2`` (an orphan resolved by a host fill while the other
+       session's fills of the same contract arrive in the cycles around it,
+       then an order at the limit), ``fo_host_close``
+   * - FO-3
+     - With failover disabled and session 1 unused, a 10 us loss of port 2's
+       link put session 0 down, orphaned its three resting orders and dropped
+       their later fills, which release 1.1 applied after the host cleared
+       the halt.
+     - high
+     - With failover disabled a failure only sets the release session halt,
+       and the loss of port 2's link is never a session failure, so every
+       release test passes unchanged.
+     - the whole release list of ``make test`` with failover disabled,
+       ``review_fo3`` (port 2 link loss with resting orders whose fills arrive
+       afterwards)
+   * - FO-4
+     - Port 2 lost its link and session 1 became active, but every futures
+       channel was faulted and the books were empty, so nothing could trade
+       on port 3 until the host cleared the faults. Port 3 carries no market
+       data.
+     - high
+     - The loss of port 2's link keeps its release behaviour and is no
+       session failure. The loss of port 3's link is a failure of session 1.
+     - ``review_fo4`` (port 2 link loss with session 1 standby, no
+       failover; port 3 link loss with session 1 active, failover to
+       session 0)
+   * - FO-5
+     - After a planned switch, orders B and C were queued on port 2 behind a
+       padding order. Session 0, now standby, was reset by the venue, and B
+       and C then started on its port with a good FCS and stayed open
+       without being orphans.
+     - low
+     - A session's orders are resolved whenever it goes down, whether it is
+       active or standby.
+     - ``review_fo5`` (failure of the standby with orders still queued on its
+       port)
+   * - FO-6
+     - An order whose start block was encoded in cycle *d* and reached the
+       pins in *d* + 1 was neither purged (it had started) nor poisoned (its
+       start block had not left by *d*), and left with a good FCS on the down
+       port.
+     - low
+     - The boundary is the cycle in which the start block is encoded. An
+       order encoded at or before *d* is poisoned, and one encoded later is
+       purged.
+     - ``review_fo6`` (failures at every offset from *d* - 3 to *d* + 3 of an
+       order's start block encoding), ``test-order-tx`` test
+       ``fo6_offsets``
