@@ -415,15 +415,24 @@ gap cases as well. On a channel whose fault is set no range opens, and a
 packet above *E* is a gap as above. A fault event of the channel in cycle
 *h* + 2 (link loss, or a malformed finding of the same packet) also keeps the
 range from opening: ``EvRangeOpen`` is not logged and ``CNT_OPENED`` does not
-count it, while ``CNT_GAPS`` still counts the packet.
+count it, while ``CNT_GAPS`` still counts the packet. A finding of the packet
+in cycle *h* + 1 has set the fault by cycle *h* + 2, so the packet is a gap as
+on a faulted channel. A fault clear counts by the cycle in which it takes
+effect: one that takes effect at the edge that ends cycle *h* + 1 or earlier
+lets the packet open a range, and one acknowledged in *h* + 2 or later does
+not.
 
 A fill message is framed, checked, counted and extracted like a live message,
 and a fill message of kind cash or futures produces a record with ``fill``
 set. A fill record leaves only while its range is open, so a record that would
 be on ``trig_o`` in cycle *t* is dropped when the range is already closed in
-the cycle before. The message is still counted. When a fill packet ends, its
-capture (cycle *e* + 4, as above) sets *lo* to the larger of *lo* and *S* +
-*D*, with *D* as for the speculative copy. When *lo* then passes *hi* the
+the cycle before. The message is still counted. This holds for every close,
+also for the bad verdict of an earlier packet of the channel applied while the
+fill packet is being decoded (a held capture, cause 6): the fill records up to
+the cycle after the verdict leave, the later ones are dropped, and the fill
+packet's capture finds the range closed and changes nothing. When a fill
+packet ends, its capture (cycle *e* + 4, as above) sets *lo* to the larger of
+*lo* and *S* + *D*, with *D* as for the speculative copy. When *lo* then passes *hi* the
 range closes filled: the open bit is cleared at the edge that ends cycle *e* +
 4, the block lifts on ``inhibit_o`` in cycle *e* + 5 and ``EvRangeFilled`` is
 logged. When a fault event of the channel falls in the capture cycle, the
@@ -478,7 +487,12 @@ on each of these causes:
 A fault that closes an open range, and the faults of causes 1 to 5, log
 ``EvRangeFault`` with the cause in place of the event that the fault would
 otherwise log (``EvSeqGap``, ``EvMalformed`` or ``EvBadVerdict``), except
-link loss, which closes every range without a decoder event. Every range
+link loss, which closes every range without a decoder event. When the deadline
+passes in the cycle in which another fault of the channel reaches the pins,
+both are fault events of that cycle. The fault count goes up once, and the
+deadline's ``EvRangeFault`` of cause 1 meets the other event by the order of
+the Events section, so it is dropped and counted in ``CNT_EVENT_DROPS``. Beside
+a link loss, which logs nothing, it is sent. Every range
 fault counts as a fault event: the fault bit is set, the fault count goes up
 and ``fault_pulse_o`` carries the channel's mask, so the futures books of the
 channel are emptied as for any other fault. A range ends without a fault only

@@ -10,10 +10,12 @@ FD_VERILATOR ?= verilator
 
 .PHONY: test-feed-decoder test-feed-decoder-verilator
 
-# decoder entries of the design's file list, then the testbench
+# decoder entries of the design's file list, then the testbench, which
+# drives packets closer than the ports can and so relaxes the spacing checks
 $(FD_BUILD)/files.f: rtl/lpt.f $(FD_TB)
 	@mkdir -p $(@D)
-	@grep -E '$(FD_RTL_PATTERN)' rtl/lpt.f > $@
+	@echo '+define+LPT_SEQ_UNSPACED' > $@
+	@grep -E '$(FD_RTL_PATTERN)' rtl/lpt.f >> $@
 	@printf '%s\n' $(FD_TB) >> $@
 
 $(FD_BUILD)/%/vectors.done: $(FD_DIR)/gen_vectors.py

@@ -17,12 +17,12 @@ module lpt_seq_fill_formal
     input logic                  end_i,
     input logic                  channel_i,
     input line_e                 line_i,
-    input logic [   SeqBits-1:0] seq_i,
-    input logic [ CountBits-1:0] count_i,
-    input logic [ FrameIdW-1:0]  frame_i,
-    input logic [ CountBits-1:0] done_i,
+    input logic  [  SeqBits-1:0] seq_i,
+    input logic  [CountBits-1:0] count_i,
+    input logic  [ FrameIdW-1:0] frame_i,
+    input logic  [CountBits-1:0] done_i,
     input logic                  delivered_i,
-    input logic [ CountBits-1:0] pick_i,
+    input logic  [CountBits-1:0] pick_i,
     input logic                  track_i,
     input vbus_t                 vbus_i,
     input vsb_t                  vsb_i,
@@ -70,7 +70,7 @@ module lpt_seq_fill_formal
   logic [CountW-1:0] packet_count_q;
   logic [FrameIdW-1:0] packet_frame_q;
 
-  assign first = start_i && !in_packet_q && (since_end_q >= 3'd4) && !load_i;
+  assign first = start_i && !in_packet_q && (since_end_q >= 3'd3) && !load_i;
   assign header = header_i && in_packet_q && !header_seen_q;
   assign packet_end = end_i && in_packet_q;
 
@@ -170,7 +170,7 @@ module lpt_seq_fill_formal
   logic load;
 
   assign window = FillWindowW'(window_i);
-  assign load = load_i && !in_packet_q && !busy && !end_i;
+  assign load   = load_i && !in_packet_q && !busy && !end_i;
 
   lpt_seq_tracker u_dut (
       .clk                (clk),
@@ -342,29 +342,75 @@ module lpt_seq_fill_formal
   assign decoded = end_q[2] && header_ok_q && skip_valid && (index < done_q) &&
       ((index >= skip) || ((index >= fill_first) && (index < fill_end)));
 
-  logic repeat_seen;
-
-  lpt_seq_record_props u_record_props (
-      .clk              (clk),
-      .rst_ni           (rst_ni),
-      .track_i          (track_i),
-      .record_i         (decoded),
-      .record_channel_i (packet_channel_q),
-      .record_seq_i     (packet_seq_q + SeqW'(index)),
-      .held_bad_i       (held_bad),
-      .held_channel_i   (held_channel),
-      .capture_bad_i    (capture_bad),
-      .capture_channel_i(capture_channel),
-      .load_i           (load),
-      .load_channel_i   (ChanW'(load_channel_i)),
-      .repeat_o         (repeat_seen)
-  );
-
-  // outputs of the checker bound into the tracker, connected by the proof
-  // script after flattening
+  // Signals of the tracker and of the checker bound into it, connected by the
+  // proof script after flattening. Those that feed the record checker are
+  // nets, because the reader drives an undriven variable with x.
   logic [NumChannels-1:0] above;
   logic [NumChannels-1:0] order;
   logic [NumChannels-1:0] grown;
+  logic range_ahead;
+  logic range_stale;
+  logic opener_lost;
+  logic skip_short;
+  logic fill_outside;
+  logic update_outside;
+  logic crowded;
+  wire active;
+  wire [ChanW-1:0] active_channel;
+  wire span;
+  wire tracker_capture;
+  logic [NumChannels-1:0][SeqW-1:0] committed;
+  logic held;
+  logic [SeqW-1:0] held_value;
+  wire [SeqW-1:0] packet_expected;
+  wire [SeqW-1:0] range_low;
+  wire [SeqW-1:0] range_high;
+  logic compare;
+  logic compared;
+  logic [SeqW-1:0] compare_seq;
+  logic [CountW-1:0] compare_count;
+
+  logic repeat_seen;
+  logic settled_above;
+  logic settled_in_range;
+  logic settled_in_span;
+  logic settled_above_packet;
+  logic following;
+  logic settled;
+  logic [ChanW-1:0] followed_channel;
+  logic [SeqW-1:0] followed_seq;
+
+  lpt_seq_record_props u_record_props (
+      .clk                   (clk),
+      .rst_ni                (rst_ni),
+      .track_i               (track_i),
+      .record_i              (decoded),
+      .record_channel_i      (packet_channel_q),
+      .record_seq_i          (packet_seq_q + SeqW'(index)),
+      .held_bad_i            (held_bad),
+      .held_channel_i        (held_channel),
+      .capture_bad_i         (capture_bad),
+      .capture_channel_i     (capture_channel),
+      .load_i                (load),
+      .load_channel_i        (ChanW'(load_channel_i)),
+      .capture_i             (tracker_capture),
+      .expected_i            (expected),
+      .fill_open_i           (fill_open),
+      .fill_low_i            (fill_low),
+      .fill_high_i           (fill_high),
+      .active_i              (active),
+      .active_channel_i      (active_channel),
+      .active_expected_i     (packet_expected),
+      .span_i                (span),
+      .relaxed_i             (1'b0),
+      .span_low_i            (range_low),
+      .span_high_i           (range_high),
+      .repeat_o              (repeat_seen),
+      .settled_above_o       (settled_above),
+      .settled_in_range_o    (settled_in_range),
+      .settled_in_span_o     (settled_in_span),
+      .settled_above_packet_o(settled_above_packet)
+  );
 
   always_comb begin
     if (rst_ni) begin
@@ -375,17 +421,84 @@ module lpt_seq_fill_formal
     end
   end
 
+  // strengthening invariants of the design, also run in simulation by the checkers
+  always_comb begin
+    if (rst_ni) begin
+      a_range_below_packet : assert (!range_ahead);
+      a_range_as_read : assert (!range_stale);
+      a_opener_in_hand : assert (!opener_lost);
+      a_skip_reaches_expected : assert (!skip_short);
+      a_fill_inside_range : assert (!fill_outside);
+      a_update_inside_range : assert (!update_outside);
+      a_packet_spacing : assert (!crowded);
+      a_settled_below_expected : assert (!settled_above);
+      a_settled_outside_range : assert (!settled_in_range);
+      a_settled_outside_span : assert (!settled_in_span);
+      a_settled_below_packet : assert (!settled_above_packet);
+      a_open_without_fault : assert ((fault & fill_open) == '0);
+      a_skip_bound :
+      assert (!compared || (skip <= compare_count && fill_first <= fill_end && fill_end <= skip));
+    end
+  end
+
+  // invariants of this wrapper's packet model and of the small size
+  localparam logic [SeqW-1:0] SeqLimit = SeqW'(2) << SeqBits;
+  logic [2:0] stage;
+  logic sizes_kept;
+
+  assign stage = in_packet_q ? 3'd4 : since_end_q;
+
+  // channels 2 to 15 stay at reset, and every number of 0 and 1 stays small
+  always_comb begin
+    sizes_kept = 1'b1;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      if (channel < 2) begin
+        sizes_kept &= expected[channel] < SeqLimit && committed[channel] < SeqLimit &&
+            fill_low[channel] < SeqLimit && fill_high[channel] < SeqLimit;
+      end else begin
+        sizes_kept &= expected[channel] == '0 && committed[channel] == '0 && !fill_open[channel] &&
+            fill_low[channel] == '0 && fill_high[channel] == '0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      a_model_packet : assert (active == (in_packet_q || end_q != '0));
+      a_model_stages :
+      assert (in_packet_q ? (end_q == '0 && since_end_q == 3'd4) :
+                                 (end_q == ((stage < 3'd3) ? (3'd1 << stage) : 3'd0)));
+      a_model_channel : assert (!active || active_channel == packet_channel_q);
+      a_model_header : assert (!in_packet_q || header_seen_q == (compare || compared));
+      a_model_compare :
+      assert (!(compare || compared) || (compare_seq == packet_seq_q &&
+                                              compare_count == packet_count_q &&
+                                              compare_channel == packet_channel_q));
+      a_model_follow :
+      assert (!following || (followed_channel < ChanW'(2) && followed_seq < SeqLimit));
+      a_model_settled : assert (!following || settled);
+      a_model_held : assert (!held || (held_channel < ChanW'(2) && held_value < SeqLimit));
+      a_model_packet_seq :
+      assert (packet_channel_q < ChanW'(2) &&
+                                   packet_count_q < CountW'(1 << CountBits) &&
+                                   done_q < CountW'(1 << CountBits) && packet_seq_q < SeqLimit && packet_expected < SeqLimit &&
+                                   range_low < SeqLimit && range_high < SeqLimit);
+      a_model_small : assert (sizes_kept);
+    end
+  end
+
   // reach: each way a range closes
   always_comb begin
     if (rst_ni && Covers) begin
       c_open : cover (open);
       c_filled : cover (update && update_passes && fill_open[update_channel]);
-      c_fill_record : cover (decoded && (index < fill_end) && (index >= fill_first) && (index < skip));
+      c_fill_record :
+      cover (decoded && (index < fill_end) && (index >= fill_first) && (index < skip));
       c_expire : cover (fill_open[0] && (fill_deadline[0] == FillWindowW'(1)) && !update);
       c_second_gap : cover (compare_fault && fill_open[compare_channel]);
       c_load_close : cover (load && fill_open[ChanW'(load_channel_i)]);
-      c_restore_close : cover ((capture_bad || held_bad) && (fill_open[capture_channel] ||
-                                                             fill_open[held_channel]));
+      c_restore_close :
+      cover ((capture_bad || held_bad) && (fill_open[capture_channel] || fill_open[held_channel]));
       c_skipped_bad : cover (skipped_bad_count != '0);
     end
   end

@@ -19,13 +19,32 @@ module lpt_seq_record_props
     input logic             load_i,
     input logic [ChanW-1:0] load_channel_i,
 
-    output logic repeat_o
+    // sequence state that a delivered number must stay out of
+    input logic                             capture_i,
+    input logic [NumChannels-1:0][SeqW-1:0] expected_i,
+    input logic [NumChannels-1:0]           fill_open_i,
+    input logic [NumChannels-1:0][SeqW-1:0] fill_low_i,
+    input logic [NumChannels-1:0][SeqW-1:0] fill_high_i,
+    input logic                             active_i,
+    input logic [      ChanW-1:0]           active_channel_i,
+    input logic [       SeqW-1:0]           active_expected_i,
+    input logic                             span_i,
+    input logic                             relaxed_i,
+    input logic [       SeqW-1:0]           span_low_i,
+    input logic [       SeqW-1:0]           span_high_i,
+
+    output logic repeat_o,
+    output logic settled_above_o,
+    output logic settled_in_range_o,
+    output logic settled_in_span_o,
+    output logic settled_above_packet_o
 );
 
   localparam int unsigned AgeW = (FollowCycles > 1) ? $clog2(FollowCycles + 1) : 1;
 
   // one delivered number at a time is followed, picked by track_i
   logic following_q;
+  logic settled_q;
   logic [ChanW-1:0] channel_q;
   logic [SeqW-1:0] seq_q;
   logic [AgeW-1:0] age_q;
@@ -39,24 +58,34 @@ module lpt_seq_record_props
   endfunction
 
   assign again = following_q && record_i && (record_channel_i == channel_q) && (record_seq_i == seq_q);
-  assign release_now = cleared(channel_q) || ((FollowCycles != 0) && (age_q == AgeW'(FollowCycles)));
+  assign release_now = cleared(
+      channel_q
+  ) || ((FollowCycles != 0) && (age_q == AgeW'(FollowCycles)));
 
   // a record whose own frame is restored in its cycle is not followed
   assign start = track_i && record_i && !cleared(record_channel_i);
 
+  // The number settles at the first capture of its channel from its record on,
+  // which is the capture of its own packet. Only then has the expected number
+  // moved past it.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       following_q <= 1'b0;
+      settled_q <= 1'b0;
       channel_q <= '0;
       seq_q <= '0;
       age_q <= '0;
     end else if (following_q) begin
       age_q <= age_q + AgeW'(FollowCycles != 0);
+      if (capture_i && capture_channel_i == channel_q) begin
+        settled_q <= 1'b1;
+      end
       if (release_now) begin
         following_q <= 1'b0;
       end
     end else if (start) begin
       following_q <= 1'b1;
+      settled_q <= capture_i && capture_channel_i == record_channel_i;
       channel_q <= record_channel_i;
       seq_q <= record_seq_i;
       age_q <= '0;
@@ -64,9 +93,32 @@ module lpt_seq_record_props
   end
 
   assign repeat_o = again;
+  assign settled_above_o = following_q && settled_q && (seq_q >= expected_i[channel_q]);
+  assign settled_in_range_o = following_q && settled_q && fill_open_i[channel_q] &&
+      (seq_q >= fill_low_i[channel_q]) && (seq_q <= fill_high_i[channel_q]);
+  assign settled_in_span_o = following_q && settled_q && span_i && (active_channel_i == channel_q) &&
+      (seq_q >= span_low_i) && (seq_q <= span_high_i);
+  assign settled_above_packet_o = following_q && settled_q && active_i && (active_channel_i == channel_q) &&
+      (seq_q >= active_expected_i);
 
   p_one_record_per_number :
   assert property (@(posedge clk) disable iff (!rst_ni) !repeat_o)
   else $error("sequence number of a channel delivered twice without a load or bad verdict between");
+
+  p_settled_below_expected :
+  assert property (@(posedge clk) disable iff (!rst_ni || relaxed_i) !settled_above_o)
+  else $error("delivered number not below the expected number after its capture");
+
+  p_settled_outside_range :
+  assert property (@(posedge clk) disable iff (!rst_ni || relaxed_i) !settled_in_range_o)
+  else $error("delivered number inside the open range of its channel");
+
+  p_settled_outside_span :
+  assert property (@(posedge clk) disable iff (!rst_ni || relaxed_i) !settled_in_span_o)
+  else $error("delivered number inside the fill span of the packet in hand");
+
+  p_settled_below_packet :
+  assert property (@(posedge clk) disable iff (!rst_ni || relaxed_i) !settled_above_packet_o)
+  else $error("delivered number not below the expected number of the packet in hand");
 
 endmodule

@@ -171,6 +171,13 @@ typedef struct {
   int64_t link_cycle[16];
   int link_state[16];
 
+  /* a range the packet opens unless a finding of the packet by its compare cycle h + 2 keeps it shut */
+  int open_pending;
+  int64_t open_h;
+  uint64_t open_lo;
+  uint64_t open_hi;
+  uint32_t open_window;
+
   /* capture of a fill packet, which moves lo at e + 4 */
   int fillcap_active;
   int fillcap_channel;
@@ -543,6 +550,8 @@ static int fill_open_at(int p, int c, int64_t x)
   return fl->open && fl->opened <= x && x < fl->expires;
 }
 
+static void dec_event(int p, int64_t cycle, int prio, int code, uint64_t data);
+
 /* the range is closed on the pins from cycle x, which lifts its block unless a fault holds it */
 static void fill_close(int p, int c, int64_t x)
 {
@@ -551,13 +560,23 @@ static void fill_close(int p, int c, int64_t x)
   ev_push(x, PRIO_FAULT, EVT_FILL_BLOCK, p, c, 0, 0, NULL);
 }
 
-static void dec_event(int p, int64_t cycle, int prio, int code, uint64_t data);
+/* A deadline that passes in the cycle of another fault of its channel is an event of that cycle too, which the
+   event order sends or drops. */
+static void deadline_meets(int p, int c, int64_t x)
+{
+  fill_t *fl = &fills[p][c];
+  if (fl->open && fl->expires == x)
+    dec_event(p, x, 5, EV_RANGE_FAULT,
+              (uint64_t)c | 1u << 8 | (uint64_t)fl->line << 12 | ((fl->hi - fl->lo + 1) & 0xFFFF) << 16);
+}
 
 /* a fault that closes the channel's range, with EvRangeFault in place of the fault's own event */
 static void range_fault(int p, int c, int64_t x, int cause, int fid, int prio)
 {
   fill_t *fl = &fills[p][c];
   uint64_t length = fl->open ? fl->hi - fl->lo + 1 : 0;
+  if (cause != 1)
+    deadline_meets(p, c, x);
   fault(p, 1 << c, x);
   dec_event(p, x, prio, EV_RANGE_FAULT,
             (uint64_t)c | (uint64_t)(fid & 0xF) << 4 | (uint64_t)cause << 8 | (uint64_t)fl->line << 12 |
@@ -701,10 +720,13 @@ static void classify_packet(int p)
   u128 s = f->packet_s, e = f->packet_e, n = (u128)f->packet_n;
   int64_t h = byte_cycle(p, 9);
   uint64_t tag = (uint64_t)c | (uint64_t)(f->packet_fid & 0xF) << 4;
+  const fill_t *hist;
   uint32_t window;
 
-  /* the range and the window as they stand in cycle h + 2 */
+  /* The range and the window as they stand in cycle h + 2. A held capture's verdict can be known, and its close
+     applied, before that cycle, so a fill reads the range from the history. */
   fill_expire(p, c, h + 2);
+  hist = fill_state_at(p, c, h + 2);
   window = window_at(p, h + 2);
   f->packet_f0 = 0;
   f->packet_f1 = 0;
@@ -727,16 +749,11 @@ static void classify_packet(int p)
     if (fill_open_at(p, c, h + 2)) {
       range_fault(p, c, h + 3, 2, f->packet_fid, 0);
     } else if (!fault_at(p, c, h + 2) && window && s - e <= 65535) {
-      fl->open = 1;
-      fl->line = line;
-      fl->lo = (uint64_t)e;
-      fl->hi = (uint64_t)(s - 1);
-      fl->opened = h + 3;
-      fl->expires = h + 3 + window;
-      fill_note(p, c, h + 3);
-      ev_push(h + 3, PRIO_FAULT, EVT_FILL_BLOCK, p, c, 1, 0, NULL);
-      fill_count(p, line * 5 + 2, h + 3);
-      dec_event(p, h + 3, 0, EV_RANGE_OPEN, tag | (uint64_t)(s - e) << 8 | (uint64_t)line << 24);
+      f->open_pending = 1;
+      f->open_h = h;
+      f->open_lo = (uint64_t)e;
+      f->open_hi = (uint64_t)(s - 1);
+      f->open_window = window;
     } else if (!fault_at(p, c, h + 2) && window) {
       fault(p, 1 << c, h + 3);
       dec_event(p, h + 3, 0, EV_RANGE_FAULT, tag | 4u << 8 | (uint64_t)line << 12);
@@ -744,10 +761,11 @@ static void classify_packet(int p)
       fault(p, 1 << c, h + 3);
       dec_event(p, h + 3, 0, EV_SEQ_GAP, tag | (f->packet_s & 0xFFFFFFFFFFull) << 8);
     }
-  } else if (fill_open_at(p, c, h + 2) && line != fl->line && s <= fl->lo && fl->lo < s + n) {
-    u128 top = (u128)fl->hi + 1 - s;
+  } else if (hist->open && hist->opened <= h + 2 && h + 2 < hist->expires && line != hist->line && s <= hist->lo &&
+             hist->lo < s + n) {
+    u128 top = (u128)hist->hi + 1 - s;
     f->packet_fill = 1;
-    f->packet_f0 = (uint64_t)(fl->lo - s);
+    f->packet_f0 = (uint64_t)(hist->lo - s);
     f->packet_f1 = (uint64_t)(top < n ? top : n);
   } else if (fill_open_at(p, c, h + 2) && line != fl->line && fl->lo < s) {
     range_fault(p, c, h + 3, 3, f->packet_fid, 0);
@@ -766,8 +784,52 @@ static int msg_fill(const fport_t *f, uint64_t i)
   return i < f->packet_k && f->packet_f0 <= i && i < f->packet_f1;
 }
 
+/* The pending range opens once no finding of the packet can fall in h + 2 or earlier. A finding in h + 1 has set
+   the fault by the compare, which then finds a gap, and one in h + 2 keeps the range shut without an event. */
+static void open_settle(int p, int force)
+{
+  fport_t *f = &front[p];
+  int c = f->packet_channel;
+  int line = f->packet_line;
+  fill_t *fl = &fills[p][c];
+  int64_t h = f->open_h;
+  uint64_t tag = (uint64_t)c | (uint64_t)(f->packet_fid & 0xF) << 4;
+  if (!f->open_pending)
+    return;
+  if (!force && !(f->packet_mal && f->packet_mal_cycle <= h + 2) &&
+      !(f->packet_paylen > 0 && byte_cycle(p, f->packet_paylen - 1) >= h + 2))
+    return;
+  f->open_pending = 0;
+  if (f->packet_mal && f->packet_mal_cycle <= h + 1) {
+    fault(p, 1 << c, h + 3);
+    dec_event(p, h + 3, 0, EV_SEQ_GAP, tag | (f->packet_s & 0xFFFFFFFFFFull) << 8);
+    return;
+  }
+  if (f->packet_mal && f->packet_mal_cycle == h + 2)
+    return;
+  fl->open = 1;
+  fl->line = line;
+  fl->lo = f->open_lo;
+  fl->hi = f->open_hi;
+  fl->opened = h + 3;
+  fl->expires = h + 3 + f->open_window;
+  fill_note(p, c, h + 3);
+  ev_push(h + 3, PRIO_FAULT, EVT_FILL_BLOCK, p, c, 1, 0, NULL);
+  fill_count(p, line * 5 + 2, h + 3);
+  dec_event(p, h + 3, 0, EV_RANGE_OPEN, tag | (f->open_hi - f->open_lo + 1) << 8 | (uint64_t)line << 24);
+}
+
+static void decode_step(int p);
+
 /* decoder: consume the payload bytes available so far */
 static void decode_progress(int p)
+{
+  decode_step(p);
+  if (front[p].packet_active)
+    open_settle(p, 0);
+}
+
+static void decode_step(int p)
 {
   static const int width[NUM_FIELDS] = {4, 4, 4, 1, 8, 4};
   fport_t *f = &front[p];
@@ -917,6 +979,7 @@ static void packet_end(int p)
       value = sd;
   }
   message_count_flush(p);
+  open_settle(p, 1);
   if (f->packet_mal) {
     int c = f->packet_channel;
     pt->count_malformed++;
@@ -1276,6 +1339,7 @@ static void parse_progress(int p)
     f->packet_mal = 0;
     f->packet_delivered = 0;
     f->packet_fill = 0;
+    f->open_pending = 0;
     f->packet_skipped = 0;
     f->packet_f0 = 0;
     f->packet_f1 = 0;
@@ -1752,8 +1816,10 @@ static void step_port(int p, int64_t n, int valid, int sh, uint64_t payload)
     fault(p, 0xFFFF, n + 1);
     for (int c = 0; c < NUM_CHANNELS; c++) {
       fill_expire(p, c, n);
-      if (fill_open_at(p, c, n))
+      if (fill_open_at(p, c, n)) {
+        deadline_meets(p, c, n + 1);
         fill_close(p, c, n + 1);
+      }
     }
   }
   f->link_was_up = link_up;
@@ -1842,6 +1908,8 @@ static void step_port(int p, int64_t n, int valid, int sh, uint64_t payload)
   f->pres_deliver[idx] = pt->status_lock && !pt->status_hiber;
 
   /* records, captures, events and decoder waits settle */
+  if (f->packet_active && f->open_pending && n >= f->open_h)
+    open_settle(p, 1);
   flush_records(p, n + 3, 0);
   capture_resolve(p, n);
   fill_capture(p);
