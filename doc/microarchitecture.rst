@@ -2,8 +2,8 @@ Microarchitecture
 =================
 
 Lapis-T2T is one synchronous pipeline on ``clk``. The trigger path runs from
-``rx_block_i`` to ``tx_block_o[2]`` through registers only, with no
-backpressure, so every stage has a fixed latency. The types and the latencies
+``rx_block_i`` to ``tx_block_o`` of the active order port (2 or 3) through
+registers only, with no backpressure, so every stage has a fixed latency. The types and the latencies
 below are defined in ``lpt_pkg``.
 
 Cycle convention
@@ -45,7 +45,7 @@ field is on ``rx_block_i``.
    * - order out of the risk gate
      - t + 27
      - ``OffOrder``
-   * - start block on ``tx_block_o[2]``
+   * - start block on ``tx_block_o[2]`` or ``tx_block_o[3]``
      - t + 29
      - ``LatTotal``
 
@@ -104,6 +104,15 @@ Unit interfaces
      - ``order_i`` with the port idle
      - start block on ``tx_block_o``
      - 2
+   * - ``lpt_resp_decoder``
+     - ``pbeat_i`` of port 3
+     - ``resp_o``, in the cycles of the port 2 decoder's ``resp_o``
+     - 1 + 2
+   * - ``lpt_failover``
+     - ``fail_i`` in cycle *a*, ``COMMAND`` acknowledged in cycle *w*
+     - ``fo_o.fail`` in *a* + 1, the new ``active``, ``halt`` and ``down``
+       from *a* + 2 (from *w* + 2 for a command)
+     - 1, 2
 
 Each beat of ``pbeat_t`` carries ``pay`` when it holds payload bytes of an
 accepted frame. ``pay_first`` marks the beat of the first payload byte, in lane
@@ -140,6 +149,31 @@ Only live records raise ``index_upd_o``, ``lane_trig_o``, ``book_upd_o`` and
 observation. The decoders' ``inhibit_o`` includes the channels with an open
 fill range and blocks fires and observations in the decision stage.
 
+Order ports
+-----------
+
+Port 3 has the receive lane of the other ports up to its header parser, which
+admits only session 1's segments, and then ``lpt_resp_decoder`` in place of a
+feed decoder. Port 3's PCS, MAC, parser, response decoder and session unit
+have their own register targets (``TgtPcs3`` to ``TgtSession1``), and its PCS
+has event input 12, because ``EvSrcPcs`` + 3 is the first feed decoder's.
+
+The risk gate's ``order_o`` goes to both transmitters, and each sees
+``req.valid`` only for the orders whose ``session`` is its own, so an order
+enters exactly one order queue. Both transmitters take the decision unit's
+``order_req_o.valid`` unchanged, because a request can pass to either session
+when it meets a switch. The risk gate checks room in the queue of the active
+session (``order_room`` of each transmitter) and in both report queues of the
+event log.
+
+``fo_o`` of ``lpt_failover`` goes to the risk gate and to both transmitters.
+Each session unit's ``fail_o`` goes straight to ``fail_i`` of the failover
+unit, and port 3's link state (block lock and no hi-BER, of the same cycle)
+to session 1 and to the failover unit. The risk gate's ``session_halt_i`` is
+the OR of both session halts while failover is disabled and low while it is
+enabled, so that with failover enabled only the failover halt stops trading
+after a failure.
+
 Verdicts
 --------
 
@@ -151,6 +185,9 @@ loss of lock or a frame passing the maximum frame length. The broadcast follows
 four cycles later (``VerdictDelay``), so that a bad TCP checksum from the
 parser or a malformed payload from the decoder, flagged within three cycles of
 the frame's last parser beat, makes the broadcast verdict bad as well.
+
+Port 3's verdicts go to its own receive units, session 1 and the risk gate's
+second response queue, and never to a holder of a trigger.
 
 The scoreboard ``vsb_t`` of the port holds ``pending`` and ``bad`` for each of
 the 16 frame IDs. It changes in the cycle after a broadcast. A holder that

@@ -27,6 +27,8 @@ rtl/lpt_feed_faults.sv
 rtl/lpt_feed_regs.sv
 rtl/lpt_feed_resp.sv
 rtl/lpt_feed_decoder.sv
+rtl/lpt_resp_decoder_regs.sv
+rtl/lpt_resp_decoder.sv
 rtl/lpt_inst_lookup.sv
 rtl/lpt_est_mul.sv
 rtl/lpt_est_acc.sv
@@ -56,4 +58,5 @@ rtl/lpt_tx_frame.sv
 rtl/lpt_tx_pcs.sv
 rtl/lpt_order_tx.sv
 rtl/lpt_tcp_session.sv
+rtl/lpt_failover.sv
 rtl/lpt_top.sv

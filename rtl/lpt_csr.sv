@@ -68,75 +68,65 @@ module lpt_csr
     StResp
   } state_e;
 
-  // region to first target and instance count
+  // target of an instance in a region with one instance per link, port 3's
+  // unit sitting apart from the first three
+  function automatic logic [TargetW-1:0] link_target(
+      logic [TargetW-1:0] first, logic [TargetW-1:0] port3, logic [1:0] instance_num);
+    return (32'(instance_num) == OrderPort1) ? port3 : first + TargetW'(instance_num);
+  endfunction
+
+  // region and instance to target
   function automatic route_t route(logic [3:0] region, logic [1:0] instance_num,
                                    logic [1:0] byte_offset);
-    int unsigned base;
+    logic [TargetW-1:0] target;
     int unsigned count;
     route_t result;
-    base  = 0;
-    count = 0;
+    target = '0;
+    count  = 1;
     case (region)
       RegionGlobal: count = 1;
-      RegionTime: begin
-        base  = TgtTime;
-        count = 1;
-      end
+      RegionTime: target = TargetW'(TgtTime);
       RegionPcs: begin
-        base  = TgtPcs;
-        count = NumPorts;
+        target = link_target(TargetW'(TgtPcs), TargetW'(TgtPcs3), instance_num);
+        count  = NumLinks;
       end
       RegionMac: begin
-        base  = TgtMac;
-        count = NumPorts;
+        target = link_target(TargetW'(TgtMac), TargetW'(TgtMac3), instance_num);
+        count  = NumLinks;
       end
       RegionParser: begin
-        base  = TgtParser;
-        count = NumPorts;
+        target = link_target(TargetW'(TgtParser), TargetW'(TgtParser3), instance_num);
+        count  = NumLinks;
       end
       RegionDecoder: begin
-        base  = TgtDecoder;
-        count = NumPorts;
+        target = link_target(TargetW'(TgtDecoder), TargetW'(TgtRespDecoder), instance_num);
+        count  = NumLinks;
       end
       RegionLookup: begin
-        base  = TgtLookup;
-        count = NumCashPorts;
+        target = TargetW'(TgtLookup + 32'(instance_num));
+        count  = NumCashPorts;
       end
-      RegionEstimator: begin
-        base  = TgtEstimator;
-        count = 1;
-      end
-      RegionBook: begin
-        base  = TgtBook;
-        count = 1;
-      end
-      RegionKalman: begin
-        base  = TgtKalman;
-        count = 1;
-      end
-      RegionDecision: begin
-        base  = TgtDecision;
-        count = 1;
-      end
-      RegionRisk: begin
-        base  = TgtRisk;
-        count = 1;
-      end
+      RegionEstimator: target = TargetW'(TgtEstimator);
+      RegionBook: target = TargetW'(TgtBook);
+      RegionKalman: target = TargetW'(TgtKalman);
+      RegionDecision: target = TargetW'(TgtDecision);
+      RegionRisk: target = TargetW'(TgtRisk);
       RegionOrderTx: begin
-        base  = TgtOrderTx;
-        count = 1;
+        target = (instance_num == 2'd1) ? TargetW'(TgtOrderTx1) : TargetW'(TgtOrderTx);
+        count  = NumSessions;
       end
-      RegionEventLog: begin
-        base  = TgtEventLog;
-        count = 1;
-      end
+      RegionEventLog: target = TargetW'(TgtEventLog);
       RegionSession: begin
-        base  = TgtSession;
-        count = 1;
+        case (instance_num)
+          2'd0: target = TargetW'(TgtSession);
+          2'd1: target = TargetW'(TgtSession1);
+          default: target = TargetW'(TgtFailover);
+        endcase
+        count = NumSessions + 1;
       end
       default: count = 0;
     endcase
-    result.target = TargetW'(base + 32'(instance_num));
+    result.target = target;
     if (32'(instance_num) >= count) begin
       result.dest = DestDecErr;
     end else if (byte_offset != 2'b00) begin

@@ -17,11 +17,11 @@ module lpt_event_log
     input  logic                         clk,
     input  logic                         rst_ni,
     input  event_t [NumEventSources-1:0] event_i,
-    input  rpt_t                         report_i,
+    input  rpt_t   [    NumSessions-1:0] report_i,
     output logic                         report_room_o,
-    input  host_t                        host_rpt_i,
-    input  rec_t                         resp_rec_i,
-    input  seg_t                         seg_rpt_i,
+    input  host_t  [    NumSessions-1:0] host_rpt_i,
+    input  rec_t   [    NumSessions-1:0] resp_rec_i,
+    input  seg_t   [    NumSessions-1:0] seg_rpt_i,
     input  tod_t                         tod_i,
     output logic                         m_axis_tvalid,
     input  logic                         m_axis_tready,
@@ -35,6 +35,7 @@ module lpt_event_log
 
   localparam int unsigned EventCountW = $clog2(EventDepth + 1);
   localparam int unsigned RankW = $clog2(NumEventSources + 1);
+  localparam int unsigned InputW = $clog2(NumEventSources);
   localparam int unsigned ReportCountW = $clog2(ReportDepth + 1);
   localparam int unsigned HostCountW = $clog2(HostDepth + 1);
   localparam int unsigned RespCountW = $clog2(RespDepth + 1);
@@ -48,6 +49,7 @@ module lpt_event_log
   localparam int unsigned ReportBeats = 14;
   localparam int unsigned RecordBeats = 3;
   localparam int unsigned DropW = 32;
+  localparam int unsigned NumKinds = 4;
   localparam int unsigned NumIrqBits = 8;
 
   localparam logic [7:0] TypeEvent = 8'h01;
@@ -72,6 +74,10 @@ module lpt_event_log
   localparam logic [13:0] AddrRespDrops = 14'h030;
   localparam logic [13:0] AddrSegDrops = 14'h034;
   localparam logic [13:0] AddrConfigRecords = 14'h038;
+  localparam logic [13:0] AddrReport1Level = 14'h03C;
+  localparam logic [13:0] AddrHost1Level = 14'h040;
+  localparam logic [13:0] AddrResp1Level = 14'h044;
+  localparam logic [13:0] AddrSeg1Level = 14'h048;
 
   // register fields
   localparam int unsigned CtrlStreamEnable = 0;
@@ -86,7 +92,7 @@ module lpt_event_log
   localparam int unsigned IrqRecordPending = 7;
 
   typedef struct packed {
-    logic [3:0] input_num;
+    logic [InputW-1:0] input_num;
     logic [7:0] code;
     logic [7:0] source;
     logic [47:0] data;
@@ -108,7 +114,7 @@ module lpt_event_log
     case (beat)
       0: begin
         data[7:0]   = TypeEvent;
-        data[11:8]  = entry.input_num;
+        data[12:8]  = entry.input_num;
         data[23:16] = entry.code;
         data[31:24] = entry.source;
         data[63:32] = entry.stamp.ns;
@@ -119,7 +125,8 @@ module lpt_event_log
     return data;
   endfunction
 
-  function automatic logic [63:0] report_beat(rpt_t report, logic [BeatW-1:0] beat);
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [63:0] report_beat(rpt_t report, logic session, logic [BeatW-1:0] beat);
     logic [63:0] data;
     data = '0;
     case (beat)
@@ -138,7 +145,11 @@ module lpt_event_log
       2: data = {report.order.req.qty, report.order.req.price};
       3: data = {report.order.req.trig[0].stamp.ns, report.tx_stamp.ns};
       4: data = {report.order.req.trig[2].stamp.ns, report.order.req.trig[1].stamp.ns};
-      5: data[47:0] = report.tx_stamp.sec;
+      5: begin
+        data[47:0]  = report.tx_stamp.sec;
+        data[49:48] = report.resolve;
+        data[50]    = session;
+      end
       6:
       data[52:0] = {
         report.order.req.trig[0].valid,
@@ -167,8 +178,7 @@ module lpt_event_log
   endfunction
 
   // the valid bit of a stored record is always set and is not sent
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [63:0] host_beat(host_t report, logic [BeatW-1:0] beat);
+  function automatic logic [63:0] host_beat(host_t report, logic session, logic [BeatW-1:0] beat);
     logic [63:0] data;
     data = '0;
     case (beat)
@@ -176,6 +186,7 @@ module lpt_event_log
         data[7:0]   = TypeHost;
         data[8]     = report.patched;
         data[9]     = report.fcs_inverted;
+        data[10]    = session;
         data[24:16] = report.length;
         data[63:32] = report.tx_stamp.ns;
       end
@@ -185,7 +196,7 @@ module lpt_event_log
     return data;
   endfunction
 
-  function automatic logic [63:0] resp_beat(rec_t record, logic [BeatW-1:0] beat);
+  function automatic logic [63:0] resp_beat(rec_t record, logic session, logic [BeatW-1:0] beat);
     logic [63:0] data;
     data = '0;
     case (beat)
@@ -194,6 +205,8 @@ module lpt_event_log
         data[10:8]  = record.kind;
         data[15:12] = record.frame_id;
         data[19:16] = record.outcome;
+        data[20]    = session;
+        data[21]    = record.not_applied;
         data[63:32] = record.leaves;
       end
       1: data = record.order_id;
@@ -202,13 +215,14 @@ module lpt_event_log
     return data;
   endfunction
 
-  function automatic logic [63:0] seg_beat(seg_t record, logic [BeatW-1:0] beat);
+  function automatic logic [63:0] seg_beat(seg_t record, logic session, logic [BeatW-1:0] beat);
     logic [63:0] data;
     data = '0;
     case (beat)
       0: begin
         data[7:0]   = TypeSeg;
         data[10:8]  = record.kind;
+        data[11]    = session;
         data[15:12] = record.frame_id;
         data[23:16] = record.flags;
         data[63:32] = record.stamp.ns;
@@ -227,36 +241,40 @@ module lpt_event_log
     return sum[DropW] ? '1 : sum[DropW-1:0];
   endfunction
 
-  // record queues
-  logic [ReportCountW-1:0] report_count_q;
-  logic [ReportCountW-1:0] report_count_next;
-  logic report_head_q;
-  logic report_room_q;
-  logic report_drop;
-  logic report_pop;
-  logic [ReportW-1:0] report_rdata;
-  rpt_t report_head;
+  // record queues, one of each kind per session
+  logic [NumSessions-1:0][ReportCountW-1:0] report_count_q;
+  logic [NumSessions-1:0] report_head_q;
+  logic [NumSessions-1:0] report_room_q;
+  logic [NumSessions-1:0] report_drop;
+  logic [NumSessions-1:0] report_pop;
+  logic [NumSessions-1:0][ReportW-1:0] report_rdata;
 
-  logic [HostCountW-1:0] host_count_q;
-  logic host_head_q;
-  logic host_drop;
-  logic host_pop;
-  logic [HostW-1:0] host_rdata;
+  logic [NumSessions-1:0][HostCountW-1:0] host_count_q;
+  logic [NumSessions-1:0] host_head_q;
+  logic [NumSessions-1:0] host_drop;
+  logic [NumSessions-1:0] host_pop;
+  logic [NumSessions-1:0][HostW-1:0] host_rdata;
 
-  logic [RespCountW-1:0] resp_count_q;
-  logic resp_head_q;
-  logic resp_drop;
-  logic resp_pop;
-  logic [RespW-1:0] resp_rdata;
+  logic [NumSessions-1:0][RespCountW-1:0] resp_count_q;
+  logic [NumSessions-1:0] resp_head_q;
+  logic [NumSessions-1:0] resp_drop;
+  logic [NumSessions-1:0] resp_pop;
+  logic [NumSessions-1:0][RespW-1:0] resp_rdata;
 
-  logic [SegCountW-1:0] seg_count_q;
-  logic seg_head_q;
-  logic seg_drop;
-  logic seg_pop;
-  logic [SegW-1:0] seg_rdata;
+  logic [NumSessions-1:0][SegCountW-1:0] seg_count_q;
+  logic [NumSessions-1:0] seg_head_q;
+  logic [NumSessions-1:0] seg_drop;
+  logic [NumSessions-1:0] seg_pop;
+  logic [NumSessions-1:0][SegW-1:0] seg_rdata;
+
+  // queue state by record kind, for the stream
+  logic [NumKinds-1:0][NumSessions-1:0] kind_waiting;
+  logic [NumKinds-1:0][NumSessions-1:0] kind_head;
+  logic [NumKinds-1:0] prefer_q;
 
   // stream
   record_e record_q;
+  logic record_session_q;
   logic [BeatW-1:0] beat_q;
   logic tvalid_q;
   logic tlast_q;
@@ -264,9 +282,11 @@ module lpt_event_log
   logic can_load;
   logic emit;
   record_e emit_record;
+  logic emit_session;
   logic [BeatW-1:0] emit_beat;
   logic emit_last;
   logic [63:0] emit_data;
+  rpt_t report_head;
 
   // registers
   logic stream_enable_q;
@@ -318,121 +338,131 @@ module lpt_event_log
   );
 
   // record queues
-  lpt_log_queue #(
-      .Depth(ReportDepth),
-      .Width(ReportW)
-  ) u_report_queue (
-      .clk         (clk),
-      .rst_ni      (rst_ni),
-      .push_i      (report_i.order.req.valid),
-      .data_i      (report_i),
-      .pop_i       (report_pop),
-      .head_o      (report_rdata),
-      .head_ready_o(report_head_q),
-      .drop_o      (report_drop),
-      .level_o     (report_count_q)
-  );
+  for (genvar session = 0; session < NumSessions; session++) begin : gen_records
+    logic [ReportCountW-1:0] report_count_next;
 
-  assign report_count_next = report_count_q
-                           + ReportCountW'(report_i.order.req.valid && !report_drop)
-                           - ReportCountW'(report_pop);
+    lpt_log_queue #(
+        .Depth(ReportDepth),
+        .Width(ReportW)
+    ) u_report_queue (
+        .clk         (clk),
+        .rst_ni      (rst_ni),
+        .push_i      (report_i[session].order.req.valid),
+        .data_i      (report_i[session]),
+        .pop_i       (report_pop[session]),
+        .head_o      (report_rdata[session]),
+        .head_ready_o(report_head_q[session]),
+        .drop_o      (report_drop[session]),
+        .level_o     (report_count_q[session])
+    );
 
-  assign report_head = rpt_t'(report_rdata);
+    assign report_count_next = report_count_q[session]
+                             + ReportCountW'(report_i[session].order.req.valid && !report_drop[session])
+                             - ReportCountW'(report_pop[session]);
 
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      report_room_q <= 1'b0;
-    end else begin
-      report_room_q <= (report_count_next <= ReportCountW'(ReportDepth - ReportMargin));
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        report_room_q[session] <= 1'b0;
+      end else begin
+        report_room_q[session] <= (report_count_next <= ReportCountW'(ReportDepth - ReportMargin));
+      end
     end
+
+    lpt_log_queue #(
+        .Depth(HostDepth),
+        .Width(HostW)
+    ) u_host_queue (
+        .clk         (clk),
+        .rst_ni      (rst_ni),
+        .push_i      (host_rpt_i[session].valid),
+        .data_i      (host_rpt_i[session]),
+        .pop_i       (host_pop[session]),
+        .head_o      (host_rdata[session]),
+        .head_ready_o(host_head_q[session]),
+        .drop_o      (host_drop[session]),
+        .level_o     (host_count_q[session])
+    );
+
+    lpt_log_queue #(
+        .Depth(RespDepth),
+        .Width(RespW)
+    ) u_resp_queue (
+        .clk         (clk),
+        .rst_ni      (rst_ni),
+        .push_i      (resp_rec_i[session].valid),
+        .data_i      (resp_rec_i[session]),
+        .pop_i       (resp_pop[session]),
+        .head_o      (resp_rdata[session]),
+        .head_ready_o(resp_head_q[session]),
+        .drop_o      (resp_drop[session]),
+        .level_o     (resp_count_q[session])
+    );
+
+    lpt_log_queue #(
+        .Depth(SegDepth),
+        .Width(SegW)
+    ) u_seg_queue (
+        .clk         (clk),
+        .rst_ni      (rst_ni),
+        .push_i      (seg_rpt_i[session].valid),
+        .data_i      (seg_rpt_i[session]),
+        .pop_i       (seg_pop[session]),
+        .head_o      (seg_rdata[session]),
+        .head_ready_o(seg_head_q[session]),
+        .drop_o      (seg_drop[session]),
+        .level_o     (seg_count_q[session])
+    );
+
+    assign kind_waiting[0][session] = (report_count_q[session] != '0);
+    assign kind_waiting[1][session] = (host_count_q[session] != '0);
+    assign kind_waiting[2][session] = (resp_count_q[session] != '0);
+    assign kind_waiting[3][session] = (seg_count_q[session] != '0);
+    assign kind_head[0][session] = report_head_q[session];
+    assign kind_head[1][session] = host_head_q[session];
+    assign kind_head[2][session] = resp_head_q[session];
+    assign kind_head[3][session] = seg_head_q[session];
   end
 
-  lpt_log_queue #(
-      .Depth(HostDepth),
-      .Width(HostW)
-  ) u_host_queue (
-      .clk         (clk),
-      .rst_ni      (rst_ni),
-      .push_i      (host_rpt_i.valid),
-      .data_i      (host_rpt_i),
-      .pop_i       (host_pop),
-      .head_o      (host_rdata),
-      .head_ready_o(host_head_q),
-      .drop_o      (host_drop),
-      .level_o     (host_count_q)
-  );
+  assign report_room_o = &report_room_q;
 
-  lpt_log_queue #(
-      .Depth(RespDepth),
-      .Width(RespW)
-  ) u_resp_queue (
-      .clk         (clk),
-      .rst_ni      (rst_ni),
-      .push_i      (resp_rec_i.valid),
-      .data_i      (resp_rec_i),
-      .pop_i       (resp_pop),
-      .head_o      (resp_rdata),
-      .head_ready_o(resp_head_q),
-      .drop_o      (resp_drop),
-      .level_o     (resp_count_q)
-  );
-
-  lpt_log_queue #(
-      .Depth(SegDepth),
-      .Width(SegW)
-  ) u_seg_queue (
-      .clk         (clk),
-      .rst_ni      (rst_ni),
-      .push_i      (seg_rpt_i.valid),
-      .data_i      (seg_rpt_i),
-      .pop_i       (seg_pop),
-      .head_o      (seg_rdata),
-      .head_ready_o(seg_head_q),
-      .drop_o      (seg_drop),
-      .level_o     (seg_count_q)
-  );
-
-  assign report_room_o = report_room_q;
-
-  // record framing, the queues in a fixed order between records
+  // record framing, the kinds in a fixed order between records and the two
+  // queues of a kind taken in turn
   assign can_load = !tvalid_q || m_axis_tready;
 
   always_comb begin
     emit = 1'b0;
     emit_record = record_q;
+    emit_session = record_session_q;
     emit_beat = beat_q;
     if (can_load) begin
       if (record_q != RecNone) begin
         emit = 1'b1;
       end else if (stream_enable_q) begin
         emit_beat = '0;
-        if (report_count_q != '0) begin
-          emit = report_head_q;
-          emit_record = RecReport;
-        end else if (host_count_q != '0) begin
-          emit = host_head_q;
-          emit_record = RecHost;
-        end else if (resp_count_q != '0) begin
-          emit = resp_head_q;
-          emit_record = RecResp;
-        end else if (seg_count_q != '0) begin
-          emit = seg_head_q;
-          emit_record = RecSeg;
-        end else if (event_count_q != '0) begin
+        for (int kind = NumKinds - 1; kind >= 0; kind--) begin
+          if (kind_waiting[kind] != '0) begin
+            emit_record  = record_e'(3'(RecReport) + 3'(kind));
+            emit_session = kind_waiting[kind][prefer_q[kind]] ? prefer_q[kind] : !prefer_q[kind];
+            emit         = kind_head[kind][emit_session];
+          end
+        end
+        if ((kind_waiting == '0) && (event_count_q != '0)) begin
           emit = 1'b1;
           emit_record = RecEvent;
+          emit_session = 1'b0;
         end
       end
     end
-    emit_last = (emit_beat == BeatW'(RecordBeats - 1));
+    report_head = rpt_t'(report_rdata[emit_session]);
+    emit_last   = (emit_beat == BeatW'(RecordBeats - 1));
     unique case (emit_record)
       RecReport: begin
         emit_last = (emit_beat == BeatW'(ReportBeats - 1));
-        emit_data = report_beat(report_head, emit_beat);
+        emit_data = report_beat(report_head, emit_session, emit_beat);
       end
-      RecHost: emit_data = host_beat(host_t'(host_rdata), emit_beat);
-      RecResp: emit_data = resp_beat(rec_t'(resp_rdata), emit_beat);
-      RecSeg:  emit_data = seg_beat(seg_t'(seg_rdata), emit_beat);
+      RecHost: emit_data = host_beat(host_t'(host_rdata[emit_session]), emit_session, emit_beat);
+      RecResp: emit_data = resp_beat(rec_t'(resp_rdata[emit_session]), emit_session, emit_beat);
+      RecSeg:  emit_data = seg_beat(seg_t'(seg_rdata[emit_session]), emit_session, emit_beat);
       default: begin
         emit_last = (emit_beat == BeatW'(EventBeats - 1));
         emit_data = event_beat(event_head, emit_beat);
@@ -440,23 +470,35 @@ module lpt_event_log
     endcase
   end
 
-  assign report_pop = emit && emit_last && (emit_record == RecReport);
-  assign host_pop = emit && emit_last && (emit_record == RecHost);
-  assign resp_pop = emit && emit_last && (emit_record == RecResp);
-  assign seg_pop = emit && emit_last && (emit_record == RecSeg);
+  always_comb begin
+    report_pop = '0;
+    host_pop = '0;
+    resp_pop = '0;
+    seg_pop = '0;
+    report_pop[emit_session] = emit && emit_last && (emit_record == RecReport);
+    host_pop[emit_session] = emit && emit_last && (emit_record == RecHost);
+    resp_pop[emit_session] = emit && emit_last && (emit_record == RecResp);
+    seg_pop[emit_session] = emit && emit_last && (emit_record == RecSeg);
+  end
   assign event_pop = emit && emit_last && (emit_record == RecEvent);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       record_q <= RecNone;
-      beat_q   <= '0;
+      record_session_q <= 1'b0;
+      beat_q <= '0;
       tvalid_q <= 1'b0;
-      tlast_q  <= 1'b0;
-      tdata_q  <= '0;
+      tlast_q <= 1'b0;
+      tdata_q <= '0;
+      prefer_q <= '0;
     end else begin
       if (emit) begin
         record_q <= emit_last ? RecNone : emit_record;
-        beat_q   <= emit_last ? '0 : emit_beat + 1'b1;
+        record_session_q <= emit_session;
+        beat_q <= emit_last ? '0 : emit_beat + 1'b1;
+      end
+      if (emit && emit_last && (emit_record != RecEvent)) begin
+        prefer_q[2'(emit_record-RecReport)] <= !emit_session;
       end
       if (can_load) begin
         tvalid_q <= emit;
@@ -475,14 +517,13 @@ module lpt_event_log
 
   // interrupt
   assign irq_status[IrqEventPending] = (event_count_q != '0);
-  assign irq_status[IrqReportPending] = (report_count_q != '0);
+  assign irq_status[IrqReportPending] = (kind_waiting[0] != '0);
   assign irq_status[IrqEventOverflow] = event_overflow_q;
   assign irq_status[IrqReportOverflow] = report_overflow_q;
   assign irq_status[IrqHostOverflow] = host_overflow_q;
   assign irq_status[IrqRespOverflow] = resp_overflow_q;
   assign irq_status[IrqSegOverflow] = seg_overflow_q;
-  assign irq_status[IrqRecordPending] = (host_count_q != '0) || (resp_count_q != '0)
-                                     || (seg_count_q != '0);
+  assign irq_status[IrqRecordPending] = (kind_waiting[3:1] != '0);
 
   // register bus, answered one cycle after the request
   assign access = reg_req_i.valid && !ack_q;
@@ -495,7 +536,7 @@ module lpt_event_log
       AddrIrqStatus: read_value[NumIrqBits-1:0] = irq_status;
       AddrIrqEnable: read_value[NumIrqBits-1:0] = irq_enable_q;
       AddrEventLevel: read_value = 32'(event_count_q);
-      AddrReportLevel: read_value = 32'(report_count_q);
+      AddrReportLevel: read_value = 32'(report_count_q[0]);
       AddrEventDrops: read_value = event_drops_q;
       AddrReportDrops: read_value = report_drops_q;
       AddrConfig: begin
@@ -503,9 +544,9 @@ module lpt_event_log
         read_value[15:8]  = 8'(ReportDepth);
         read_value[23:16] = 8'(ReportMargin);
       end
-      AddrHostLevel: read_value = 32'(host_count_q);
-      AddrRespLevel: read_value = 32'(resp_count_q);
-      AddrSegLevel: read_value = 32'(seg_count_q);
+      AddrHostLevel: read_value = 32'(host_count_q[0]);
+      AddrRespLevel: read_value = 32'(resp_count_q[0]);
+      AddrSegLevel: read_value = 32'(seg_count_q[0]);
       AddrHostDrops: read_value = host_drops_q;
       AddrRespDrops: read_value = resp_drops_q;
       AddrSegDrops: read_value = seg_drops_q;
@@ -514,6 +555,10 @@ module lpt_event_log
         read_value[15:8]  = 8'(RespDepth);
         read_value[23:16] = 8'(SegDepth);
       end
+      AddrReport1Level: read_value = 32'(report_count_q[1]);
+      AddrHost1Level: read_value = 32'(host_count_q[1]);
+      AddrResp1Level: read_value = 32'(resp_count_q[1]);
+      AddrSeg1Level: read_value = 32'(seg_count_q[1]);
       default: read_hit = 1'b0;
     endcase
   end
@@ -571,33 +616,41 @@ module lpt_event_log
       end else if (irq_clear[IrqEventOverflow]) begin
         event_overflow_q <= 1'b0;
       end
-      if (report_drop) begin
+      if (report_drop != '0) begin
         report_overflow_q <= 1'b1;
       end else if (irq_clear[IrqReportOverflow]) begin
         report_overflow_q <= 1'b0;
       end
 
-      if (host_drop) begin
+      if (host_drop != '0) begin
         host_overflow_q <= 1'b1;
       end else if (irq_clear[IrqHostOverflow]) begin
         host_overflow_q <= 1'b0;
       end
-      if (resp_drop) begin
+      if (resp_drop != '0) begin
         resp_overflow_q <= 1'b1;
       end else if (irq_clear[IrqRespOverflow]) begin
         resp_overflow_q <= 1'b0;
       end
-      if (seg_drop) begin
+      if (seg_drop != '0) begin
         seg_overflow_q <= 1'b1;
       end else if (irq_clear[IrqSegOverflow]) begin
         seg_overflow_q <= 1'b0;
       end
 
       event_drops_q <= saturate_add(clear_drops ? '0 : event_drops_q, DropW'(num_dropped));
-      report_drops_q <= saturate_add(clear_drops ? '0 : report_drops_q, DropW'(report_drop));
-      host_drops_q <= saturate_add(clear_drops ? '0 : host_drops_q, DropW'(host_drop));
-      resp_drops_q <= saturate_add(clear_drops ? '0 : resp_drops_q, DropW'(resp_drop));
-      seg_drops_q <= saturate_add(clear_drops ? '0 : seg_drops_q, DropW'(seg_drop));
+      report_drops_q <= saturate_add(
+          clear_drops ? '0 : report_drops_q, DropW'(report_drop[0]) + DropW'(report_drop[1])
+      );
+      host_drops_q <= saturate_add(
+          clear_drops ? '0 : host_drops_q, DropW'(host_drop[0]) + DropW'(host_drop[1])
+      );
+      resp_drops_q <= saturate_add(
+          clear_drops ? '0 : resp_drops_q, DropW'(resp_drop[0]) + DropW'(resp_drop[1])
+      );
+      seg_drops_q <= saturate_add(
+          clear_drops ? '0 : seg_drops_q, DropW'(seg_drop[0]) + DropW'(seg_drop[1])
+      );
 
       irq_q <= |(irq_status & irq_enable_q);
     end
@@ -606,9 +659,9 @@ module lpt_event_log
   assign irq_o = irq_q;
 
   // verilator lint_off UNUSEDSIGNAL
-  // every stored report has the valid bit set, so it is not sent
+  // every stored report has the valid bit set, and the queue names the session
   logic unused_valid;
-  assign unused_valid = report_head.order.req.valid;
+  assign unused_valid = ^{report_head.order.req.valid, report_head.order.session};
   // verilator lint_on UNUSEDSIGNAL
 
   a_stream_hold :
@@ -619,6 +672,16 @@ module lpt_event_log
       m_axis_tlast
   ))
   else $error("stream beat changed before tready");
+  for (genvar session = 0; session < NumSessions; session++) begin : gen_session_checks
+    a_report_session :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+      report_i[session].order.req.valid |-> report_i[session].order.session == 1'(session))
+    else $error("order report on the input of the other session");
+    a_resp_session :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+      resp_rec_i[session].valid |-> resp_rec_i[session].session == 1'(session))
+    else $error("response record on the input of the other session");
+  end
   a_ack_needs_request :
   assert property (@(posedge clk) disable iff (!rst_ni) ack_q |-> reg_req_i.valid)
   else $error("ack without a request");

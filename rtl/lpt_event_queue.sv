@@ -3,14 +3,15 @@ module lpt_event_queue
 #(
     parameter  int unsigned Depth  = 16,
     localparam int unsigned LevelW = $clog2(Depth + 1),
-    localparam int unsigned RankW  = $clog2(NumEventSources + 1)
+    localparam int unsigned RankW  = $clog2(NumEventSources + 1),
+    localparam int unsigned InputW = $clog2(NumEventSources)
 ) (
     input  logic                         clk,
     input  logic                         rst_ni,
     input  event_t [NumEventSources-1:0] event_i,
     input  tod_t                         tod_i,
     input  logic                         pop_i,
-    output logic   [                3:0] head_input_o,
+    output logic   [         InputW-1:0] head_input_o,
     output logic   [                7:0] head_code_o,
     output logic   [                7:0] head_source_o,
     output logic   [               47:0] head_data_o,
@@ -23,7 +24,7 @@ module lpt_event_queue
   localparam int unsigned EventCountW = LevelW;
 
   typedef struct packed {
-    logic [3:0] input_num;
+    logic [InputW-1:0] input_num;
     logic [7:0] code;
     logic [7:0] source;
     logic [47:0] data;
@@ -89,7 +90,7 @@ module lpt_event_queue
       for (int source = 0; source < NumEventSources; source++) begin
         if (accept[source] && (EventPtrW'(event_wr_ptr_q + EventPtrW'(rank[source])) ==
                                EventPtrW'(slot))) begin
-          event_mem_q[slot].input_num <= 4'(source);
+          event_mem_q[slot].input_num <= InputW'(source);
           event_mem_q[slot].code <= event_q[source].code;
           event_mem_q[slot].source <= event_q[source].source;
           event_mem_q[slot].data <= event_q[source].data;

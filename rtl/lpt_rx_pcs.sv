@@ -396,7 +396,7 @@ module lpt_rx_pcs
 
   assign event_o.valid  = event_valid_q;
   assign event_o.code   = event_code_q;
-  assign event_o.source = 8'(EvSrcPcs + Port);
+  assign event_o.source = (Port == OrderPort1) ? 8'(EvSrcPcs3) : 8'(EvSrcPcs + Port);
   assign event_o.data   = {46'd0, hi_ber_q, lock_q};
 
   // register bus

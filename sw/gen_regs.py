@@ -6,24 +6,28 @@ import pathlib
 import re
 import sys
 
+# table name to region and the instance at which the table's unit starts
 REGIONS = {
-    "global": 0x0,
-    "time": 0x1,
-    "pcs": 0x2,
-    "mac": 0x3,
-    "parser": 0x4,
-    "decoder": 0x5,
-    "lookup": 0x6,
-    "estimator": 0x7,
-    "book": 0x8,
-    "kalman": 0x9,
-    "decision": 0xA,
-    "risk": 0xB,
-    "order_tx": 0xC,
-    "event_log": 0xD,
-    "session": 0xE,
+    "global": (0x0, 0),
+    "time": (0x1, 0),
+    "pcs": (0x2, 0),
+    "mac": (0x3, 0),
+    "parser": (0x4, 0),
+    "decoder": (0x5, 0),
+    "resp_decoder": (0x5, 3),
+    "lookup": (0x6, 0),
+    "estimator": (0x7, 0),
+    "book": (0x8, 0),
+    "kalman": (0x9, 0),
+    "decision": (0xA, 0),
+    "risk": (0xB, 0),
+    "order_tx": (0xC, 0),
+    "event_log": (0xD, 0),
+    "session": (0xE, 0),
+    "failover": (0xE, 2),
 }
 
+INSTANCE_STRIDE = 0x4000
 COLUMNS = ["register", "offset", "field", "bits", "access", "reset", "description"]
 ACCESS = {"RW", "RO", "WO", "W1C", "W1P", "RC"}
 
@@ -51,7 +55,7 @@ def main():
         "#ifndef LPT_REGS_H",
         "#define LPT_REGS_H",
         "",
-        "#define LPT_INSTANCE_STRIDE 0x4000u",
+        f"#define LPT_INSTANCE_STRIDE 0x{INSTANCE_STRIDE:04x}u",
     ]
     files = sorted(source.glob("*.csv"))
     if not files:
@@ -61,7 +65,9 @@ def main():
         if region not in REGIONS:
             sys.exit(f"{path}: unknown region '{region}'")
         prefix = "LPT_" + symbol(region)
-        lines += ["", f"#define {prefix}_BASE 0x{REGIONS[region] << 16:05x}u"]
+        number, first = REGIONS[region]
+        base = (number << 16) | (first * INSTANCE_STRIDE)
+        lines += ["", f"#define {prefix}_BASE 0x{base:05x}u"]
         seen = {}
         with path.open(newline="") as handle:
             reader = csv.DictReader(handle)

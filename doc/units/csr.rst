@@ -54,17 +54,17 @@ offset (bits 13:0). The offset goes to the target unchanged in
      - 0
      - ``TgtTime``
    * - 0x2
-     - 0 to 2
-     - ``TgtPcs`` + instance
+     - 0 to 2, 3
+     - ``TgtPcs`` + instance, ``TgtPcs3``
    * - 0x3
-     - 0 to 2
-     - ``TgtMac`` + instance
+     - 0 to 2, 3
+     - ``TgtMac`` + instance, ``TgtMac3``
    * - 0x4
-     - 0 to 2
-     - ``TgtParser`` + instance
+     - 0 to 2, 3
+     - ``TgtParser`` + instance, ``TgtParser3``
    * - 0x5
-     - 0 to 2
-     - ``TgtDecoder`` + instance
+     - 0 to 2, 3
+     - ``TgtDecoder`` + instance, ``TgtRespDecoder``
    * - 0x6
      - 0 and 1
      - ``TgtLookup`` + instance
@@ -84,16 +84,18 @@ offset (bits 13:0). The offset goes to the target unchanged in
      - 0
      - ``TgtRisk``
    * - 0xC
-     - 0
-     - ``TgtOrderTx``
+     - 0, 1
+     - ``TgtOrderTx``, ``TgtOrderTx1``
    * - 0xD
      - 0
      - ``TgtEventLog``
    * - 0xE
-     - 0
-     - ``TgtSession``
+     - 0, 1, 2
+     - ``TgtSession``, ``TgtSession1``, ``TgtFailover``
 
-Region 0xF, and instances not listed, are unused.
+Region 0xF, and instances not listed, are unused. The units of port 3, of
+session 1 and the failover unit have target numbers after those of release
+1.1, so the target of instance 3 is not the first target plus 3.
 
 Accepting an access
 ^^^^^^^^^^^^^^^^^^^

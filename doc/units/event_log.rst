@@ -2,9 +2,12 @@ Event log and report stream
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``lpt_event_log`` collects event records from the units, order reports and
-host frame reports from the transmitter, response records from the risk gate
-and segment records from the order session, and sends them to the host on the
-AXI4-Stream master. Each kind of record waits in a queue of its own:
+host frame reports from both transmitters, response records from both
+response queues of the risk gate and segment records from both order
+sessions, and sends them to the host on the AXI4-Stream master. Events wait in
+one queue. Every other kind of record has one queue per session (session 0 on
+port 2, session 1 on port 3), because both sessions can present a record of
+the same kind in one cycle:
 
 .. list-table::
    :header-rows: 1
@@ -13,23 +16,24 @@ AXI4-Stream master. Each kind of record waits in a queue of its own:
      - Entries
      - When full
    * - order reports
-     - ``ReportDepth`` (32)
+     - ``ReportDepth`` (32) each
      - never full in normal operation, because the risk gate keeps room
    * - host frame reports
-     - ``HostDepth`` (8)
+     - ``HostDepth`` (8) each
      - the report is dropped and counted
    * - response records
-     - ``RespDepth`` (32)
+     - ``RespDepth`` (32) each
      - the record is dropped and counted, the response is still applied
    * - segment records
-     - ``SegDepth`` (16)
+     - ``SegDepth`` (16) each
      - the record is dropped and counted
    * - events
      - ``EventDepth`` (16)
      - the event is dropped and counted
 
-Between records the stream takes the queues in the order of the table, order
-reports first and events last. Every record is a whole number of 64-bit beats,
+Between records the stream takes the kinds in the order of the table, order
+reports first and events last, and the two queues of one kind in turn. Every
+record is a whole number of 64-bit beats,
 ``tkeep`` is always 8'hFF and ``tlast`` marks the last beat of a record.
 
 Ports
@@ -44,28 +48,31 @@ Ports
      - Description
    * - ``event_i[i]``
      - in
-     - ``event_t``, ``NumEventSources`` (12)
+     - ``event_t``, ``NumEventSources`` (17)
      - event of input *i*, taken when ``valid`` is set
-   * - ``report_i``
+   * - ``report_i[s]``
      - in
-     - ``order_rpt_t``
-     - order report, taken when ``report_i.order.req.valid`` is set
+     - ``order_rpt_t``, 2
+     - order report of the transmitter of session *s*, taken when
+       ``order.req.valid`` is set
    * - ``report_room_o``
      - out
      - 1
-     - the report queue has at least ``ReportMargin`` (8) free entries
-   * - ``host_rpt_i``
+     - both report queues have at least ``ReportMargin`` (8) free entries
+   * - ``host_rpt_i[s]``
      - in
-     - ``host_rpt_t``
-     - host frame report, taken when ``valid`` is set
-   * - ``resp_rec_i``
+     - ``host_rpt_t``, 2
+     - host frame report of the transmitter of session *s*, taken when
+       ``valid`` is set
+   * - ``resp_rec_i[s]``
      - in
-     - ``resp_rec_t``
-     - response record, taken when ``valid`` is set
-   * - ``seg_rpt_i``
+     - ``resp_rec_t``, 2
+     - response record of the risk gate's response queue *s*, taken when
+       ``valid`` is set
+   * - ``seg_rpt_i[s]``
      - in
-     - ``seg_rpt_t``
-     - session segment record, taken when ``valid`` is set
+     - ``seg_rpt_t``, 2
+     - segment record of order session *s*, taken when ``valid`` is set
    * - ``tod_i``
      - in
      - ``tod_t``
@@ -100,11 +107,21 @@ Event inputs
    * - 8
      - risk gate
    * - 9
-     - order transmitter
+     - order transmitter of port 2
    * - 10
-     - order session
+     - order session 0
    * - 11
      - risk gate alerts (kill, release mismatch, response queue full)
+   * - 12
+     - receive PCS of port 3
+   * - 13
+     - response decoder of port 3
+   * - 14
+     - order session 1
+   * - 15
+     - order transmitter of port 3
+   * - 16
+     - failover unit
 
 Events
 ^^^^^^
@@ -154,32 +171,47 @@ each unit's section gives the meaning of ``data``.
    * - 0x50, 0x51
      - ``EvSegment``, ``EvSessionHalt``
      - order session
+   * - 0x52, 0x53, 0x54
+     - ``EvSessionDown``, ``EvFailover``, ``EvNoStandby``
+     - failover unit
+   * - 0x55, 0x56, 0x57
+     - ``EvHostSwitch``, ``EvSwitchRefused``, ``EvSessionStandby``
+     - failover unit
+
+The PCS of port 3 sends the codes of the other PCS instances, and the response
+decoder sends ``EvMalformed``.
 
 Order reports
 ^^^^^^^^^^^^^
 
-A report presented in cycle *c* is placed in the report queue at the edge that
-ends cycle *c* when the report queue level in cycle *c* is below
-``ReportDepth``. Otherwise it is dropped, which adds one to ``REPORT_DROPS``
-and sets ``IRQ_STATUS.report_overflow``.
+A report presented on ``report_i[s]`` in cycle *c* is placed in report queue
+*s* at the edge that ends cycle *c* when the level of that queue in cycle *c*
+is below ``ReportDepth``. Otherwise it is dropped, which adds one to
+``REPORT_DROPS`` (two when both queues drop in one cycle) and sets
+``IRQ_STATUS.report_overflow``.
 
-``report_room_o`` in cycle *n* is high exactly when the report queue level in
-cycle *n* is at most ``ReportDepth`` - ``ReportMargin`` (24). The risk gate
-passes an order only while ``report_room_o`` is high. The orders that the risk
-gate has passed and whose reports have not yet reached the queue (in the risk
-gate, the transmitter's order queue and the frame being sent) must never be
-more than ``ReportMargin``, so a report is never dropped in normal operation.
+``report_room_o`` in cycle *n* is high exactly when the level of each report
+queue in cycle *n* is at most ``ReportDepth`` - ``ReportMargin`` (24). The
+risk gate passes an order only while ``report_room_o`` is high. The orders that the risk gate has passed and whose
+reports have not yet reached their queue (in the risk gate, the transmitters'
+order queues and the frames being sent) must never be more than
+``ReportMargin``, so a report is never dropped in normal operation. Both
+queues are checked because the orders that a failover leaves on the old port
+are reported there while the new port takes new orders.
 
 Host frame reports, response records and segment records
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A host frame report, response record or segment record presented in cycle *c*
-is placed in its queue at the edge that ends cycle *c* when that queue's level
-in cycle *c* is below its depth. Otherwise it is dropped, which adds one to the
-queue's drop counter (``HOST_DROPS``, ``RESP_DROPS`` or ``SEG_DROPS``) and sets
-its overflow bit in ``IRQ_STATUS``. A dropped response record does not hold
-back the response, which the risk gate has applied already. Each input takes
-at most one record per cycle.
+A host frame report, response record or segment record presented on input
+*s* in cycle *c* is placed in queue *s* of its kind at the edge that ends cycle
+*c* when that queue's level in cycle *c* is below its depth. Otherwise it is
+dropped, which adds one to the drop counter of its kind (``HOST_DROPS``,
+``RESP_DROPS`` or ``SEG_DROPS``) and sets the overflow bit of its kind in
+``IRQ_STATUS``. When both queues of a kind drop in one cycle, the counter
+advances by two. A dropped response record does not hold back the response,
+which the risk gate has applied already. Each input takes at most one record
+per cycle, so the risk gate can give two response records in one cycle, one
+on each input.
 
 Record formats
 ^^^^^^^^^^^^^^
@@ -199,7 +231,7 @@ Byte 0 of every record is the record type.
      - 7:0
      - record type 0x01
    * - 0
-     - 11:8
+     - 12:8
      - input number *i*
    * - 0
      - 23:16
@@ -274,6 +306,12 @@ Byte 0 of every record is the record type.
    * - 5
      - 47:0
      - ``tx_stamp.sec``
+   * - 5
+     - 49:48
+     - ``resolve`` (``resolve_e``)
+   * - 5
+     - 50
+     - session *s* of the report's queue, equal to ``order.session``
    * - 6, 7, 8
      - 47:0
      - ``order.req.trig[p].stamp.sec`` for *p* = 0, 1, 2
@@ -305,7 +343,9 @@ Byte 0 of every record is the record type.
      - 63:32
      - ``order.req.book.ask_sz``
 
-``order.req.valid`` is set in every report and is not carried.
+``order.req.valid`` is set in every report and is not carried. A report of an
+order purged by a failure has ``resolve`` 1 and zero ``tx_stamp``,
+``tcp_seq``, ``pad_beats`` and ``fcs_inverted``, as the transmitter gives it.
 
 .. list-table:: Response record, type 0x03, 3 beats
    :header-rows: 1
@@ -325,6 +365,12 @@ Byte 0 of every record is the record type.
    * - 0
      - 19:16
      - ``outcome`` (code of the risk gate section)
+   * - 0
+     - 20
+     - session *s* of the record's queue, equal to ``session``
+   * - 0
+     - 21
+     - ``not_applied``
    * - 0
      - 63:32
      - ``leaves``
@@ -350,6 +396,9 @@ Byte 0 of every record is the record type.
    * - 0
      - 10:8
      - ``kind`` (``seg_kind_e``)
+   * - 0
+     - 11
+     - session *s* of the record's queue
    * - 0
      - 15:12
      - ``frame_id``
@@ -388,6 +437,9 @@ Byte 0 of every record is the record type.
      - 9
      - ``fcs_inverted``
    * - 0
+     - 10
+     - session *s* of the report's queue (the port 2 or port 3 transmitter)
+   * - 0
      - 24:16
      - ``length``
    * - 0
@@ -404,7 +456,11 @@ Byte 0 of every record is the record type.
      - ``tx_stamp.sec``
 
 The ``valid`` bit of each input is set in every stored record and is not
-carried.
+carried. Every field of release 1.1 keeps its beat and bits. The session,
+``resolve`` and ``not_applied`` fields take bits that were zero in release
+1.1, so no record gained a beat, and a record of session 0 with no failover
+reads as in release 1.1. ``seg_rpt_t`` and ``host_rpt_t`` have no session
+field, so their session bit comes from the queue.
 
 Stream timing
 ^^^^^^^^^^^^^
@@ -422,9 +478,15 @@ needs no read.
 
 When no record is in progress in cycle *n*, ``CONTROL.stream_enable`` is set
 and the output register can load, a record starts in cycle *n* by loading its
-beat 0. The queue is the first non-empty one in the order order reports, host
-frame reports, response records, segment records, events. Its oldest record
-starts if its head has been read, and otherwise no record starts in cycle *n*.
+beat 0. The kind is the first with a non-empty queue in the order order
+reports, host frame reports, response records, segment records, events. Of
+the two queues of that kind, the one of the session that did not send the
+last record of the kind is taken when it is not empty, and otherwise the
+other. After reset session 0 is first. The oldest record of the queue starts
+if its head has been read, and otherwise no record starts in cycle *n*. The
+two queues of a kind therefore share the stream fairly, and records of one
+session keep their order. The order between records of different sessions is
+not kept, and each record names its session.
 
 The following beats of the record are loaded one per cycle in which the
 output register can load. A record leaves its queue at the edge that ends the
@@ -436,9 +498,10 @@ Interrupt
 ^^^^^^^^^
 
 ``irq_o`` in cycle *n* + 1 is the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``
-bitwise ANDed in cycle *n*. ``event_pending`` and ``report_pending`` are high
-while their queue level is not zero, and ``record_pending`` while any of the
-host frame report, response record and segment record queues is not empty.
+bitwise ANDed in cycle *n*. ``event_pending`` is high while the event queue is
+not empty, ``report_pending`` while either report queue is not empty, and
+``record_pending`` while any of the four host frame report, response record
+and segment record queues is not empty.
 The overflow bits are sticky and are
 cleared by writing one. A drop in the acknowledge cycle of that write keeps
 its bit set.

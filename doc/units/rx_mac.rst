@@ -6,7 +6,7 @@ delivers them cut-through, one beat per data block, with frame byte 0 (the
 first destination address byte) in lane 0. It runs CRC-32 over every frame
 byte, FCS included, joins its verdict with the flags of the parser and the
 decoder behind it, and broadcasts it a fixed four cycles later. It also keeps
-the port's verdict scoreboard. There are three instances (parameter
+the port's verdict scoreboard. There are four instances (parameter
 ``Port``).
 
 A word on ``xgmii_i`` in cycle *m* gives its beat on ``beat_o`` in cycle
@@ -50,7 +50,8 @@ Ports
    * - ``decoder_flag_i``
      - in
      - ``vflag_t``
-     - frame found bad by the feed decoder of the port
+     - frame found bad by the feed decoder of the port, on port 3 by the
+       response decoder
    * - ``beat_o``
      - out
      - ``beat_t``

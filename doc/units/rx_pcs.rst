@@ -5,7 +5,7 @@ Receive PCS
 block per cycle from the SerDes model, finds the block boundary by slipping one
 bit at a time, descrambles the payload and decodes it into one XGMII word of
 eight lanes. It also runs the hi-BER monitor and keeps the port's link
-counters. There are three instances, one per port (parameter ``Port``).
+counters. There are four instances, one per port (parameter ``Port``).
 
 The unit is two register stages long. A block on ``rx_block_i`` in cycle *n*
 is held in the input register in cycle *n* + 1, and its decoded word is on
@@ -270,7 +270,8 @@ Events
 ------
 
 ``event_o`` is valid for one cycle per event, in the cycle where ``status_o``
-first shows the new state. ``source`` is the port number and ``data[1:0]`` is
+first shows the new state. ``source`` is the port number on ports 0 to 2 and
+``EvSrcPcs3`` (12) on port 3, and ``data[1:0]`` is
 {``hi_ber``, ``block_lock``} after the change, with the other bits zero.
 
 .. list-table::
