@@ -9,10 +9,13 @@ module lpt_resp_queue
     input  logic               clk,
     input  logic               rst_ni,
     input  resp_t              resp_i,
+    input  logic               tag_i,
     input  vbus_t              vbus_i,
     input  vsb_t               vsb_i,
+    input  logic               hold_i,
     output resp_t              head_o,
     output logic               head_bad_o,
+    output logic               head_tag_o,
     output logic               lost_o,
     output logic  [LevelW-1:0] level_o
 );
@@ -22,6 +25,7 @@ module lpt_resp_queue
   localparam int unsigned GroupCountW = $clog2(NumFrameGroups + 1);
 
   typedef struct packed {
+    logic tag;
     msg_kind_e kind;
     logic [FrameIdW-1:0] frame_id;
     logic [OrderIdW-1:0] order_id;
@@ -99,7 +103,7 @@ module lpt_resp_queue
   logic head_group_drained;
 
   assign head_group = group_rd_ptr_q;
-  assign pop = (level_q != '0) && !group_pending_q[head_group];
+  assign pop = (level_q != '0) && !group_pending_q[head_group] && !hold_i;
   assign head_group_drained = pop && (group_size_q[head_group] == LevelW'(1))
                            && !(accept && join_newest && (newest == head_group));
 
@@ -159,6 +163,7 @@ module lpt_resp_queue
   logic [StoredW-1:0] read_data;
 
   assign write_data = '{
+          tag: tag_i,
           kind: resp_i.kind,
           frame_id: resp_i.frame_id,
           order_id: resp_i.order_id,
@@ -231,6 +236,7 @@ module lpt_resp_queue
   end
 
   assign head_bad_o = head_bad_q;
+  assign head_tag_o = head_q.tag;
   assign lost_o = lost;
   assign level_o = level_q;
 
@@ -260,6 +266,9 @@ module lpt_resp_queue
   a_pop_resolved :
   assert property (@(posedge clk) disable iff (!rst_ni) pop |-> !group_pending_q[head_group])
   else $error("response released before its verdict");
+  a_hold_no_pop :
+  assert property (@(posedge clk) disable iff (!rst_ni) hold_i |-> !pop)
+  else $error("response left the queue in a host slot");
   a_no_capture_when_lost :
   assert property (@(posedge clk) disable iff (!rst_ni) lost |-> !accept)
   else $error("lost response written");

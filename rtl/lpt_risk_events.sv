@@ -10,6 +10,7 @@ module lpt_risk_events
     input  logic                       resp_lost_i,
     input  logic      [  FrameIdW-1:0] resp_frame_id_i,
     input  msg_kind_e                  resp_kind_i,
+    input  logic                       resp_queue_i,
     input  logic                       queue_full_clear_i,
     input  logic                       refuse_i,
     input  logic                       sell_i,
@@ -32,6 +33,7 @@ module lpt_risk_events
   logic queue_full_rise_q;
   logic [FrameIdW-1:0] lost_frame_id_q;
   msg_kind_e lost_kind_q;
+  logic lost_queue_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -40,6 +42,7 @@ module lpt_risk_events
       queue_full_rise_q <= 1'b0;
       lost_frame_id_q <= '0;
       lost_kind_q <= KindIgnore;
+      lost_queue_q <= 1'b0;
     end else begin
       session_halt_q <= session_halt_i;
       queue_full_q <= resp_lost_i || (queue_full_q && !queue_full_clear_i);
@@ -47,6 +50,7 @@ module lpt_risk_events
       if (resp_lost_i && !queue_full_q) begin
         lost_frame_id_q <= resp_frame_id_i;
         lost_kind_q <= resp_kind_i;
+        lost_queue_q <= resp_queue_i;
       end
     end
   end
@@ -104,7 +108,7 @@ module lpt_risk_events
         alert_q.valid  <= 1'b1;
         alert_q.code   <= EvRespQueueFull;
         alert_q.source <= 8'(EvSrcRisk);
-        alert_q.data   <= {37'h0, lost_kind_q, 4'h0, lost_frame_id_q};
+        alert_q.data   <= {31'h0, lost_queue_q, 5'h0, lost_kind_q, 4'h0, lost_frame_id_q};
       end
     end
   end

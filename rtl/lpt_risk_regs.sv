@@ -10,42 +10,49 @@ module lpt_risk_regs
     localparam int unsigned OpenW = 40,
     localparam int unsigned TokenW = 16,
     localparam int unsigned LevelW = 9,
-    localparam int unsigned NumCounts = 11
+    localparam int unsigned NumCounts = 21
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_ni,
-    input  req_t                                          reg_req_i,
-    output rsp_t                                          reg_rsp_o,
+    input  logic                                               clk,
+    input  logic                                               rst_ni,
+    input  req_t                                               reg_req_i,
+    output rsp_t                                               reg_rsp_o,
     // state read by the host
-    input  logic [  NumEntries-1:0]                       free_i,
-    input  logic [    CounterW-1:0]                       order_count_i,
-    input  logic [      TokenW-1:0]                       tokens_i,
-    input  logic [MaxContracts-1:0][ PosW-1:0]            position_i,
-    input  logic [MaxContracts-1:0][      1:0][OpenW-1:0] open_i,
-    input  logic                                          session_halt_i,
-    input  logic                                          queue_full_i,
-    input  logic [      LevelW-1:0]                       resp_level_i,
-    input  logic [            17:0]                       refusal_i,
-    input  logic                                          refuse_i,
-    input  logic [   NumCounts-1:0]                       count_i,
+    input  logic [  NumEntries-1:0]                            free_i,
+    input  logic [    CounterW-1:0]                            order_count_i,
+    input  logic [      TokenW-1:0]                            tokens_i,
+    input  logic [MaxContracts-1:0][      PosW-1:0]            position_i,
+    input  logic [MaxContracts-1:0][           1:0][OpenW-1:0] open_i,
+    input  logic                                               session_halt_i,
+    input  logic                                               queue_full_i,
+    input  logic                                               failover_halt_i,
+    input  logic [ NumSessions-1:0][    LevelW-1:0]            resp_level_i,
+    input  logic [            17:0]                            refusal_i,
+    input  logic                                               refuse_i,
+    input  logic [   NumCounts-1:0]                            count_i,
+    input  logic [ NumSessions-1:0][NumEntries-1:0]            orphan_count_i,
     // host state
-    output logic                                          kill_o,
-    output logic                                          halt_o,
-    output logic [       SizeW-1:0]                       max_size_o,
-    output logic [      PriceW-1:0]                       collar_o,
-    output logic [            31:0]                       interval_o,
-    output logic [      TokenW-1:0]                       depth_o,
-    output logic [MaxContracts-1:0][SizeW-1:0]            limit_o,
+    output logic                                               kill_o,
+    output logic                                               halt_o,
+    output logic [       SizeW-1:0]                            max_size_o,
+    output logic [      PriceW-1:0]                            collar_o,
+    output logic [            31:0]                            interval_o,
+    output logic [      TokenW-1:0]                            depth_o,
+    output logic [MaxContracts-1:0][     SizeW-1:0]            limit_o,
     // commands in the acknowledge cycle
-    output logic                                          kill_set_o,
-    output logic                                          tokens_write_o,
-    output logic [      TokenW-1:0]                       tokens_value_o,
-    output logic                                          interval_write_o,
-    output logic                                          release_o,
-    output logic [    OrderIdW-1:0]                       release_id_o,
-    output logic [MaxContracts-1:0]                       position_write_o,
-    output logic [        PosW-1:0]                       position_value_o,
-    output logic                                          queue_full_clear_o
+    output logic                                               kill_set_o,
+    output logic                                               tokens_write_o,
+    output logic [      TokenW-1:0]                            tokens_value_o,
+    output logic                                               interval_write_o,
+    output logic                                               release_o,
+    output logic [    OrderIdW-1:0]                            release_id_o,
+    output logic [MaxContracts-1:0]                            position_write_o,
+    output logic [        PosW-1:0]                            position_value_o,
+    output logic                                               queue_full_clear_o,
+    output logic                                               host_command_o,
+    output logic                                               host_close_o,
+    output logic [    OrderIdW-1:0]                            host_id_o,
+    output logic [       SizeW-1:0]                            host_qty_o,
+    output logic [      PriceW-1:0]                            host_price_o
 );
 
   // counter events, each counted one cycle after it happens
@@ -60,6 +67,16 @@ module lpt_risk_regs
   localparam int unsigned CntRespDropped = 8;
   localparam int unsigned CntRespIgnored = 9;
   localparam int unsigned CntMismatch = 10;
+  localparam int unsigned CntReleased1 = 11;
+  localparam int unsigned CntStrayPort1 = 12;
+  localparam int unsigned CntRespLost1 = 13;
+  localparam int unsigned CntRespApplied1 = 14;
+  localparam int unsigned CntRespDropped1 = 15;
+  localparam int unsigned CntRespIgnored1 = 16;
+  localparam int unsigned CntNotApplied = 17;
+  localparam int unsigned CntNotApplied1 = 18;
+  localparam int unsigned CntHostResolved = 19;
+  localparam int unsigned CntHostUnknown = 20;
 
   localparam int unsigned StatusQueueFull = 3;
 
@@ -90,6 +107,21 @@ module lpt_risk_regs
     WordRespIgnored = 5'd23,
     WordMismatch = 5'd24
   } global_word_e;
+
+  typedef enum logic [4:0] {
+    WordHostIdLo = 5'd0,
+    WordHostIdHi = 5'd1,
+    WordHostQty = 5'd2,
+    WordHostPrice = 5'd3,
+    WordHostFill = 5'd4,
+    WordHostClose = 5'd5,
+    WordOrphaned0 = 5'd6,
+    WordOrphaned1 = 5'd7,
+    WordNotApplied0 = 5'd8,
+    WordNotApplied1 = 5'd9,
+    WordHostResolved = 5'd10,
+    WordHostUnknown = 5'd11
+  } session_word_e;
 
   typedef enum logic [2:0] {
     WordLimit = 3'd0,
@@ -122,6 +154,11 @@ module lpt_risk_regs
   logic [31:0] dropped_count_q;
   logic [31:0] ignored_count_q;
   logic [31:0] mismatch_count_q;
+  logic [NumSessions-1:0][31:0] orphaned_count_q;
+  logic [NumSessions-1:0][31:0] not_applied_count_q;
+  logic [31:0] host_resolved_count_q;
+  logic [31:0] host_unknown_count_q;
+  logic [NumSessions-1:0][NumEntries-1:0] orphan_count_q;
   logic [17:0] last_refuse_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -137,19 +174,36 @@ module lpt_risk_regs
       dropped_count_q <= '0;
       ignored_count_q <= '0;
       mismatch_count_q <= '0;
+      orphaned_count_q <= '0;
+      not_applied_count_q <= '0;
+      host_resolved_count_q <= '0;
+      host_unknown_count_q <= '0;
+      orphan_count_q <= '0;
       last_refuse_q <= '0;
     end else begin
       count_q <= count_i;
+      orphan_count_q <= orphan_count_i;
       passed_count_q <= passed_count_q + 32'(count_q[CntPassed]);
       refused_count_q <= refused_count_q + 32'(count_q[CntRefused]);
-      released_count_q <= released_count_q + 32'(count_q[CntReleased]);
+      released_count_q <= released_count_q + 32'(count_q[CntReleased]) + 32'(count_q[CntReleased1]);
       host_released_count_q <= host_released_count_q + 32'(count_q[CntHostReleased]);
-      stray_count_q <= stray_count_q + 32'(count_q[CntStrayHost]) + 32'(count_q[CntStrayPort]);
-      lost_count_q <= lost_count_q + 32'(count_q[CntRespLost]);
-      applied_count_q <= applied_count_q + 32'(count_q[CntRespApplied]);
-      dropped_count_q <= dropped_count_q + 32'(count_q[CntRespDropped]);
-      ignored_count_q <= ignored_count_q + 32'(count_q[CntRespIgnored]);
+      stray_count_q <= stray_count_q + 32'(count_q[CntStrayHost]) + 32'(count_q[CntStrayPort])
+                     + 32'(count_q[CntStrayPort1]);
+      lost_count_q <= lost_count_q + 32'(count_q[CntRespLost]) + 32'(count_q[CntRespLost1]);
+      applied_count_q <= applied_count_q + 32'(count_q[CntRespApplied])
+                       + 32'(count_q[CntRespApplied1]);
+      dropped_count_q <= dropped_count_q + 32'(count_q[CntRespDropped])
+                       + 32'(count_q[CntRespDropped1]);
+      ignored_count_q <= ignored_count_q + 32'(count_q[CntRespIgnored])
+                       + 32'(count_q[CntRespIgnored1]);
       mismatch_count_q <= mismatch_count_q + 32'(count_q[CntMismatch]);
+      for (int s = 0; s < NumSessions; s++) begin
+        orphaned_count_q[s] <= orphaned_count_q[s] + 32'($countones(orphan_count_q[s]));
+      end
+      not_applied_count_q[0] <= not_applied_count_q[0] + 32'(count_q[CntNotApplied]);
+      not_applied_count_q[1] <= not_applied_count_q[1] + 32'(count_q[CntNotApplied1]);
+      host_resolved_count_q  <= host_resolved_count_q + 32'(count_q[CntHostResolved]);
+      host_unknown_count_q   <= host_unknown_count_q + 32'(count_q[CntHostUnknown]);
       if (refuse_i) begin
         last_refuse_q <= refusal_i;
       end
@@ -161,6 +215,8 @@ module lpt_risk_regs
   logic reg_answer;
   logic reg_read;
   logic in_global;
+  logic in_session;
+  session_word_e session_word;
   logic in_contract;
   logic [ContractW-1:0] reg_contract;
   global_word_e global_word;
@@ -178,6 +234,8 @@ module lpt_risk_regs
   assign reg_read = reg_answer && !reg_req_i.write;
   assign in_global = (reg_req_i.addr[13:8] == 6'h00) && (reg_req_i.addr[7] == 1'b0);
   assign global_word = global_word_e'(reg_req_i.addr[6:2]);
+  assign in_session = (reg_req_i.addr[13:8] == 6'h00) && (reg_req_i.addr[7] == 1'b1);
+  assign session_word = session_word_e'(reg_req_i.addr[6:2]);
   assign reg_contract = reg_req_i.addr[7:5];
   assign contract_word = contract_word_e'(reg_req_i.addr[4:2]);
   assign in_contract = (reg_req_i.addr[13:8] == 6'h01) && (32'(reg_contract) < Cfg.NumContracts);
@@ -218,13 +276,27 @@ module lpt_risk_regs
         WordHostReleased: reg_rdata = host_released_count_q;
         WordStray: reg_rdata = stray_count_q;
         WordLastRefuse: reg_rdata = 32'(last_refuse_q);
-        WordStatus: reg_rdata = {28'h0, queue_full_i, session_halt_i, halt_q, kill_q};
-        WordRespLevel: reg_rdata = 32'(resp_level_i);
+        WordStatus:
+        reg_rdata = {27'h0, failover_halt_i, queue_full_i, session_halt_i, halt_q, kill_q};
+        WordRespLevel: reg_rdata = {7'h0, resp_level_i[1], 7'h0, resp_level_i[0]};
         WordRespLost: reg_rdata = lost_count_q;
         WordRespApplied: reg_rdata = applied_count_q;
         WordRespDropped: reg_rdata = dropped_count_q;
         WordRespIgnored: reg_rdata = ignored_count_q;
         WordMismatch: reg_rdata = mismatch_count_q;
+        default: reg_hit = 1'b0;
+      endcase
+    end else if (in_session) begin
+      reg_hit = 1'b1;
+      unique case (session_word)
+        WordHostIdLo, WordHostIdHi, WordHostQty, WordHostPrice, WordHostFill, WordHostClose:
+        reg_rdata = '0;
+        WordOrphaned0: reg_rdata = orphaned_count_q[0];
+        WordOrphaned1: reg_rdata = orphaned_count_q[1];
+        WordNotApplied0: reg_rdata = not_applied_count_q[0];
+        WordNotApplied1: reg_rdata = not_applied_count_q[1];
+        WordHostResolved: reg_rdata = host_resolved_count_q;
+        WordHostUnknown: reg_rdata = host_unknown_count_q;
         default: reg_hit = 1'b0;
       endcase
     end else if (in_contract) begin
@@ -269,7 +341,14 @@ module lpt_risk_regs
   assign reg_rsp_o = rsp_q;
 
   // write decode in the request's first cycle, acted on in the acknowledge cycle
+  // host command fields lead, so the older fields keep their bit positions
   typedef struct packed {
+    logic host_id_lo;
+    logic host_id_hi;
+    logic host_qty;
+    logic host_price;
+    logic host_fill;
+    logic host_close;
     logic control;
     logic max_size;
     logic collar;
@@ -304,6 +383,14 @@ module lpt_risk_regs
       write_sel.release_lo = (global_word == WordReleaseLo);
       write_sel.release_hi = (global_word == WordReleaseHi);
       write_sel.status = (global_word == WordStatus);
+    end
+    if (decode_write && in_session) begin
+      write_sel.host_id_lo = (session_word == WordHostIdLo);
+      write_sel.host_id_hi = (session_word == WordHostIdHi);
+      write_sel.host_qty   = (session_word == WordHostQty);
+      write_sel.host_price = (session_word == WordHostPrice);
+      write_sel.host_fill  = (session_word == WordHostFill);
+      write_sel.host_close = (session_word == WordHostClose);
     end
     if (decode_write && in_contract) begin
       write_sel.limit  = (contract_word == WordLimit);
@@ -342,6 +429,15 @@ module lpt_risk_regs
   end
 
   logic [31:0] release_lo_q;
+  logic [OrderIdW-1:0] host_id_q;
+  logic [SizeW-1:0] host_qty_q;
+  logic [PriceW-1:0] host_price_q;
+
+  assign host_command_o = write_sel_q.host_fill || write_sel_q.host_close;
+  assign host_close_o = write_sel_q.host_close;
+  assign host_id_o = host_id_q;
+  assign host_qty_o = host_qty_q;
+  assign host_price_o = host_price_q;
 
   assign release_o = write_sel_q.release_hi;
   assign release_id_o = {write_data_q, release_lo_q};
@@ -364,6 +460,9 @@ module lpt_risk_regs
       limit_q <= '0;
       pos_staging_q <= '0;
       release_lo_q <= '0;
+      host_id_q <= '0;
+      host_qty_q <= '0;
+      host_price_q <= '0;
     end else begin
       if (write_sel_q.control) begin
         kill_q <= write_data_q[0];
@@ -389,6 +488,18 @@ module lpt_risk_regs
       end
       if (write_sel_q.pos_lo) begin
         pos_staging_q <= write_data_q;
+      end
+      if (write_sel_q.host_id_lo) begin
+        host_id_q[31:0] <= write_data_q;
+      end
+      if (write_sel_q.host_id_hi) begin
+        host_id_q[OrderIdW-1:32] <= write_data_q;
+      end
+      if (write_sel_q.host_qty) begin
+        host_qty_q <= write_data_q;
+      end
+      if (write_sel_q.host_price) begin
+        host_price_q <= write_data_q;
       end
     end
   end
@@ -426,8 +537,9 @@ module lpt_risk_regs
   else $error("write data changed before the acknowledge");
   a_position_select :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    (position_select_q != '0) |-> write_sel_q.pos_hi && $onehot(position_select_q)
-        && position_select_q[write_contract_q])
+    (position_select_q != '0) |-> write_sel_q.pos_hi && $onehot(
+      position_select_q
+  ) && position_select_q[write_contract_q])
   else $error("position write selects a contract other than the decoded one");
 
 endmodule

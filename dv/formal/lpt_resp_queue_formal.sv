@@ -8,12 +8,15 @@ module lpt_resp_queue_formal
     input logic  rst_ni,
     input logic  track_i,
     input resp_t resp_i,
+    input logic  tag_i,
+    input logic  hold_i,
     input vbus_t vbus_i
 );
 
   vsb_t vsb_i;
   resp_t head_o;
   logic head_bad_o;
+  logic head_tag_o;
   logic lost_o;
   logic [$clog2(Depth+1)-1:0] level_o;
 
@@ -22,10 +25,13 @@ module lpt_resp_queue_formal
       .clk       (clk),
       .rst_ni    (rst_ni),
       .resp_i    (resp_i),
+      .tag_i     (tag_i),
       .vbus_i    (vbus_i),
       .vsb_i     (vsb_i),
+      .hold_i    (hold_i),
       .head_o    (head_o),
       .head_bad_o(head_bad_o),
+      .head_tag_o(head_tag_o),
       .lost_o    (lost_o),
       .level_o   (level_o)
   );
@@ -36,23 +42,28 @@ module lpt_resp_queue_formal
   logic resolved;
   logic same_verdict;
   logic stalled;
+  logic slot_kept;
 
   lpt_resp_queue_props u_props (
       .clk           (clk),
       .rst_ni        (rst_ni),
       .track_i       (track_i),
       .resp_i        (resp_i),
+      .tag_i         (tag_i),
       .vbus_i        (vbus_i),
       .vsb_i         (vsb_i),
+      .hold_i        (hold_i),
       .head_o        (head_o),
       .head_bad_o    (head_bad_o),
+      .head_tag_o    (head_tag_o),
       .lost_o        (lost_o),
       .extra_o       (extra),
       .tracked_out_o (tracked_out),
       .same_content_o(same_content),
       .resolved_o    (resolved),
       .same_verdict_o(same_verdict),
-      .stalled_o     (stalled)
+      .stalled_o     (stalled),
+      .slot_kept_o   (slot_kept)
   );
 
   // start in reset
@@ -120,6 +131,7 @@ module lpt_resp_queue_formal
       a_resolved : assert (!tracked_out || resolved);
       a_same_verdict : assert (!tracked_out || same_verdict);
       a_progress : assert (!stalled);
+      a_slot_kept : assert (slot_kept);
     end
   end
 

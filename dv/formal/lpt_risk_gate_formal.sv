@@ -3,24 +3,29 @@ module lpt_risk_gate_formal
 #(
     parameter cfg_t Cfg = ReducedCfg,
     parameter bit BoundEntries = 1'b0,
-    parameter bit TableCovers = 1'b0
+    parameter bit TableCovers = 1'b0,
+    parameter bit FreeSessions = 1'b0
 ) (
-    input logic       clk,
-    input logic       rst_ni,
-    input order_req_t order_req_i,
-    input resp_t      resp_i,
-    input vbus_t      vbus_i,
-    input vsb_t       vsb_i,
-    input release_t   release_i,
-    input order_rpt_t sent_i,
-    input logic       session_halt_i,
-    input logic       order_room_i,
-    input logic       report_room_i,
-    input reg_req_t   reg_req_i
+    input logic                         clk,
+    input logic                         rst_ni,
+    input order_req_t                   order_req_i,
+    input resp_t                        resp_i,
+    input vbus_t                        vbus_i,
+    input vsb_t                         vsb_i,
+    input resp_t                        resp1_i,
+    input vbus_t                        vbus1_i,
+    input vsb_t                         vsb1_i,
+    input release_t   [NumSessions-1:0] release_i,
+    input order_rpt_t [NumSessions-1:0] sent_i,
+    input logic                         session_halt_i,
+    input fo_state_t                    fo_i,
+    input logic       [NumSessions-1:0] order_room_i,
+    input logic                         report_room_i,
+    input reg_req_t                     reg_req_i
 );
 
   order_t order_o;
-  resp_rec_t resp_rec_o;
+  resp_rec_t [NumSessions-1:0] resp_rec_o;
   event_t alert_o;
   logic halt_o;
   logic kill_o;
@@ -35,9 +40,13 @@ module lpt_risk_gate_formal
       .resp_i       (resp_i),
       .vbus_i       (vbus_i),
       .vsb_i        (vsb_i),
+      .resp1_i      (resp1_i),
+      .vbus1_i      (vbus1_i),
+      .vsb1_i       (vsb1_i),
       .release_i    (release_i),
       .sent_i       (sent_i),
       .session_halt_i(session_halt_i),
+      .fo_i         (fo_i),
       .order_room_i (order_room_i),
       .report_room_i(report_room_i),
       .order_o      (order_o),
@@ -56,7 +65,7 @@ module lpt_risk_gate_formal
   localparam int unsigned NumContracts = Cfg.NumContracts;
   localparam int unsigned PosW = 48;
   localparam int unsigned OpenW = 40;
-  localparam int unsigned WriteSelW = 12;
+  localparam int unsigned WriteSelW = 18;
 
   logic [NumEntries-1:0] unit_open;
   logic unit_host_release_ok;
@@ -72,6 +81,9 @@ module lpt_risk_gate_formal
   logic entry_free;
   logic record_in_table;
   logic order_id_counted;
+  logic routed;
+  logic records_legal;
+  logic same_sessions;
   logic same_totals;
   logic same_registers;
   logic same_flags;
@@ -88,6 +100,7 @@ module lpt_risk_gate_formal
       .rst_ni                (rst_ni),
       .release_i             (release_i),
       .sent_i                (sent_i),
+      .fo_i                  (fo_i),
       .order_room_i          (order_room_i),
       .report_room_i         (report_room_i),
       .order_o               (order_o),
@@ -104,6 +117,8 @@ module lpt_risk_gate_formal
       .entry_free_o          (entry_free),
       .record_in_table_o     (record_in_table),
       .order_id_counted_o    (order_id_counted),
+      .routed_o              (routed),
+      .records_legal_o       (records_legal),
       .unit_open_total_i     (),
       .unit_position_i       (),
       .unit_kill_i           (),
@@ -118,6 +133,8 @@ module lpt_risk_gate_formal
       .unit_write_contract_i (),
       .unit_position_select_i(),
       .unit_open_i           (),
+      .unit_session_i        (),
+      .unit_orphan_i         (),
       .unit_in_tx_i          (),
       .unit_qty_i            (),
       .unit_contract_i       (),
@@ -131,6 +148,10 @@ module lpt_risk_gate_formal
       .unit_host_release_i   (),
       .unit_host_entry_i     (),
       .unit_host_match_i     (),
+      .unit_port1_release_i  (),
+      .unit_port1_entry_i    (),
+      .unit_sent1_i          (),
+      .unit_sent1_entry_i    (),
       .unit_total_valid_i    (),
       .unit_total_fill_i     (),
       .unit_total_overfill_i (),
@@ -138,9 +159,17 @@ module lpt_risk_gate_formal
       .unit_total_sell_i     (),
       .unit_total_open_i     (),
       .unit_total_size_i     (),
+      .unit_total1_valid_i   (),
+      .unit_total1_fill_i    (),
+      .unit_total1_overfill_i(),
+      .unit_total1_contract_i(),
+      .unit_total1_sell_i    (),
+      .unit_total1_open_i    (),
+      .unit_total1_size_i    (),
       .same_totals_o         (same_totals),
       .same_registers_o      (same_registers),
       .same_flags_o          (same_flags),
+      .same_sessions_o       (same_sessions),
       .same_pending_o        (same_pending),
       .same_counters_o       (same_counters),
       .same_response_o       (same_response),
@@ -170,6 +199,17 @@ module lpt_risk_gate_formal
   always_comb begin
     assume (order_req_i.qty < SizeW'(1 << QtyW));
     assume (resp_i.size < SizeW'(1 << QtyW));
+    assume (resp1_i.size < SizeW'(1 << QtyW));
+  end
+
+  // the release tasks run with session 1 unused and failover idle
+  always_comb begin
+    if (!FreeSessions) begin
+      assume (fo_i == '0);
+      assume (!resp1_i.valid);
+      assume (!release_i[1].valid);
+      assume (!sent_i[1].order.req.valid);
+    end
   end
 
   // register bus: a request holds until its acknowledge. The next request may
@@ -206,6 +246,8 @@ module lpt_risk_gate_formal
       a_limit_kept : assert (!order_o.req.valid || limit_kept);
       a_entry_free : assert (!order_o.req.valid || entry_free);
       a_order_id_counted : assert (!order_o.req.valid || order_id_counted);
+      a_routed : assert (routed);
+      a_records_legal : assert (records_legal);
       a_record_in_table : assert (record_in_table);
     end
   end
@@ -216,6 +258,7 @@ module lpt_risk_gate_formal
       a_same_totals : assert (same_totals);
       a_same_registers : assert (same_registers);
       a_same_flags : assert (same_flags);
+      a_same_sessions : assert (same_sessions);
       a_same_pending : assert (same_pending);
       a_same_counters : assert (same_counters);
       a_same_response : assert (same_response);
@@ -238,15 +281,22 @@ module lpt_risk_gate_formal
   // held to those entries there. The induction sets no bound.
   localparam int unsigned EntryLimit = (NumEntries < 4) ? NumEntries : 4;
   resp_t unit_head;
+  resp_t unit_head1;
 
   always_comb begin
     if (BoundEntries) begin
       assume (unit_head.size < SizeW'(1 << QtyW));
+      assume (unit_head1.size < SizeW'(1 << QtyW));
       if (NumEntries > EntryLimit) begin
         assume (32'(unit_head.order_id[EntryW-1:0]) < EntryLimit);
+        assume (32'(unit_head1.order_id[EntryW-1:0]) < EntryLimit);
       end
-      assume (32'(release_i.entry) < EntryLimit);
-      assume (32'(sent_i.order.entry) < EntryLimit);
+      for (int k = 0; k < NumSessions; k++) begin
+        assume (32'(release_i[k].entry) < EntryLimit);
+        assume (32'(sent_i[k].order.entry) < EntryLimit);
+      end
+      assume (!(reg_req_i.valid && reg_req_i.write && (reg_req_i.addr == 14'h080))
+              || (32'(reg_req_i.wdata[EntryW-1:0]) < EntryLimit));
       assume (!(reg_req_i.valid && reg_req_i.write && (reg_req_i.addr == 14'h020))
               || (32'(reg_req_i.wdata[EntryW-1:0]) < EntryLimit));
     end
@@ -258,8 +308,8 @@ module lpt_risk_gate_formal
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_seen_q <= 1'b0;
-    end else if (resp_rec_o.valid && (resp_rec_o.kind == KindFill)
-                 && ((resp_rec_o.outcome == RespApplied) || (resp_rec_o.outcome == RespOverfill))) begin
+    end else if (resp_rec_o[0].valid && (resp_rec_o[0].kind == KindFill)
+                 && ((resp_rec_o[0].outcome == RespApplied) || (resp_rec_o[0].outcome == RespOverfill))) begin
       fill_seen_q <= 1'b1;
     end
   end
@@ -289,10 +339,10 @@ module lpt_risk_gate_formal
 
   assign table_refusal = event_o.valid && (event_o.code == EvRiskRefuse)
                       && (event_o.data[FailedLsb+:10] == 10'(1 << ChkTable));
-  assign rec_applied = resp_rec_o.valid
-                    && ((resp_rec_o.outcome == RespApplied) || (resp_rec_o.outcome == RespOverfill));
-  assign rec_closes = rec_applied && ((resp_rec_o.kind == KindDone)
-                   || (resp_rec_o.kind == KindCancel) || (resp_rec_o.kind == KindReject));
+  assign rec_applied = resp_rec_o[0].valid
+                    && ((resp_rec_o[0].outcome == RespApplied) || (resp_rec_o[0].outcome == RespOverfill));
+  assign rec_closes = rec_applied && ((resp_rec_o[0].kind == KindDone)
+                   || (resp_rec_o[0].kind == KindCancel) || (resp_rec_o[0].kind == KindReject));
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -310,12 +360,47 @@ module lpt_risk_gate_formal
       if (table_refusal && all_open_q) begin
         full_seen_q <= 1'b1;
       end
-      if (!filled_q && rec_applied && (resp_rec_o.kind == KindFill)) begin
+      if (!filled_q && rec_applied && (resp_rec_o[0].kind == KindFill)) begin
         filled_q <= 1'b1;
-        tracked_id_q <= resp_rec_o.order_id;
+        tracked_id_q <= resp_rec_o[0].order_id;
       end
-      if (filled_q && rec_closes && (resp_rec_o.order_id == tracked_id_q)) begin
+      if (filled_q && rec_closes && (resp_rec_o[0].order_id == tracked_id_q)) begin
         closed_q <= 1'b1;
+      end
+    end
+  end
+
+  // reach with both sessions: a venue response refused for an orphan, an
+  // orphan resolved by a host fill, fills from both queues in one cycle, and
+  // an order passing on session 1 after a response was refused for an orphan
+  logic [NumSessions-1:0] rec_fill_applied;
+  logic [NumSessions-1:0] rec_orphan;
+  logic [NumSessions-1:0] rec_host_fill;
+  logic orphan_seen_q;
+
+  for (genvar k = 0; k < NumSessions; k++) begin : gen_record_kinds
+    assign rec_fill_applied[k] = resp_rec_o[k].valid && !resp_rec_o[k].not_applied
+                              && (resp_rec_o[k].kind == KindFill)
+                              && (resp_rec_o[k].outcome == RespApplied);
+    assign rec_orphan[k] = resp_rec_o[k].valid && (resp_rec_o[k].outcome == RespOrphan);
+    assign rec_host_fill[k] = resp_rec_o[k].valid && (resp_rec_o[k].outcome == RespHostFill);
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      orphan_seen_q <= 1'b0;
+    end else if (rec_orphan != '0) begin
+      orphan_seen_q <= 1'b1;
+    end
+  end
+
+  if (FreeSessions) begin : gen_session_covers
+    always_comb begin
+      if (rst_ni) begin
+        c_orphan_response : cover (rec_orphan != '0);
+        c_host_fill : cover (rec_host_fill != '0);
+        c_two_fills : cover (rec_fill_applied == '1);
+        c_order_after_orphan : cover (order_o.req.valid && order_o.session && orphan_seen_q);
       end
     end
   end
@@ -324,14 +409,14 @@ module lpt_risk_gate_formal
     always_comb begin
       if (rst_ni) begin
         c_table_full : cover (table_refusal && all_open_q);
-        c_order_filled : cover (rec_applied && (resp_rec_o.kind == KindFill));
-        c_order_closed : cover (filled_q && rec_closes && (resp_rec_o.order_id == tracked_id_q));
+        c_order_filled : cover (rec_applied && (resp_rec_o[0].kind == KindFill));
+        c_order_closed : cover (filled_q && rec_closes && (resp_rec_o[0].order_id == tracked_id_q));
         c_entry_reused :
         cover (order_o.req.valid && closed_q && full_seen_q
                && (order_o.entry == tracked_id_q[EntryW-1:0]));
-        c_done_applied : cover (rec_applied && (resp_rec_o.kind == KindDone));
-        c_cancel_applied : cover (rec_applied && (resp_rec_o.kind == KindCancel));
-        c_reject_applied : cover (rec_applied && (resp_rec_o.kind == KindReject));
+        c_done_applied : cover (rec_applied && (resp_rec_o[0].kind == KindDone));
+        c_cancel_applied : cover (rec_applied && (resp_rec_o[0].kind == KindCancel));
+        c_reject_applied : cover (rec_applied && (resp_rec_o[0].kind == KindReject));
         c_host_release : cover (unit_host_release_ok);
         c_kill_open : cover (kill_o && (unit_open != '0));
         c_purge_after_kill : cover (kill_seen_q && unit_port_release);

@@ -6,18 +6,19 @@ module lpt_risk_gate_props
     localparam int unsigned CounterW = OrderIdW - EntryW,
     localparam int unsigned PosW = 48,
     localparam int unsigned OpenW = 40,
-    localparam int unsigned WriteSelW = 12
+    localparam int unsigned WriteSelW = 18
 ) (
-    input  logic       clk,
-    input  logic       rst_ni,
-    input  release_t   release_i,
-    input  order_rpt_t sent_i,
-    input  logic       order_room_i,
-    input  logic       report_room_i,
-    input  order_t     order_o,
-    input  resp_rec_t  resp_rec_o,
-    input  reg_req_t   reg_req_i,
-    input  reg_rsp_t   reg_rsp_o,
+    input  logic                         clk,
+    input  logic                         rst_ni,
+    input  release_t   [NumSessions-1:0] release_i,
+    input  order_rpt_t [NumSessions-1:0] sent_i,
+    input  fo_state_t                    fo_i,
+    input  logic       [NumSessions-1:0] order_room_i,
+    input  logic                         report_room_i,
+    input  order_t                       order_o,
+    input  resp_rec_t  [NumSessions-1:0] resp_rec_o,
+    input  reg_req_t                     reg_req_i,
+    input  reg_rsp_t                     reg_rsp_o,
     output logic       kill_clear_o,
     output logic       halt_clear_o,
     output logic       room_o,
@@ -28,6 +29,8 @@ module lpt_risk_gate_props
     output logic       entry_free_o,
     output logic       record_in_table_o,
     output logic       order_id_counted_o,
+    output logic       routed_o,
+    output logic       records_legal_o,
 
     // state of the unit, compared with the model
     input  logic [MaxContracts-1:0][1:0][OpenW-1:0] unit_open_total_i,
@@ -44,6 +47,8 @@ module lpt_risk_gate_props
     input  logic [ContractW-1:0]                    unit_write_contract_i,
     input  logic [MaxContracts-1:0]                 unit_position_select_i,
     input  logic [NumEntries-1:0]                   unit_open_i,
+    input  logic [NumEntries-1:0]                   unit_session_i,
+    input  logic [NumEntries-1:0]                   unit_orphan_i,
     input  logic [NumEntries-1:0]                   unit_in_tx_i,
     input  logic [NumEntries-1:0][SizeW-1:0]        unit_qty_i,
     input  logic [NumEntries-1:0][ContractW-1:0]    unit_contract_i,
@@ -57,6 +62,10 @@ module lpt_risk_gate_props
     input  logic                                    unit_host_release_i,
     input  logic [EntryW-1:0]                       unit_host_entry_i,
     input  logic                                    unit_host_match_i,
+    input  logic                                    unit_port1_release_i,
+    input  logic [EntryW-1:0]                       unit_port1_entry_i,
+    input  logic                                    unit_sent1_i,
+    input  logic [EntryW-1:0]                       unit_sent1_entry_i,
     input  logic                                    unit_total_valid_i,
     input  logic                                    unit_total_fill_i,
     input  logic                                    unit_total_overfill_i,
@@ -64,9 +73,17 @@ module lpt_risk_gate_props
     input  logic                                    unit_total_sell_i,
     input  logic [SizeW-1:0]                        unit_total_open_i,
     input  logic [SizeW-1:0]                        unit_total_size_i,
+    input  logic                                    unit_total1_valid_i,
+    input  logic                                    unit_total1_fill_i,
+    input  logic                                    unit_total1_overfill_i,
+    input  logic [ContractW-1:0]                    unit_total1_contract_i,
+    input  logic                                    unit_total1_sell_i,
+    input  logic [SizeW-1:0]                        unit_total1_open_i,
+    input  logic [SizeW-1:0]                        unit_total1_size_i,
     output logic                                    same_totals_o,
     output logic                                    same_registers_o,
     output logic                                    same_flags_o,
+    output logic                                    same_sessions_o,
     output logic                                    same_pending_o,
     output logic                                    same_counters_o,
     output logic                                    same_response_o,
@@ -85,6 +102,12 @@ module lpt_risk_gate_props
   localparam logic [13:0] OffCollar = 14'h008;
   localparam logic [13:0] OffReleaseLo = 14'h020;
   localparam logic [13:0] OffReleaseHi = 14'h02C;
+  localparam logic [13:0] OffHostIdLo = 14'h080;
+  localparam logic [13:0] OffHostIdHi = 14'h084;
+  localparam logic [13:0] OffHostQty = 14'h088;
+  localparam logic [13:0] OffHostPrice = 14'h08C;
+  localparam logic [13:0] OffHostFill = 14'h090;
+  localparam logic [13:0] OffHostClose = 14'h094;
   localparam logic [13:0] OffContracts = 14'h100;
   localparam logic [4:0] OffLimit = 5'h00;
   localparam logic [4:0] OffPosLo = 5'h04;
@@ -162,6 +185,8 @@ module lpt_risk_gate_props
   logic [NumEntries-1:0] entry_sell_q;
   logic [MaxContracts-1:0][1:0][OpenW-1:0] open_total_q;
   logic [NumEntries-1:0][CounterW-1:0] entry_counter_q;
+  logic [NumEntries-1:0] entry_session_q;
+  logic [NumEntries-1:0] orphan_q;
 
   logic [NumEntries-1:0] open;
   logic [NumEntries-1:0] in_tx;
@@ -170,6 +195,8 @@ module lpt_risk_gate_props
   logic [NumEntries-1:0] entry_sell;
   logic [MaxContracts-1:0][1:0][OpenW-1:0] open_now;
   logic [NumEntries-1:0][CounterW-1:0] entry_counter;
+  logic [NumEntries-1:0] entry_session;
+  logic [NumEntries-1:0] orphan;
   logic order_sell;
 
   // an entry named from outside can lie past a table of fewer than 64
@@ -184,33 +211,45 @@ module lpt_risk_gate_props
   assign order_in_table = in_table(order_o.entry);
   assign order_index = order_o.entry[TableIndexW-1:0];
 
-  // the response of the record, judged in the cycle before
-  logic [EntryW-1:0] rec_entry;
-  logic rec_in_table;
-  logic [TableIndexW-1:0] rec_index;
-  logic rec_applied;
-  logic rec_fill;
-  logic rec_close;
-  logic [SizeW-1:0] rec_remaining;
-  logic [SizeW-1:0] rec_moved;
-  logic [SizeW-1:0] rec_excess;
-  logic [ContractW-1:0] rec_contract;
-  logic rec_sell;
+  // the responses of the two records, judged in the cycle before. A record
+  // of a tagged response changes nothing.
+  logic [NumSessions-1:0][EntryW-1:0] rec_entry;
+  logic [NumSessions-1:0] rec_in_table;
+  logic [NumSessions-1:0][TableIndexW-1:0] rec_index;
+  logic [NumSessions-1:0] rec_venue;
+  logic [NumSessions-1:0] rec_host;
+  logic [NumSessions-1:0] rec_applied;
+  logic [NumSessions-1:0] rec_fill;
+  logic [NumSessions-1:0] rec_close;
+  logic [NumSessions-1:0][SizeW-1:0] rec_remaining;
+  logic [NumSessions-1:0][SizeW-1:0] rec_moved;
+  logic [NumSessions-1:0][SizeW-1:0] rec_excess;
+  logic [NumSessions-1:0][ContractW-1:0] rec_contract;
+  logic [NumSessions-1:0] rec_sell;
 
   assign order_sell = (order_o.req.side == SideSell);
-  assign rec_entry = resp_rec_o.order_id[EntryW-1:0];
-  assign rec_in_table = in_table(rec_entry);
-  assign rec_index = rec_entry[TableIndexW-1:0];
-  assign rec_applied = resp_rec_o.valid && rec_in_table
-                    && ((resp_rec_o.outcome == RespApplied) || (resp_rec_o.outcome == RespOverfill));
-  assign rec_fill = rec_applied && (resp_rec_o.kind == KindFill);
-  assign rec_close = rec_applied && ((resp_rec_o.kind == KindDone)
-                  || (resp_rec_o.kind == KindCancel) || (resp_rec_o.kind == KindReject));
-  assign rec_remaining = entry_qty_q[rec_index];
-  assign rec_moved = (resp_rec_o.size > rec_remaining) ? rec_remaining : resp_rec_o.size;
-  assign rec_excess = resp_rec_o.size - rec_moved;
-  assign rec_contract = entry_contract_q[rec_index];
-  assign rec_sell = entry_sell_q[rec_index];
+
+  for (genvar k = 0; k < NumSessions; k++) begin : gen_record
+    assign rec_entry[k] = resp_rec_o[k].order_id[EntryW-1:0];
+    assign rec_in_table[k] = in_table(rec_entry[k]);
+    assign rec_index[k] = rec_entry[k][TableIndexW-1:0];
+    assign rec_venue[k] = resp_rec_o[k].valid && rec_in_table[k] && !resp_rec_o[k].not_applied
+                       && ((resp_rec_o[k].outcome == RespApplied)
+                       || (resp_rec_o[k].outcome == RespOverfill));
+    assign rec_host[k] = resp_rec_o[k].valid && rec_in_table[k]
+                      && ((resp_rec_o[k].outcome == RespHostFill)
+                      || (resp_rec_o[k].outcome == RespHostClose));
+    assign rec_applied[k] = rec_venue[k] || rec_host[k];
+    assign rec_fill[k] = rec_applied[k] && (resp_rec_o[k].kind == KindFill);
+    assign rec_close[k] = rec_applied[k] && ((resp_rec_o[k].kind == KindDone)
+                       || (resp_rec_o[k].kind == KindCancel) || (resp_rec_o[k].kind == KindReject));
+    assign rec_remaining[k] = entry_qty_q[rec_index[k]];
+    assign rec_moved[k] = (resp_rec_o[k].size > rec_remaining[k]) ? rec_remaining[k]
+                       : resp_rec_o[k].size;
+    assign rec_excess[k] = resp_rec_o[k].size - rec_moved[k];
+    assign rec_contract[k] = entry_contract_q[rec_index[k]];
+    assign rec_sell[k] = entry_sell_q[rec_index[k]];
+  end
 
   always_comb begin
     open = open_q;
@@ -219,9 +258,13 @@ module lpt_risk_gate_props
     entry_contract = entry_contract_q;
     entry_sell = entry_sell_q;
     entry_counter = entry_counter_q;
+    entry_session = entry_session_q;
+    orphan = orphan_q;
     open_now = open_total_q;
     if (order_o.req.valid && order_in_table) begin
       entry_counter[order_index] = order_o.order_id[OrderIdW-1:EntryW];
+      entry_session[order_index] = order_o.session;
+      orphan[order_index] = 1'b0;
       open[order_index] = 1'b1;
       in_tx[order_index] = 1'b1;
       entry_qty[order_index] = order_o.req.qty;
@@ -230,11 +273,13 @@ module lpt_risk_gate_props
       open_now[order_o.req.contract][order_sell] =
           open_total_q[order_o.req.contract][order_sell] + OpenW'(order_o.req.qty);
     end
-    if (rec_fill) begin
-      entry_qty[rec_index] = rec_remaining - rec_moved;
-    end
-    if (rec_close) begin
-      open[rec_index] = 1'b0;
+    for (int k = 0; k < NumSessions; k++) begin
+      if (rec_fill[k]) begin
+        entry_qty[rec_index[k]] = rec_remaining[k] - rec_moved[k];
+      end
+      if (rec_close[k]) begin
+        open[rec_index[k]] = 1'b0;
+      end
     end
   end
 
@@ -254,6 +299,10 @@ module lpt_risk_gate_props
   logic [EntryW-1:0] port_entry_q;
   logic sent_q;
   logic [EntryW-1:0] sent_entry_q;
+  logic port1_release_q;
+  logic [EntryW-1:0] port1_entry_q;
+  logic sent1_q;
+  logic [EntryW-1:0] sent1_entry_q;
   logic host_release_q;
   logic [EntryW-1:0] host_entry_q;
   logic [CounterW-1:0] host_counter_q;
@@ -261,6 +310,8 @@ module lpt_risk_gate_props
   logic host_named;
   logic [TableIndexW-1:0] port_index;
   logic [TableIndexW-1:0] sent_index;
+  logic [TableIndexW-1:0] port1_index;
+  logic [TableIndexW-1:0] sent1_index;
   logic [TableIndexW-1:0] host_index;
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -269,14 +320,22 @@ module lpt_risk_gate_props
       port_entry_q <= '0;
       sent_q <= 1'b0;
       sent_entry_q <= '0;
+      port1_release_q <= 1'b0;
+      port1_entry_q <= '0;
+      sent1_q <= 1'b0;
+      sent1_entry_q <= '0;
       host_release_q <= 1'b0;
       host_entry_q <= '0;
       host_counter_q <= '0;
     end else begin
-      port_release_q <= release_i.valid;
-      port_entry_q <= release_i.entry;
-      sent_q <= sent_i.order.req.valid;
-      sent_entry_q <= sent_i.order.entry;
+      port_release_q <= release_i[0].valid;
+      port_entry_q <= release_i[0].entry;
+      sent_q <= sent_i[0].order.req.valid;
+      sent_entry_q <= sent_i[0].order.entry;
+      port1_release_q <= release_i[1].valid;
+      port1_entry_q <= release_i[1].entry;
+      sent1_q <= sent_i[1].order.req.valid;
+      sent1_entry_q <= sent_i[1].order.entry;
       host_release_q <= host_write && (offset == OffReleaseHi);
       host_entry_q <= release_lo_q[EntryW-1:0];
       host_counter_q <= CounterW'({reg_req_i.wdata, release_lo_q} >> EntryW);
@@ -285,6 +344,8 @@ module lpt_risk_gate_props
 
   assign port_index = port_entry_q[TableIndexW-1:0];
   assign sent_index = sent_entry_q[TableIndexW-1:0];
+  assign port1_index = port1_entry_q[TableIndexW-1:0];
+  assign sent1_index = sent1_entry_q[TableIndexW-1:0];
   assign host_index = host_entry_q[TableIndexW-1:0];
 
   // a host release names a client order ID and acts only on the newest order
@@ -294,13 +355,26 @@ module lpt_risk_gate_props
   assign host_match = in_table(host_entry_q) && (entry_counter[host_index] == host_counter_q);
   assign host_named = host_release_q && host_match;
 
-  // a release of the same entry from both sources is applied once
+  // a release of one entry from several sources is applied once
   logic port_frees;
+  logic port1_frees;
   logic host_frees;
 
   assign port_frees = port_release_q && in_table(port_entry_q) && open[port_index];
-  assign host_frees = host_named && open[host_index] &&
-      !(port_frees && (port_entry_q == host_entry_q));
+  assign port1_frees = port1_release_q && in_table(port1_entry_q) && open[port1_index]
+                    && !(port_release_q && (port_entry_q == port1_entry_q));
+  assign host_frees = host_named && open[host_index]
+                   && !(port_release_q && (port_entry_q == host_entry_q))
+                   && !(port1_release_q && (port1_entry_q == host_entry_q));
+
+  // every open entry of a failing session becomes an orphan
+  logic [NumEntries-1:0] orphan_mark;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      orphan_mark[e] = open[e] && fo_i.fail[entry_session[e]];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -310,6 +384,8 @@ module lpt_risk_gate_props
       entry_counter_q <= '0;
       entry_contract_q <= '0;
       entry_sell_q <= '0;
+      entry_session_q <= '0;
+      orphan_q <= '0;
       open_total_q <= '0;
     end else begin
       logic [MaxContracts-1:0][1:0][OpenW-1:0] open_next;
@@ -325,13 +401,19 @@ module lpt_risk_gate_props
               && (entry_sell[port_index] == 1'(side))) begin
             removed += OpenW'(entry_qty[port_index]);
           end
+          if (port1_frees && (entry_contract[port1_index] == ContractW'(c))
+              && (entry_sell[port1_index] == 1'(side))) begin
+            removed += OpenW'(entry_qty[port1_index]);
+          end
           if (host_frees && (entry_contract[host_index] == ContractW'(c))
               && (entry_sell[host_index] == 1'(side))) begin
             removed += OpenW'(entry_qty[host_index]);
           end
-          if ((rec_fill || rec_close) && (rec_contract == ContractW'(c))
-              && (rec_sell == 1'(side))) begin
-            removed += OpenW'(rec_fill ? rec_moved : rec_remaining);
+          for (int k = 0; k < NumSessions; k++) begin
+            if ((rec_fill[k] || rec_close[k]) && (rec_contract[k] == ContractW'(c))
+                && (rec_sell[k] == 1'(side))) begin
+              removed += OpenW'(rec_fill[k] ? rec_moved[k] : rec_remaining[k]);
+            end
           end
           open_next[c][side] = open_now[c][side] - removed;
         end
@@ -340,11 +422,18 @@ module lpt_risk_gate_props
         open_after[port_index]  = 1'b0;
         in_tx_after[port_index] = 1'b0;
       end
+      if (port1_release_q && in_table(port1_entry_q)) begin
+        open_after[port1_index]  = 1'b0;
+        in_tx_after[port1_index] = 1'b0;
+      end
       if (host_named) begin
         open_after[host_index] = 1'b0;
       end
       if (sent_q && in_table(sent_entry_q)) begin
         in_tx_after[sent_index] = 1'b0;
+      end
+      if (sent1_q && in_table(sent1_entry_q)) begin
+        in_tx_after[sent1_index] = 1'b0;
       end
       open_q <= open_after;
       in_tx_q <= in_tx_after;
@@ -352,6 +441,8 @@ module lpt_risk_gate_props
       entry_counter_q <= entry_counter;
       entry_contract_q <= entry_contract;
       entry_sell_q <= entry_sell;
+      entry_session_q <= entry_session;
+      orphan_q <= orphan | orphan_mark;
       open_total_q <= open_next;
     end
   end
@@ -364,8 +455,10 @@ module lpt_risk_gate_props
       for (int c = 0; c < MaxContracts; c++) begin
         logic [PosW-1:0] delta;
         delta = '0;
-        if (rec_fill && (rec_contract == ContractW'(c))) begin
-          delta = rec_sell ? -PosW'(resp_rec_o.size) : PosW'(resp_rec_o.size);
+        for (int k = 0; k < NumSessions; k++) begin
+          if (rec_fill[k] && (rec_contract[k] == ContractW'(c))) begin
+            delta += rec_sell[k] ? -PosW'(resp_rec_o[k].size) : PosW'(resp_rec_o[k].size);
+          end
         end
         position_q[c] <= position_written[c] + delta;
       end
@@ -377,8 +470,10 @@ module lpt_risk_gate_props
 
   always_comb begin
     overfill_now = '0;
-    if (rec_fill) begin
-      overfill_now[rec_contract][rec_sell] = rec_excess;
+    for (int k = 0; k < NumSessions; k++) begin
+      if (rec_fill[k]) begin
+        overfill_now[rec_contract[k]][rec_sell[k]] += rec_excess[k];
+      end
     end
   end
 
@@ -386,6 +481,9 @@ module lpt_risk_gate_props
   logic kill_d1;
   logic halt_d1;
   logic room_d1;
+  logic active_d1;
+  logic [NumEntries-1:0] orphan_d1;
+  logic [NumEntries-1:0] session_d1;
   logic [NumEntries-1:0] busy_d1;
   logic [MaxContracts-1:0][1:0][SizeW-1:0] overfill_d1;
   logic [MaxContracts-1:0][1:0][OpenW-1:0] open_d1;
@@ -401,6 +499,9 @@ module lpt_risk_gate_props
       kill_d1 <= 1'b0;
       halt_d1 <= 1'b0;
       room_d1 <= 1'b0;
+      active_d1 <= 1'b0;
+      orphan_d1 <= '0;
+      session_d1 <= '0;
       busy_d1 <= '0;
       overfill_d1 <= '0;
       open_d1 <= '0;
@@ -412,8 +513,11 @@ module lpt_risk_gate_props
       collar_d2 <= '0;
     end else begin
       kill_d1 <= kill_q;
-      halt_d1 <= halt_q;
-      room_d1 <= order_room_i && report_room_i;
+      halt_d1 <= halt_q || fo_i.halt;
+      room_d1 <= order_room_i[fo_i.active] && report_room_i;
+      active_d1 <= fo_i.active;
+      orphan_d1 <= orphan;
+      session_d1 <= entry_session;
       busy_d1 <= open | in_tx;
       overfill_d1 <= overfill_now;
       open_d1 <= open_now;
@@ -453,11 +557,38 @@ module lpt_risk_gate_props
   assign collar_kept_o = (distance <= collar_span) && (-distance <= collar_span);
   assign limit_kept_o = (exposure <= limit);
   assign entry_free_o = order_in_table && !busy_d1[order_index];
-  assign record_in_table_o = !resp_rec_o.valid || in_table(rec_entry)
-                          || ((resp_rec_o.outcome != RespApplied) && (resp_rec_o.outcome != RespOverfill));
   assign order_id_counted_o = !order_o.req.valid || (order_o.order_id == {order_count_q, order_o.entry});
+  assign routed_o = !order_o.req.valid || (order_o.session == active_d1);
+
+  // a record that changed state names an entry of its own session, a venue
+  // response never an orphan and a host command only an orphan, and the two
+  // records of a cycle name different entries
+  always_comb begin
+    record_in_table_o = 1'b1;
+    records_legal_o = 1'b1;
+    for (int k = 0; k < NumSessions; k++) begin
+      if (resp_rec_o[k].valid && !rec_in_table[k] && !resp_rec_o[k].not_applied
+          && ((resp_rec_o[k].outcome == RespApplied) || (resp_rec_o[k].outcome == RespOverfill)
+          || (resp_rec_o[k].outcome == RespHostFill) || (resp_rec_o[k].outcome == RespHostClose))) begin
+        record_in_table_o = 1'b0;
+      end
+      if (rec_applied[k] && ((session_d1[rec_index[k]] != 1'(k))
+          || (orphan_d1[rec_index[k]] != rec_host[k]))) begin
+        records_legal_o = 1'b0;
+      end
+    end
+    if (rec_applied[0] && rec_applied[1] && (rec_index[0] == rec_index[1])) begin
+      records_legal_o = 1'b0;
+    end
+  end
 
   // the unit's state equals the model's, which makes the limit inductive
+  localparam int unsigned SelHostIdLo = 17;
+  localparam int unsigned SelHostIdHi = 16;
+  localparam int unsigned SelHostQty = 15;
+  localparam int unsigned SelHostPrice = 14;
+  localparam int unsigned SelHostFill = 13;
+  localparam int unsigned SelHostClose = 12;
   localparam int unsigned SelControl = 11;
   localparam int unsigned SelReleaseLo = 5;
   localparam int unsigned SelReleaseHi = 4;
@@ -475,26 +606,44 @@ module lpt_risk_gate_props
                          && (unit_release_lo_i == release_lo_q) && (unit_max_size_i == max_size_q)
                          && (unit_collar_i == collar_q);
   assign same_flags_o = (unit_open_i == open) && (unit_in_tx_i == in_tx);
+  assign same_sessions_o = ((unit_open_i & unit_session_i) == (open & entry_session))
+                        && ((unit_open_i & unit_orphan_i) == (open & orphan));
   assign same_pending_o = (unit_port_release_i == port_release_q)
                        && (!unit_port_release_i || (unit_port_entry_i == port_entry_q))
                        && (unit_sent_i == sent_q)
                        && (!unit_sent_i || (unit_sent_entry_i == sent_entry_q))
+                       && (unit_port1_release_i == port1_release_q)
+                       && (!unit_port1_release_i || (unit_port1_entry_i == port1_entry_q))
+                       && (unit_sent1_i == sent1_q)
+                       && (!unit_sent1_i || (unit_sent1_entry_i == sent1_entry_q))
                        && (unit_host_release_i == host_release_q)
                        && (!unit_host_release_i || ((unit_host_entry_i == host_entry_q)
                        && (unit_host_match_i == host_match)));
   // the unit counts an order one cycle before it leaves
   assign same_counters_o = (unit_counter_i == entry_counter)
                         && (unit_order_count_i == order_count_q + CounterW'(order_o.req.valid));
-  assign same_response_o = (unit_total_valid_i == (rec_fill || rec_close))
-                        && (unit_total_fill_i == rec_fill)
-                        && (unit_total_overfill_i == (rec_fill && (resp_rec_o.size > rec_remaining)))
-                        && (!unit_total_valid_i || ((unit_total_contract_i == rec_contract)
-                        && (unit_total_sell_i == rec_sell) && (unit_total_size_i == resp_rec_o.size)
-                        && (unit_total_open_i == (rec_fill ? rec_moved : rec_remaining))));
+  assign same_response_o = (unit_total_valid_i == (rec_fill[0] || rec_close[0]))
+                        && (unit_total_fill_i == rec_fill[0])
+                        && (unit_total_overfill_i == (rec_fill[0] && (resp_rec_o[0].size > rec_remaining[0])))
+                        && (!unit_total_valid_i || ((unit_total_contract_i == rec_contract[0])
+                        && (unit_total_sell_i == rec_sell[0]) && (unit_total_size_i == resp_rec_o[0].size)
+                        && (unit_total_open_i == (rec_fill[0] ? rec_moved[0] : rec_remaining[0]))))
+                        && (unit_total1_valid_i == (rec_fill[1] || rec_close[1]))
+                        && (unit_total1_fill_i == rec_fill[1])
+                        && (unit_total1_overfill_i == (rec_fill[1] && (resp_rec_o[1].size > rec_remaining[1])))
+                        && (!unit_total1_valid_i || ((unit_total1_contract_i == rec_contract[1])
+                        && (unit_total1_sell_i == rec_sell[1]) && (unit_total1_size_i == resp_rec_o[1].size)
+                        && (unit_total1_open_i == (rec_fill[1] ? rec_moved[1] : rec_remaining[1]))));
 
   // a write is decoded in the request's first cycle and acts in its
   // acknowledge cycle, so the decoded write must still match the held request
   assign same_write_o = ((unit_write_sel_i == '0) || (host_write && (unit_write_data_i == reg_req_i.wdata)))
+                     && (unit_write_sel_i[SelHostIdLo] == (host_write && (offset == OffHostIdLo)))
+                     && (unit_write_sel_i[SelHostIdHi] == (host_write && (offset == OffHostIdHi)))
+                     && (unit_write_sel_i[SelHostQty] == (host_write && (offset == OffHostQty)))
+                     && (unit_write_sel_i[SelHostPrice] == (host_write && (offset == OffHostPrice)))
+                     && (unit_write_sel_i[SelHostFill] == (host_write && (offset == OffHostFill)))
+                     && (unit_write_sel_i[SelHostClose] == (host_write && (offset == OffHostClose)))
                      && (unit_write_sel_i[SelControl] == (host_write && (offset == OffControl)))
                      && (unit_write_sel_i[SelReleaseLo] == (host_write && (offset == OffReleaseLo)))
                      && (unit_write_sel_i[SelReleaseHi] == (host_write && (offset == OffReleaseHi)))
@@ -540,6 +689,18 @@ module lpt_risk_gate_props
   p_same_flags :
   assert property (@(posedge clk) disable iff (!rst_ni) same_flags_o)
   else $error("order table flags differ from the model");
+
+  p_same_sessions :
+  assert property (@(posedge clk) disable iff (!rst_ni) same_sessions_o)
+  else $error("session or orphan flag of an open entry differs from the model");
+
+  p_routed :
+  assert property (@(posedge clk) disable iff (!rst_ni) routed_o)
+  else $error("order sent to a session that was not active in its check cycle");
+
+  p_records_legal :
+  assert property (@(posedge clk) disable iff (!rst_ni) records_legal_o)
+  else $error("response changed an orphan or another session's entry");
 
   p_same_pending :
   assert property (@(posedge clk) disable iff (!rst_ni) same_pending_o)

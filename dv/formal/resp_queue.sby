@@ -6,9 +6,12 @@ reach
 
 [options]
 queue: mode prove
+# pdr ignores the depth, which the bounded copies of deliberate test bugs use
+queue: depth 10
 queue_wide: mode bmc
 queue_wide: depth 10
 record: mode prove
+record: depth 8
 reach: mode cover
 reach: depth 12
 
@@ -35,6 +38,8 @@ record: flatten
 record: cd lpt_risk_resp_formal
 record: connect -set head u_dut.resp_head
 record: connect -set head_bad u_dut.resp_head_bad
+record: connect -set head_tag u_dut.resp_head_tag
+record: connect -set head_host u_dut.host_head_q
 record: cd ..
 queue: prep -top lpt_resp_queue_formal
 queue_wide: prep -top lpt_resp_queue_formal

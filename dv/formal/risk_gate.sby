@@ -47,6 +47,8 @@ connect -set u_props.unit_write_contract_i u_dut.u_regs.write_contract_q
 connect -set u_props.unit_position_select_i u_dut.u_regs.position_select_q
 connect -set unit_open u_dut.open_q
 connect -set u_props.unit_open_i u_dut.open_q
+connect -set u_props.unit_session_i u_dut.entry_session_q
+connect -set u_props.unit_orphan_i u_dut.orphan_q
 connect -set u_props.unit_in_tx_i u_dut.in_tx_q
 connect -set u_props.unit_qty_i u_dut.entry_qty_q
 connect -set u_props.unit_contract_i u_dut.entry_contract_q
@@ -58,6 +60,10 @@ connect -set u_props.unit_sent_entry_i u_dut.sent_entry_q
 connect -set u_props.unit_host_release_i u_dut.host_release_q
 connect -set u_props.unit_host_entry_i u_dut.host_release_entry_q
 connect -set u_props.unit_host_match_i u_dut.host_match_q
+connect -set u_props.unit_port1_release_i u_dut.tx_release1_q
+connect -set u_props.unit_port1_entry_i u_dut.tx_release_entry1_q
+connect -set u_props.unit_sent1_i u_dut.sent1_q
+connect -set u_props.unit_sent1_entry_i u_dut.sent_entry1_q
 connect -set u_props.unit_counter_i u_dut.entry_counter_q
 connect -set u_props.unit_order_count_i u_dut.order_count_q
 connect -set u_props.unit_total_valid_i u_dut.u_resp.total_valid_q
@@ -67,7 +73,15 @@ connect -set u_props.unit_total_contract_i u_dut.u_resp.total_contract_q
 connect -set u_props.unit_total_sell_i u_dut.u_resp.total_sell_q
 connect -set u_props.unit_total_open_i u_dut.u_resp.total_open_q
 connect -set u_props.unit_total_size_i u_dut.u_resp.total_size_q
-connect -set unit_head u_dut.u_resp.resp_head
+connect -set u_props.unit_total1_valid_i u_dut.u_resp1.total_valid_q
+connect -set u_props.unit_total1_fill_i u_dut.u_resp1.total_fill_q
+connect -set u_props.unit_total1_overfill_i u_dut.u_resp1.total_overfill_q
+connect -set u_props.unit_total1_contract_i u_dut.u_resp1.total_contract_q
+connect -set u_props.unit_total1_sell_i u_dut.u_resp1.total_sell_q
+connect -set u_props.unit_total1_open_i u_dut.u_resp1.total_open_q
+connect -set u_props.unit_total1_size_i u_dut.u_resp1.total_size_q
+connect -set unit_head u_dut.u_resp.queue_head
+connect -set unit_head1 u_dut.u_resp1.queue_head
 cd ..
 # the checks that need no order table, the limits and the comparison of the
 # unit's state with the checker's run as tasks of their own, because the
