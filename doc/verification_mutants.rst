@@ -67,7 +67,18 @@ held 371 lines (254 of the decoder, 64 of the estimator, 47 of the book and 6
 of the lookup). The draw placed no row in the lookup. Row m80 did not build
 and left the table, and row m81 was drawn in its place with the same options
 and ``--add-data 1 --seed lapis2``, which read its lines from commit a3fce4f.
-The generated seed table of the filter is left out of every draw. When edits move a drawn line, ``draw.py --follow`` points its row at the
+The generated seed table of the filter is left out of every draw. Rows m82 to m93
+were appended by ``draw.py --new-since 2e07a1a --add-control 6 --add-data
+6``, which draws with the same seed from every line of the shipped RTL that
+the second order port with session failover added or changed since that
+commit, and read its lines from the tree of its own commit. Its pool held 655
+lines. The draw named the unit testbench of the failover unit
+(``test-failover``) and of the response decoder (``test-resp-decoder``) for
+their rows, and a top-level test for the others. Before any run, rows m89,
+m91, m92 and m93 were given the top-level failover test that reaches their
+line (``fo_queue_full``, ``fo_host_close``, ``review_fo4`` and
+``fo_two_ports``), because the test of their unit at the draw runs with
+session 1 unused. When edits move a drawn line, ``draw.py --follow`` points its row at the
 line that now holds the old text, and a row whose text is gone would leave the
 table. With ``--since REV``, the row's line in the table of that revision is
 carried through the diff of its file since the revision, so a text that
@@ -167,6 +178,13 @@ in the estimator and of ``m34`` and ``m35`` in the decoder's registers.
 them to their new lines, and the lines of ``m10`` and ``m12`` to ``m14`` in
 the book and the lookup were moved in the same way before. Their old and new
 text did not change, and ``draw.py --check`` passes on the table.
+
+The second order port moved the lines of rows ``m01``, ``m02``, ``m08``,
+``m09``, ``m18`` to ``m20``, ``m26``, ``m30``, ``m33``, ``m41`` to ``m46``,
+``m48`` to ``m51`` and ``m65``. ``draw.py --follow --since 2e07a1a`` carried
+them to their new lines, their old and new text did not change, and
+``draw.py --check`` passes on the table. The transmitter's further draw
+(``dv/mutants/order_tx_extra``) was carried in the same way.
 
 The first run used the tests named at the draw. Eight rows survived their
 named test and were then run against every test of the top-level testbench or

@@ -35,6 +35,9 @@ UNITS = {
     "lpt_hdr_tcp": "hdr_parser",
     "lpt_hdr_walk": "hdr_parser",
     "lpt_tcp_session": "session",
+    "lpt_resp_decoder": "resp_decoder",
+    "lpt_resp_decoder_regs": "resp_decoder",
+    "lpt_failover": "failover",
     "lpt_tmpl_table": "feed_decoder",
     "lpt_feed_framer": "feed_decoder",
     "lpt_feed_extract": "feed_decoder",
@@ -95,6 +98,8 @@ UNIT_BENCH_TESTS = {
         "lpt_tx_csum": "checksum_layouts",
         "lpt_tx_regs": "reg_access",
     }),
+    "failover": ("dv/failover/tb_failover.sv", "test-failover", "", {}),
+    "resp_decoder": ("dv/resp_decoder/tb_resp_decoder.sv", "test-resp-decoder", "", {}),
 }
 TOP_TESTS = {
     "csr": "reg_access",
@@ -613,7 +618,7 @@ def choose_test(unit, module, old):
     if unit in UNIT_BENCH_TESTS:
         bench, target, default, overrides = UNIT_BENCH_TESTS[unit]
         if os.path.exists(bench):
-            return f"{target} {overrides.get(module, default)}"
+            return f"{target} {overrides.get(module, default)}".strip()
     test = TOP_TESTS[unit]
     for keyword_unit, pattern, keyword_test in TOP_KEYWORDS:
         if unit == keyword_unit and re.search(pattern, old):

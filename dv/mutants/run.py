@@ -22,6 +22,8 @@ SELECTORS = {
     "test-index-est": "INDEX_EST_ONLY",
     "test-order-tx": "ORDER_TX_TEST",
     "test-kalman": "KALMAN_SEEDS",
+    "test-failover": "FAILOVER_TEST",
+    "test-resp-decoder": "RESP_DECODER_BENCHES",
 }
 
 # The order transmitter target names each run on its summary line ("seed1: order_tx: 1 passed,
@@ -41,7 +43,14 @@ def order_tx_runs(copy, code, output):
     return [(passed, None if passed else log) for passed, log in runs]
 
 
-SUMMARIES = {"test-order-tx": order_tx_runs}
+# The failover unit target runs one bench and prints only its summary line, so the whole
+# target is one run and its log is the bench's own.
+def failover_runs(copy, code, output):
+    passed = code == 0 and re.search(r"^failover: [1-9]\d* passed, 0 failed$", output, re.M)
+    return [(True, None)] if passed else [(False, os.path.join(copy, "build/failover/failover.log"))]
+
+
+SUMMARIES = {"test-order-tx": order_tx_runs, "test-failover": failover_runs}
 
 COPIED = ["Makefile", "tools", "syn", "sw", "doc", "rtl", "dv"]
 MAX_WAIVERS = 2
