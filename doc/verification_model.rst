@@ -4,7 +4,7 @@ Reference model
 The reference model is a transaction-level C model of the whole engine, written
 from this specification alone. The top-level testbench gives it every block
 presented on ``rx_block_i`` and every AXI4-Lite write, each with its cycle, and
-the model predicts every order frame on ``tx_block_o[2]`` with its start cycle,
+the model predicts every frame on ``tx_block_o[2]`` and ``tx_block_o[3]`` with its start cycle,
 its pad and its FCS, and every record on the report stream. Its sources are in
 ``dv/model``. They are C99, compile without warnings at ``-O2`` as C and as
 C++, and are linked into the simulator through DPI-C.
@@ -450,6 +450,85 @@ command is acknowledged in its request cycle and refused while another one
 waits, and the kill event is on the risk gate's alert input in cycle *w* + 2
 whatever the refusals of that cycle.
 
+Second order port and failover
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model holds two order sessions. Session 0 belongs to port 2 and session 1
+to port 3, and each has its own session unit, response stream, response queue,
+order transmitter and host frame buffer, all built from the same code as the
+release session and transmitter with an instance number. The failover unit
+(``dv/model/model_failover.c``) keeps the session states, the active session,
+the failover halt, the stored causes and its counters as a history by cycle.
+It decides each cycle *x* that has a failure input or a command in one event
+that runs after the transmitters of *x*, and every change is seen from *x* + 1
+on, as the failover section specifies. The risk gate routes an order to
+``fo_o.active`` of its check cycle *q* + 1 and takes the room of that
+session's queue, so an order checked in *d* + 1 passes in *d* + 2 on the new
+port (K = 2). Both transmitters run the release pipeline, so an order on
+``order_i`` of either port starts on the pins two cycles later on an idle port
+and L is 29 on both. A kill purges the queued orders of both transmitters.
+
+A session reports a failure when its halt rises with the halt clear in the
+cycle before and ``CONTROL.enable`` set in that cycle, with the down cycle
+*d* equal to the first cycle in which the halt reads set. Causes that set the
+halt at one edge give the lowest code. The receive timer restarts in the cycle
+of a good verdict of a followed segment, of the acknowledge of a ``TIMEOUT``
+write or of a ``CONTROL`` write with ``enable`` set, and expires in
+*r* + ``TIMEOUT`` when nothing restarts it in between, so its halt reads set
+and *d* falls in *r* + ``TIMEOUT`` + 1. The model finds a release halt only
+when its segment's verdict is known, so once a failover register, ``TIMEOUT``
+or session 1 has been written it looks at both sessions in every cycle before
+the back end reaches it, and a failure found after its down cycle is reported
+as a model error. A failure is taken when failover is enabled in *d* and the
+session is not down, and the failures and command of one cycle are decided by
+the tables of the failover section. With failover enabled the session halts
+still read set but stop no order and no decision, and the failover halt does.
+
+.. list-table:: Cycles of a taken failure in *d* (transmitter cycles as in the order transmitter section)
+   :header-rows: 1
+
+   * - Rule
+     - Cycle
+   * - ``fo_o.fail``, purge and poison in the transmitter, orphan flags
+     - *d*
+   * - new states, ``active``, halt, ``FAILOVERS`` and ``DOWN`` counts
+     - *d* + 1
+   * - first order on the new port, first order refused by the halt
+     - passes in *d* + 2
+   * - order with start block encoded in *d* or earlier and first FCS block *c* >= *d*
+     - poisoned, ``FAIL_POISONED`` from *e*
+   * - order in the queue in *d* or on ``order_i`` in a down cycle
+     - purged one per cycle from *d* + 1, report and release in the next cycle
+   * - first failover event
+     - *d* + 2, one per cycle after it
+   * - response captured in *d* or while the session is down
+     - judged and reported with ``not_applied``, never applied
+
+The orphan flag of an entry is taken by the judgments from *d* + 1 on, and
+``ORPHANED`` counts an entry two cycles after the first cycle in which it is
+open, flagged and out of the transmitter. A response of queue *s* that names
+an entry of the other session is an unknown order and one that names an
+orphan has outcome 6. Both queues are judged in every cycle, and their totals
+reach the contract at the same edge. A host fill or close acknowledged in *x*
+takes cycle *x* + 1 of its entry's queue, so a response that would leave
+there leaves one cycle later, and the command is judged in *x* + 3. The stream
+keeps one queue per session for order reports, host frame reports, response
+records and segment records and takes the two queues of a kind in turn.
+
+The model does not model these parts of the feature:
+
+- the receive lane of port 3 (PCS, MAC, the parser's four-tuple filter and its
+  counters, the response decoder), because the front end steps ports 0 to 2
+  only. Blocks of port 3 are accepted and dropped, so session 1 receives no
+  segment and no response, its link loss is never raised, and the failover
+  unit takes port 3's link as up,
+- register reads of the failover unit other than ``STATUS`` and its
+  counters,
+- the order of the queue-full alert when both queues lose a response in one
+  cycle, which follows the order in which the model captures them,
+- position and open quantity by cycle. ``lpt_model_risk_total`` gives the
+  values of the last cycle the model has run.
+
 DPI-C interface
 ~~~~~~~~~~~~~~~
 
@@ -636,10 +715,57 @@ The SystemVerilog import of each function uses the types below. ``frame`` and
      - price (``which`` 0), size (1), number (2), load count (3) and known bit
        (4) of a book side (0 bid, 1 ask) after the records of the cycles
        before ``now``
+   * - ``lpt_model_next_tx``
+     - ``longint now``, ``int port``, the outputs of ``lpt_model_next_order``,
+       ``output int host``
+     - the next frame of ``tx_block_o[port]`` (2 or 3), an order or a host
+       frame, in start order. ``lpt_model_next_order`` is this call for port 2
+       and shares its frames
+   * - ``lpt_model_next_tx_any``
+     - ``longint now``, ``output int port``, then as ``lpt_model_next_tx``
+     - the next frame of either order port in start order, with its port
+   * - ``lpt_model_tx_line``
+     - ``longint now``, ``int port``
+     - 0 while a frame is on an order port (start block to Terminate), 1 for
+       idle, -1 for ports 0 and 1
+   * - ``lpt_model_session_state``, ``lpt_model_active_session``,
+       ``lpt_model_failover_halt``, ``lpt_model_fail_cause``,
+       ``lpt_model_failover_status``
+     - ``longint now`` (and ``int session``)
+     - the failover unit in cycle ``now``: a session's state, ``fo_o.active``,
+       ``fo_o.halt``, a session's stored cause and ``STATUS``
+   * - ``lpt_model_down_cycle``
+     - ``int session``, ``int nth``
+     - *d* of the session's *n*-th taken failure since reset, -1 if none
+   * - ``lpt_model_failover_counter``
+     - ``longint now``, ``int session``, ``int id``
+     - ``FAILOVERS`` of the session (0), ``DOWN`` of the session (8),
+       ``SWITCHES`` (9), ``REFUSED`` (10), ``EVENTS_DROPPED`` (11)
+   * - ``lpt_model_session_counter_of``, ``lpt_model_session_value_of``,
+       ``lpt_model_resp_state_of``
+     - ``longint now``, ``int session``, ``int id`` or ``which``
+     - the calls without ``_of`` for either session, and counter ids from 40:
+       ``FAILOVERS``, ``FAIL_PURGED``, ``FAIL_POISONED``, ``ORPHANED``,
+       ``NOT_APPLIED`` (40 to 44), four-tuple drops of port 3 (45),
+       ``HOST_RESOLVED`` and ``HOST_UNKNOWN`` (46, 47). Values 2 and 3 are
+       ``TIMEOUT`` and the cycles since the timer's restart
+   * - ``lpt_model_next_report_of``, ``lpt_model_next_record_of``
+     - ``longint now``, (``int type``,) ``int session``, then as
+       ``lpt_model_next_report``
+     - the next order report or record of one session's queue, in that
+       queue's order. A record is given once, by this call or the one without
+       a session
+   * - ``lpt_model_host_status_of``, ``lpt_model_tx_queue_count_of``
+     - ``longint now``, ``int session``
+     - ``HOST_STATUS`` and the queue count of the transmitter of a session
+   * - ``lpt_model_entry_state``
+     - ``longint now``, ``int entry``, ``int which``
+     - open (0), session (1), orphan flag (2), remaining quantity (3), order
+       counter (4) and in-transmitter flag (5) of an order table entry
 
 ``frame`` holds the whole frame from the destination address through the FCS,
 ``length`` bytes. ``tx_cycle`` is the cycle in which the start block is on
-``tx_block_o[2]``. The testbench compares each order frame and report with the
+``tx_block_o`` of the frame's port. The testbench compares each order frame and report with the
 next prediction, and a frame the model did not predict is a failure.
 
 Every entry point takes one recursive lock, because a simulator may call DPI
@@ -916,3 +1042,136 @@ before it is trusted.
      - a fill bid older than the live bid is refused, a bad verdict on
        channel 1, whose mask holds the contract, empties the book and
        forgets the sides, and an older fill bid is then applied
+   * - failover by timeout
+     - session 0 active and session 1 standby, a ``TIMEOUT`` whose expiry
+       puts session 0 down in *d* = *t* + 25: the session halt from *d*, the
+       states and ``fo_o.active`` from *d* + 1, ``STATUS`` with cause 5, the
+       order that passes in *d* + 2 on port 3 at *t* + 29 with the line busy
+       from its start block, its entry and report of session 1,
+       ``EvSessionDown`` in *d* + 2 and ``EvFailover`` in *d* + 3, the timer's
+       halt event with cause 8, ``FAILOVERS_0`` and ``DOWN_0`` from *d* + 1
+   * - K boundary
+     - the same with *d* = *t* + 26: the order passes in *d* + 1 to session 0,
+       is purged, gives a purge report without stamp or pad, counts in
+       ``FAIL_PURGED_0`` and releases its quantity
+   * - resolution
+     - failures one cycle before the start block's encode cycle (purged), in
+       it and in the first FCS block's cycle *c* (poisoned, inverted FCS,
+       ``EvOrderPoisoned`` with bit 17 in *e*, ``FAIL_POISONED`` from *e*),
+       in *c* + 1 (orphan with resolve 3 in its report, ``ORPHANED_0``) and
+       in *e* + 1 (orphan with resolve 0)
+   * - orphan
+     - fills of an orphan while its session is down (outcome 6 with
+       ``not_applied``) and after ``STANDBY`` (outcome 6 without it), both in
+       ``NOT_APPLIED_0`` and neither in ``RESP_APPLIED``, a host fill of 2
+       (outcome 7, position 2, the flag kept), a host close (outcome 8, entry
+       free) and a host close naming the free entry (outcome 3), with
+       ``HOST_RESOLVED`` and ``HOST_UNKNOWN``
+   * - switch
+     - with failover disabled: a switch to a down session (reason 1), a
+       standby of the active session (reason 2), a standby from *m* + 1 with
+       its event, a switch acknowledged in *w* whose first order passes in
+       *w* + 3 on port 3 with ``EvHostSwitch``, ``SWITCHES`` and ``REFUSED``,
+       an order passing in *w* + 2 on port 2, and a switch to the active
+       session (reason 1)
+   * - same cycle
+     - a failure in the command's effect cycle (failover taken, switch
+       refused with reason 5 and the target's state of *m*, events in the
+       order down, failover, refusal), a failure one cycle after a switch
+       (the old session fails as standby, no failover), a switch one cycle
+       after the failover (reason 1), both sessions failing in one cycle
+       (both down, halt from *d* + 1, two down events and ``EvNoStandby``)
+   * - no standby
+     - the halt and ``EvNoStandby``, no order passes, ``HALT_CLEAR`` refused
+       with reason 4, then ``STANDBY``, ``SWITCH`` and ``HALT_CLEAR`` of
+       session 1 and an order on port 3
+   * - kill and failure
+     - a kill pulse and a failure in one cycle with orders queued: every
+       queued order purged once with a report and counted in
+       ``FAIL_PURGED_0``, the open quantity that of the orphans
+   * - failover disabled, timer, reset
+     - a timeout with failover disabled halts trading and takes no failure, a
+       heartbeat restarts the timer, ``TIMEOUT`` 0 never expires, and a reset
+       after a failover returns the reset states, ``STATUS`` and counters
+   * - causes
+     - a venue reset, a FIN, an out-of-order segment and a message of length
+       4 (lost response): *d* is the first cycle of the session halt, with the
+       stored cause, the failover and ``EvSessionDown`` in *d* + 2, and a
+       second reset of a down session halts it without a failure
+   * - two applies
+     - a venue fill of 3 on queue 0 and a host fill of 4 of a session 1
+       orphan on queue 1 judged in the same cycle (the cycle is taken from a
+       first run without the host fill), position 7 and open quantity 3, and
+       a fill on queue 0 naming the session 1 entry (outcome 3, no change)
+   * - host frames of two ports
+     - with session 1 active, a host frame of port 2 started in the cycle
+       after the order's request leaves the order at *t* + 29 on port 3, and
+       the same host frame on port 3 makes it wait 32 cycles
+   * - host slot
+     - a host fill acknowledged in *x* = *r* - 1, where *r* is the cycle in
+       which a venue fill of the same orphan leaves the queue in a first run:
+       the host fill's record in *r* + 3 with outcome 7, the venue fill one
+       cycle later with outcome 6, and only the host fill applied
+   * - failover random
+     - 240 random steps of triggers, receive timeouts of either session (some
+       timed to land near an order's pass, start or FCS), reopening,
+       switches, halt clears and host fills and closes on a fixed seed:
+       frames of each port in start order, every passed order sent or purged
+       exactly once with one report, and the model's own checks (open
+       quantity against the table, limits) clean
+   * - resolution, both FCS layouts
+     - the resolution cases run with templates of 74 and 78 bytes, so the
+       first FCS byte is once in the Terminate block (*c* = *e* - 1) and once
+       in the block before it (*c* = *e* - 2)
+
+Coinciding feed line cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decoder model decides on a range that a packet opens only once no finding
+of that packet can fall in its compare cycle *h* + 2. That is the case when a
+payload beat of cycle *h* + 2 is in, when the packet ends, or when the front
+end reaches cycle *h*. A finding in *h* + 1 has then set the fault, so the
+packet is a gap (fault and ``EvSeqGap`` in *h* + 3). A finding in *h* + 2
+keeps the range shut, with no ``EvRangeOpen`` and no ``CNT_OPENED``, and a
+later finding closes the opened range with cause 7.
+
+A packet is classified as a fill against the range as the history gives it
+for cycle *h* + 2. The model applies a held capture's verdict as soon as the
+verdict is known, which for a verdict moved on the broadcast can be before
+its cycle, and the current state would then show the range closed too early.
+
+When a range fault of another cause, or a link loss, closes a range in its
+deadline cycle *o* + *W*, the model adds the deadline's ``EvRangeFault`` to
+that cycle. The event order then drops it and counts it in
+``CNT_EVENT_DROPS``, or sends it beside a link loss. The model keeps the port
+counters of port 2 only, so the self-test checks the count there.
+
+.. list-table:: Self-tests of the coinciding cases
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``test_deadline_meets_gap``
+     - port 2, a second gap placed so that its fault reaches the pins in
+       *o* + *W*: cause 2 sent in *o* + *W*, one event dropped and counted,
+       one fault event, the range closed in *o* + *W*
+   * - ``test_malformed_opener``
+     - port 0, an opening packet found malformed in *h* + 1 (gap, three fault
+       events with its bad verdict), in *h* + 2 (no range, ``EvMalformed``
+       only before the bad verdict) and in *h* + 3 (range open in *h* + 3 and
+       cause 7 in *h* + 4)
+   * - ``test_held_close_in_fill``
+     - port 2, the done of the in-order packet behind the opener removed and
+       a bad done placed in the cycle *x* of the fill packet's first record:
+       that record leaves, the second is dropped, cause 6 in *x* + 1 and no
+       ``EvRangeFilled``
+
+All three failed on the model before these rules and pass on it now. Two
+coinciding cases are still not followed. A fault clear that the back end has
+not judged when the packet is classified is taken as not yet made, because
+the model classifies the packet before it receives host writes up to cycle
+*h* + 1. The early verdict also restores the expected number before its
+cycle, so a packet that starts between the model's knowledge of the verdict
+and the verdict itself takes the restored number, where the design takes the
+one before. After the held close in the fill packet the model therefore finds
+a gap in the next packet in sequence, which the design decodes in order.

@@ -82,6 +82,7 @@ static void locked_lpt_model_reset_at(long long cycle, int num_indices, int num_
   stream_reset(cycle);
   front_reset();
   back_reset();
+  fo_reset();
 }
 
 /* ready seen by `cycle` at the latest. The reset cycle itself skips the clearing, as the self-test does,
@@ -109,9 +110,12 @@ static void advance_to(int64_t cycle)
   M->given = cycle;
   /* the front end of cycle c reads time commands of earlier cycles, so step both together */
   while (M->stepped < cycle - 1) {
+    if (M->poll)
+      fo_poll(M->stepped + 1);
     run_until(M->stepped + 1);
     M->stepped++;
     front_advance(M->stepped);
+    fo_link_note(M->stepped);
   }
   M->input_cycle = cycle;
   run_until(cycle);
@@ -129,20 +133,22 @@ static void locked_lpt_model_rx_block(long long cycle, int port, int sync_header
 {
   record("B %lld %d %d %llx\n", cycle, port, sync_header, (unsigned long long)payload);
   /* blocks during reset are ignored, as the engine ignores them */
-  if (!M || port < 0 || port >= NUM_PORTS || cycle < M->reset_cycle)
+  if (!M || port < 0 || port >= NUM_LINKS || cycle < M->reset_cycle)
     return;
   advance_to(cycle);
-  front_block_line(cycle, port, sync_header, (uint64_t)payload);
+  if (port < NUM_PORTS || front_has_port3())
+    front_block_line(cycle, port, sync_header, (uint64_t)payload);
 }
 
 /* block content after descrambling */
 static void locked_lpt_model_rx_block_plain(long long cycle, int port, int sync_header, long long payload)
 {
   record("P %lld %d %d %llx\n", cycle, port, sync_header, (unsigned long long)payload);
-  if (!M || port < 0 || port >= NUM_PORTS || cycle < M->reset_cycle)
+  if (!M || port < 0 || port >= NUM_LINKS || cycle < M->reset_cycle)
     return;
   advance_to(cycle);
-  front_block(cycle, port, sync_header, (uint64_t)payload);
+  if (port < NUM_PORTS || front_has_port3())
+    front_block(cycle, port, sync_header, (uint64_t)payload);
 }
 
 static void locked_lpt_model_rx_block32(long long cycle, int port, int sync_header, int payload_lo, int payload_hi)
@@ -183,31 +189,47 @@ static void locked_lpt_model_host_write_strobe(long long cycle, int address, int
   if (region == REGION(PCS) || region == REGION(MAC) || region == REGION(PARSER) ||
       region == REGION(DECODER))
     front_host_write(cycle, region, instance, offset, (uint32_t)data);
-  else if (region == REGION(SESSION) && instance == 0)
-    session_host_write(cycle, offset, (uint32_t)data, strobe);
+  else if (region == REGION(SESSION) && instance < NUM_SESSIONS) {
+    /* the per-cycle look-ahead for failures runs once a write can make one other than a release halt */
+    if (instance == 1 || offset == REG(SESSION_TIMEOUT))
+      M->poll = 1;
+    session_host_write_of(instance, cycle, offset, (uint32_t)data, strobe);
+  } else if (region == REGION(SESSION) && instance == 2) {
+    M->poll = 1;
+    fo_host_write(cycle, offset, (uint32_t)data, strobe);
+  }
   else if (region != REGION(GLOBAL) && region <= REGION(EVENT_LOG))
     back_host_write(cycle, region, instance, offset, (uint32_t)data);
 }
 
-static int locked_lpt_model_next_order(long long now, unsigned char *frame, int *length, long long *tx_cycle,
-                         int *pad_beats, int *fcs_inverted)
+/* the next frame of a port (-1 for either) in start order, once its pad and FCS are known */
+static int take_frame(long long now, int port, unsigned char *frame, int *length, long long *tx_cycle, int *pad_beats,
+                      int *fcs_inverted, int *host, int *frame_port)
 {
-  record("O %lld\n", now);
-  order_out_t *o;
+  order_out_t *o = NULL;
   if (!M)
     return 0;
   advance_to(now);
-  if (M->orders_head >= M->orders_len)
+  for (int i = M->orders_head; i < M->orders_len; i++) {
+    if (M->orders[i].taken || (port >= 0 && M->orders[i].port != port))
+      continue;
+    o = &M->orders[i];
+    break;
+  }
+  if (!o || o->ready_cycle < 0)
     return 0;
-  o = &M->orders[M->orders_head];
-  if (o->ready_cycle < 0)
-    return 0;
-  M->orders_head++;
+  o->taken = 1;
   memcpy(frame, o->frame, (size_t)(o->length < LPT_MODEL_FRAME_MAX ? o->length : LPT_MODEL_FRAME_MAX));
   *length = o->length;
   *tx_cycle = o->tx_cycle;
   *pad_beats = o->pad_beats;
   *fcs_inverted = o->fcs_inverted;
+  if (host)
+    *host = o->host;
+  if (frame_port)
+    *frame_port = o->port;
+  while (M->orders_head < M->orders_len && M->orders[M->orders_head].taken)
+    M->orders_head++;
   /* taken orders are dropped from the front, pending events index orders from orders_base */
   if (M->orders_head >= 256 && 2 * M->orders_head >= M->orders_len) {
     memmove(M->orders, M->orders + M->orders_head,
@@ -219,6 +241,13 @@ static int locked_lpt_model_next_order(long long now, unsigned char *frame, int 
   return 1;
 }
 
+static int locked_lpt_model_next_order(long long now, unsigned char *frame, int *length, long long *tx_cycle,
+                         int *pad_beats, int *fcs_inverted)
+{
+  record("O %lld\n", now);
+  return take_frame(now, FUT_PORT, frame, length, tx_cycle, pad_beats, fcs_inverted, NULL, NULL);
+}
+
 static int locked_lpt_model_next_report(long long now, long long *beats, int *count, long long *cycle)
 {
   record("Q %lld\n", now);
@@ -227,7 +256,8 @@ static int locked_lpt_model_next_report(long long now, long long *beats, int *co
     return 0;
   advance_to(now);
   stream_to(now);
-  while (M->reports_head < M->reports_len && M->reports[M->reports_head].status == 2)
+  while (M->reports_head < M->reports_len &&
+         (M->reports[M->reports_head].status == 2 || M->reports[M->reports_head].status == 3))
     M->reports_head++;
   if (M->reports_head >= M->reports_len)
     return 0;
@@ -240,6 +270,33 @@ static int locked_lpt_model_next_report(long long now, long long *beats, int *co
   *count = r->count;
   *cycle = r->cycle;
   return 1;
+}
+
+/* the next order report of one session's queue; reports taken here are not given by lpt_model_next_report */
+int lpt_model_next_report_of(long long now, int session, long long *beats, int *count, long long *cycle)
+{
+  int found = 0;
+  model_lock();
+  if (M) {
+    advance_to(now);
+    stream_to(now);
+    for (int i = M->reports_head; i < M->reports_len; i++) {
+      report_t *r = &M->reports[i];
+      if (r->session != session || r->status == 2 || r->status == 3)
+        continue;
+      if (r->status != 1)
+        break;
+      r->status = 3;
+      for (int k = 0; k < r->count; k++)
+        beats[k] = (long long)r->beats[k];
+      *count = r->count;
+      *cycle = r->cycle;
+      found = 1;
+      break;
+    }
+  }
+  model_unlock();
+  return found;
 }
 
 static int locked_lpt_model_next_event(long long now, long long *beats, int *count, long long *cycle)
@@ -485,7 +542,71 @@ long long lpt_model_session_value(long long now, int which)
   if (M) {
     if (now > M->input_cycle)
       lpt_model_advance(now);
-    value = which == 0 ? (long long)session_recv_ptr(now) : (long long)session_halted(now);
+    value = lpt_model_session_value_of(now, 0, which);
+  }
+  model_unlock();
+  return value;
+}
+
+int lpt_model_next_tx(long long now, int port, unsigned char *frame, int *length, long long *tx_cycle, int *pad_beats,
+                      int *fcs_inverted, int *host)
+{
+  int result = 0;
+  model_lock();
+  record("N %lld %d\n", now, port);
+  if (port == FUT_PORT || port == ORDER_PORT1)
+    result = take_frame(now, port, frame, length, tx_cycle, pad_beats, fcs_inverted, host, NULL);
+  model_unlock();
+  return result;
+}
+
+int lpt_model_next_tx_any(long long now, int *port, unsigned char *frame, int *length, long long *tx_cycle,
+                          int *pad_beats, int *fcs_inverted, int *host)
+{
+  int result;
+  model_lock();
+  record("M %lld\n", now);
+  result = take_frame(now, -1, frame, length, tx_cycle, pad_beats, fcs_inverted, host, port);
+  model_unlock();
+  return result;
+}
+
+/* an order port carries a frame from its start block to its Terminate block and idle otherwise */
+int lpt_model_tx_line(long long now, int port)
+{
+  int result = -1;
+  model_lock();
+  if (M && (port == FUT_PORT || port == ORDER_PORT1)) {
+    if (now > M->input_cycle)
+      advance_to(now);
+    result = 1;
+    for (int i = 0; i < M->orders_len; i++) {
+      const order_out_t *o = &M->orders[i];
+      if (o->port == port && o->tx_cycle <= now && (o->ready_cycle < 0 || now <= o->ready_cycle))
+        result = 0;
+    }
+  }
+  model_unlock();
+  return result;
+}
+
+/* order table entry in cycle now */
+long long lpt_model_entry_state(long long now, int entry, int which)
+{
+  long long value = 0;
+  model_lock();
+  if (M && entry >= 0 && entry < NUM_ENTRIES) {
+    if (now > M->input_cycle)
+      advance_to(now);
+    switch (which) {
+    case 0: value = (long long)(M->entry_open >> entry & 1); break;
+    case 1: value = M->entry_session[entry]; break;
+    case 2: value = M->entry_orphan[entry] && M->entry_orphan_from[entry] <= now; break;
+    case 3: value = (long long)M->entry_qty[entry]; break;
+    case 4: value = (long long)M->entry_counter[entry]; break;
+    case 5: value = (long long)(M->entry_intx >> entry & 1); break;
+    default: break;
+    }
   }
   model_unlock();
   return value;

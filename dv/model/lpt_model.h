@@ -100,6 +100,55 @@ long long lpt_model_price_row(long long now, int lane, int row, int which);
    load count (3), known (4) */
 long long lpt_model_book_side(long long now, int contract, int side, int which);
 
+/* second order port and failover. Ports 2 and 3 are the order ports of sessions 0 and 1. */
+#define LPT_MODEL_NUM_LINKS 4
+#define LPT_MODEL_FO_COUNTER 40
+
+/* next frame on tx_block_o[port] (an order or a host frame, *host 1), in start order; the release
+   lpt_model_next_order is this call for port 2 and shares its read pointer */
+int lpt_model_next_tx(long long now, int port, unsigned char *frame, int *length, long long *tx_cycle, int *pad_beats,
+                      int *fcs_inverted, int *host);
+/* next frame of either order port in start order, with its port */
+int lpt_model_next_tx_any(long long now, int *port, unsigned char *frame, int *length, long long *tx_cycle,
+                          int *pad_beats, int *fcs_inverted, int *host);
+/* tx_block_o[port] of an order port in cycle now: 0 a frame, 1 idle; -1 for ports 0 and 1 */
+int lpt_model_tx_line(long long now, int port);
+
+/* failover unit in cycle now: state of a session (0 down, 1 standby, 2 active), fo_o.active, the failover halt
+   as fo_o shows it, the stored cause of a session, STATUS as a read returns it, and the cycle d of the nth taken
+   failure of a session since reset (-1 for none) */
+int lpt_model_session_state(long long now, int session);
+int lpt_model_active_session(long long now);
+int lpt_model_failover_halt(long long now);
+int lpt_model_fail_cause(long long now, int session);
+int lpt_model_failover_status(long long now);
+long long lpt_model_down_cycle(int session, int nth);
+/* failover unit counters: FAILOVERS of a session (0), DOWN (8), SWITCHES (9), REFUSED (10), EVENTS_DROPPED (11);
+   the last three ignore the session */
+long long lpt_model_failover_counter(long long now, int session, int id);
+
+/* per-session forms of lpt_model_session_counter, lpt_model_session_value and lpt_model_resp_state. Counter ids
+   0 to 36 are those of lpt_model_session_counter for the session's own unit and queue, and ids from
+   LPT_MODEL_FO_COUNTER are failovers (40), failure purges (41), failure poisons (42), orphans (43), responses not
+   applied (44), port 3 four-tuple drops (45), host fills and closes resolved (46) and unknown (47). Values are
+   the committed pointer (0), the session halt (1), TIMEOUT (2) and the cycles since the timer's restart (3). */
+long long lpt_model_session_counter_of(long long now, int session, int id);
+long long lpt_model_session_value_of(long long now, int session, int which);
+int lpt_model_resp_state_of(long long now, int session);
+
+/* the next order report or record of a type (0x03, 0x04, 0x05) from one session's queue; a record taken here is
+   not given again by the calls without a session */
+int lpt_model_next_report_of(long long now, int session, long long *beats, int *count, long long *cycle);
+int lpt_model_next_record_of(long long now, int type, int session, long long *beats, int *count, long long *cycle);
+
+/* HOST_STATUS and STATUS.queue_count of the transmitter of a session */
+int lpt_model_host_status_of(long long now, int session);
+int lpt_model_tx_queue_count_of(long long now, int session);
+
+/* order table entry in cycle now: open (0), session (1), orphan (2), remaining quantity (3), order counter (4),
+   in transmitter (5) */
+long long lpt_model_entry_state(long long now, int entry, int which);
+
 #ifdef __cplusplus
 }
 #endif

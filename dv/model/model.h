@@ -18,6 +18,9 @@ typedef unsigned __int128 u128;
 
 /* engine sizes */
 #define NUM_PORTS 3
+#define NUM_LINKS 4
+#define ORDER_PORT1 3
+#define NUM_SESSIONS 2
 #define NUM_CASH 2
 #define FUT_PORT 2
 #define MAX_INDICES 8
@@ -74,9 +77,20 @@ typedef unsigned __int128 u128;
 #define EV_SRC_ORDER_TX 9
 #define EV_SRC_SESSION 10
 #define EV_SRC_RISK_ALERT 11
+#define EV_SRC_PCS3 12
+#define EV_SRC_RESP_DECODER 13
+#define EV_SRC_SESSION1 14
+#define EV_SRC_ORDER_TX1 15
+#define EV_SRC_FAILOVER 16
 
 #define EV_SEGMENT 0x50
 #define EV_SESSION_HALT 0x51
+#define EV_SESSION_DOWN 0x52
+#define EV_FAILOVER 0x53
+#define EV_NO_STANDBY 0x54
+#define EV_HOST_SWITCH 0x55
+#define EV_SWITCH_REFUSED 0x56
+#define EV_SESSION_STANDBY 0x57
 
 enum msg_kind { KIND_IGNORE = 0, KIND_CASH = 1, KIND_FUTURES = 2, KIND_ACCEPTED = 3,
                 KIND_FILL = 4, KIND_DONE = 5, KIND_CANCEL = 6, KIND_REJECT = 7 };
@@ -269,6 +283,7 @@ typedef struct {
   uint64_t order_id;
   int entry;
   int64_t pass_cycle;
+  int session;
 } order_t;
 
 /* predicted order on the wire */
@@ -283,12 +298,17 @@ typedef struct {
   tod_t tx_stamp;
   uint32_t tcp_seq;
   int host;
+  int port;
+  int taken;
+  int resolve;
+  int report_index;
 } order_out_t;
 
 typedef struct {
   int64_t cycle;
   int count;
   int status;
+  int session;
   uint64_t beats[16];
 } report_t;
 
@@ -344,7 +364,12 @@ enum ev_type {
   EVT_SENT,
   EVT_RESP_JUDGE,
   EVT_RESP_TOTALS,
-  EVT_FILL_BLOCK
+  EVT_FILL_BLOCK,
+  EVT_FO_FAIL,
+  EVT_FO_CMD,
+  EVT_FO_ENABLE,
+  EVT_FO_STEP,
+  EVT_TX_ARRIVE
 };
 
 /* host operation of an estimator lane */
@@ -380,7 +405,7 @@ typedef struct {
   int heap_len;
   int heap_cap;
 
-  port_t port[NUM_PORTS];
+  port_t port[NUM_LINKS];
 
   /* time */
   tod_seg_t tod[64];
@@ -448,6 +473,11 @@ typedef struct {
   int entry_contract[NUM_ENTRIES];
   int entry_side[NUM_ENTRIES];
   uint64_t entry_qty[NUM_ENTRIES];
+  int entry_session[NUM_ENTRIES];
+  int entry_orphan[NUM_ENTRIES];
+  int entry_poisoned[NUM_ENTRIES];
+  int64_t entry_orphan_from[NUM_ENTRIES];
+  int entry_orphan_counted[NUM_ENTRIES];
   uint32_t limit[MAX_CONTRACTS];
   int64_t position[MAX_CONTRACTS];
   uint32_t pos_stage[MAX_CONTRACTS];
@@ -455,6 +485,9 @@ typedef struct {
   uint64_t open_sell[MAX_CONTRACTS];
   uint64_t order_counter;
   uint32_t release_stage;
+  uint64_t host_id;
+  uint32_t host_qty;
+  int32_t host_price;
   int64_t host_released;
   int64_t stray_releases;
   int64_t release_mismatch;
@@ -484,6 +517,9 @@ typedef struct {
 
   int64_t event_drops;
   int64_t report_drops;
+
+  /* failures other than release halts can occur, so sessions are looked at every cycle */
+  int poll;
 
   /* checks */
   int errors;
@@ -541,18 +577,21 @@ void back_fill_block(int port, int channel, int open);
 void fill_count(int unit, int id, int64_t from);
 int64_t fill_counter_at(int unit, int id, int64_t x);
 
-/* transmitter port shared by orders and host frames */
-int tx_port_free_for_host(int64_t x);
-void tx_port_claim(int64_t free_from);
+/* transmitter of each session's port, shared by orders and host frames */
+int tx_port_free_for_host(int session, int64_t x);
+void tx_port_claim(int session, int64_t free_from);
 order_out_t *tx_out_slot(void);
-void tx_session_take(uint32_t *ident, uint32_t *seq, uint32_t *ack);
-void tx_session_advance(int64_t e, uint32_t amount);
+void tx_session_take(int session, uint32_t *ident, uint32_t *seq, uint32_t *ack);
+void tx_session_advance(int session, int64_t e, uint32_t amount);
+void back_session_down(int session, int64_t d);
 
 /* host frames */
 #define HOST_REPORT_TYPE 0x05
 #define HOST_REPORT_BEATS 3
 void host_reset(void);
-int host_reg_write(int offset, uint32_t data, int64_t a);
+int host_reg_write(int session, int offset, uint32_t data, int64_t a);
+int host_busy_of(int session, int64_t x);
+int host_pending_of(int session, int64_t x);
 void host_event(event_t *ev);
 void host_note_request(int64_t q);
 int host_busy(int64_t x);
@@ -584,7 +623,9 @@ int stream_report_room(int64_t n);
 int stream_next_event(int64_t now);
 #define NUM_SIDE_QUEUES 3
 void stream_side_record(int kind, int64_t cycle, const uint64_t *beats, int count);
+void stream_side_record_of(int kind, int session, int64_t cycle, const uint64_t *beats, int count);
 const uint64_t *stream_next_side(int64_t now, int kind, int *count, int64_t *cycle);
+const uint64_t *stream_next_side_of(int64_t now, int kind, int session, int *count, int64_t *cycle);
 int64_t stream_now(void);
 int64_t stream_side_drops(int64_t now, int kind);
 
@@ -637,5 +678,63 @@ int resp_queue_full(int64_t x);
 int resp_overfill(int contract, int side, int64_t x);
 uint64_t resp_pending(int contract, int side);
 void risk_entry_release(int entry, int from_tx, int64_t x);
+
+/* the same entry points for session 0 (port 2) or session 1 (port 3) */
+void session_port_count_of(int session, int id, int64_t from);
+void session_parser_drop_of(int session, int header, int64_t d);
+void session_parser_clear_of(int session, int64_t a);
+void session_host_write_of(int session, int64_t h, int offset, uint32_t data, int strobe);
+int session_match_of(int session, uint32_t src_ip, uint32_t dst_ip, int src_port, int dst_port, int64_t d);
+int session_segment_of(int session, int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_t *tcp, int length,
+                       int *skip);
+void session_tcp_checked_of(int session, int64_t frame, int64_t c, int good);
+uint32_t session_recv_ptr_of(int session, int64_t x);
+int session_halted_of(int session, int64_t x);
+void resp_host_write_of(int session, int64_t a, int offset, uint32_t data);
+int resp_queue_full_of(int session, int64_t x);
+void session_payload_open_of(int session, int64_t frame, int pay_start, int last_pay, int64_t first_cycle);
+void session_payload_bytes_of(int session, int64_t frame, int last_byte);
+void session_payload_end_of(int session, int64_t frame, int last_byte, int ending_beat);
+void resp_progress_of(int session, int64_t n);
+int resp_overfill_of(int session, int contract, int side, int64_t x);
+uint64_t resp_pending_of(int session, int contract, int side);
+void session_poll(int session, int64_t x);
+void resp_host_command(int session, int64_t x, int fill, uint64_t id, uint32_t qty, int32_t price);
+int64_t session_timer(int session, int64_t x);
+uint32_t session_timeout(int session, int64_t x);
+
+/* failover unit */
+enum { SESS_DOWN = 0, SESS_STANDBY = 1, SESS_ACTIVE = 2 };
+enum { FAIL_NONE = 0, FAIL_RESET, FAIL_CLOSE, FAIL_GAP, FAIL_LOST, FAIL_TIMEOUT, FAIL_LINK };
+enum { RESOLVE_NONE = 0, RESOLVE_PURGED, RESOLVE_POISONED, RESOLVE_ORPHANED };
+enum { FO_STANDBY = 1, FO_SWITCH = 2, FO_HALT_CLEAR = 3 };
+/* per-session counters of the failover unit, transmitters, risk gate and port 3 parser */
+enum { FO_CNT_FAILOVERS, FO_CNT_PURGED, FO_CNT_POISONED, FO_CNT_ORPHANED, FO_CNT_NOT_APPLIED, FO_CNT_PARSER_DROPS,
+       FO_CNT_HOST_RESOLVED, FO_CNT_HOST_UNKNOWN, FO_NUM_COUNTERS };
+
+/* session and not-applied bits of a response record */
+#define RESP_REC_SESSION_BIT 20
+#define RESP_REC_NOT_APPLIED_BIT 21
+void fo_reset(void);
+void fo_host_write(int64_t h, int offset, uint32_t data, int strobe);
+void fo_enable_write(int64_t a, int enable);
+void fo_command(int64_t a, int command, int target);
+int fo_session_fail(int session, int64_t d, int cause);
+int fo_taking(int session, int64_t d);
+int fo_enabled(int64_t x);
+int fo_route(int64_t p);
+int fo_halted(int64_t p);
+int fo_down(int session, int64_t x);
+int fo_failed(int session, int64_t x);
+int fo_state(int session, int64_t x);
+int64_t fo_down_cycle(int session, int nth);
+int fo_cause(int session, int64_t x);
+int fo_link_up(int64_t x);
+void fo_link_note(int64_t n);
+int front_has_port3(void);
+void fo_event(event_t *ev);
+void fo_poll(int64_t x);
+void fo_count(int session, int id, int64_t from);
+int64_t fo_counter_at(int session, int id, int64_t x);
 
 #endif

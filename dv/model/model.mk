@@ -4,7 +4,7 @@ MODEL_CC ?= gcc
 MODEL_CFLAGS ?= -std=c99 -O2 -Wall -Wextra -Werror -fPIC
 MODEL_ROOT := $(abspath $(MODEL_DIR)/../..)
 MODEL_REGS_DIR ?= $(MODEL_BUILD)/regs
-MODEL_SRCS := $(addprefix $(MODEL_DIR)/,lpt_model.c model_util.c model_front.c model_back.c model_stream.c model_kalman.c model_host.c model_session.c)
+MODEL_SRCS := $(addprefix $(MODEL_DIR)/,lpt_model.c model_util.c model_front.c model_back.c model_stream.c model_kalman.c model_host.c model_session.c model_failover.c)
 MODEL_HDRS := $(addprefix $(MODEL_DIR)/,lpt_model.h model.h)
 MODEL_LIB := $(MODEL_BUILD)/liblpt_model.so
 

@@ -73,30 +73,43 @@ typedef struct {
   int64_t o;
 } tx_entry_t;
 
-static tx_entry_t tx_queue[8];
-static int tx_queue_len;
-static int purge[8];
-static int purge_len;
-static int64_t port_free = -1;
-static int tx_busy;
-static order_out_t *tx_current;
-static int64_t tx_s;
-static int tx_T, tx_K, tx_pmax;
-static int64_t tx_ready_o;
+/* one order transmitter, port 2 for session 0 and port 3 for session 1 */
+typedef struct {
+  int session;
+  tx_entry_t queue[8];
+  int queue_len;
+  tx_entry_t purge[16];
+  int purge_failed[16];
+  int purge_mark[16];
+  int purge_len;
+  int64_t port_free;
+  int busy;
+  int current;
+  int64_t current_index;
+  int poison;
+  int64_t last_index;
+  int64_t last_e;
+  tx_entry_t current_entry;
+  int64_t s;
+  int T, K, pmax;
+  int64_t ready_o;
 
-/* order transmitter registers */
-static uint8_t template_bytes[128];
-static int template_len = 60;
-static int max_frame_len = 0x5EE;
-static uint32_t tcp_payload_len;
-static uint32_t ip_id;
-static uint32_t send_ptr;
-static uint32_t ip_csum_base;
-static uint32_t tcp_csum_base;
-static int field_offset[10];
-static int field_enable[10];
-static uint32_t instrument[MAX_CONTRACTS];
-static int64_t send_ptr_write_cycle = -1;
+  /* registers */
+  uint8_t template_bytes[128];
+  int template_len;
+  int max_frame_len;
+  uint32_t tcp_payload_len;
+  uint32_t ip_id;
+  uint32_t send_ptr;
+  uint32_t ip_csum_base;
+  uint32_t tcp_csum_base;
+  int field_offset[10];
+  int field_enable[10];
+  uint32_t instrument[MAX_CONTRACTS];
+  int64_t send_ptr_write_cycle;
+} tx_t;
+
+static tx_t txs[NUM_SESSIONS];
 
 /* constituent slots per lane for the full recomputation */
 static int constituent_list[NUM_CASH][NUM_SLOTS];
@@ -130,19 +143,15 @@ void back_reset(void)
   reset_lane_reads();
   decision_cycle = -1;
   decide_pushed = -1;
-  tx_queue_len = 0;
-  purge_len = 0;
-  port_free = -1;
-  tx_busy = 0;
-  tx_current = NULL;
-  memset(template_bytes, 0, sizeof template_bytes);
-  template_len = 60;
-  max_frame_len = 0x5EE;
-  tcp_payload_len = ip_id = send_ptr = ip_csum_base = tcp_csum_base = 0;
-  memset(field_offset, 0, sizeof field_offset);
-  memset(field_enable, 0, sizeof field_enable);
-  memset(instrument, 0, sizeof instrument);
-  send_ptr_write_cycle = -1;
+  memset(txs, 0, sizeof txs);
+  for (int k = 0; k < NUM_SESSIONS; k++) {
+    tx_t *tx = &txs[k];
+    tx->session = k;
+    tx->port_free = -1;
+    tx->template_len = 60;
+    tx->max_frame_len = 0x5EE;
+    tx->send_ptr_write_cycle = -1;
+  }
   for (int e = 0; e < NUM_ENTRIES; e++)
     tx_release_at[e] = host_release_at[e] = released_at[e] = -1;
   memset(fresh, 0, sizeof fresh);
@@ -162,6 +171,14 @@ void back_reset(void)
   M->bucket_cycle = M->reset_cycle;
 }
 
+/* the session halts and the failover halt as halt_o of the risk gate shows them in cycle n */
+static int trade_halted(int64_t n)
+{
+  if (fo_enabled(n))
+    return fo_halted(n);
+  return session_halted_of(0, n) || session_halted_of(1, n);
+}
+
 /* event log, kept sorted on output */
 void log_event(int64_t cycle, int code, int source, uint64_t data)
 {
@@ -179,7 +196,7 @@ void log_event(int64_t cycle, int code, int source, uint64_t data)
   if (source == EV_SRC_RISK_ALERT)
     for (int i = M->events_len - 1; i >= 0 && i >= M->events_len - 64; i--) {
       report_t *o = &M->events[i];
-      if (o->status || o->cycle != cycle || (o->beats[0] >> 8 & 0xF) != EV_SRC_RISK_ALERT)
+      if (o->status || o->cycle != cycle || (o->beats[0] >> 8 & 0x1F) != EV_SRC_RISK_ALERT)
         continue;
       if (code == EV_RESP_QUEUE_FULL) {
         cycle++;
@@ -198,7 +215,7 @@ void log_event(int64_t cycle, int code, int source, uint64_t data)
   r->cycle = cycle;
   r->count = 3;
   /* the risk gate's alerts come in on their own input with the gate's source */
-  r->beats[0] = 0x01 | (uint64_t)(source & 0xF) << 8 | (uint64_t)(code & 0xFF) << 16 |
+  r->beats[0] = 0x01 | (uint64_t)(source & 0x1F) << 8 | (uint64_t)(code & 0xFF) << 16 |
                 (uint64_t)((source == EV_SRC_RISK_ALERT ? EV_SRC_RISK : source) & 0xFF) << 24 | (uint64_t)ts.ns << 32;
   r->beats[1] = ts.sec & 0xFFFFFFFFFFFFull;
   r->beats[2] = data & 0xFFFFFFFFFFFFull;
@@ -563,7 +580,8 @@ static void decide(int64_t d)
     /* halt_i carries the risk gate's copy of the session halt, one cycle behind the session */
     blocked = !ct->enable || k >= M->num_indices ||
               (k < M->num_indices && back_index_blocked(k)) || back_contract_blocked(c) ||
-              M->halt || session_halted(d - 1) || resp_queue_full(d) || bk->bid_sz == 0 || bk->ask_sz == 0 ||
+              M->halt || trade_halted(d - 1) || resp_queue_full_of(0, d) || resp_queue_full_of(1, d) ||
+              bk->bid_sz == 0 || bk->ask_sz == 0 ||
               bk->bid_px >= bk->ask_px;
     /* filter observation: mid minus index term, on obs_i six cycles later */
     if ((decision_book_upd >> c & 1) && decision_fut_trig.valid && bk->bid_sz && bk->ask_sz &&
@@ -652,13 +670,14 @@ static void bucket_to(int64_t x)
 }
 
 /* order transmitter queue */
-static void tx_try_start(void);
+static void tx_try_start(tx_t *tx);
+static void tx_poison(tx_t *tx, order_out_t *out);
 
-static int tx_queue_count(int64_t x)
+static int tx_queue_count(tx_t *tx, int64_t x)
 {
   int n = 0;
-  for (int i = 0; i < tx_queue_len; i++)
-    if (tx_queue[i].o < x)
+  for (int i = 0; i < tx->queue_len; i++)
+    if (tx->queue[i].o < x)
       n++;
   return n;
 }
@@ -671,6 +690,8 @@ static void risk_request(order_req_t *req, int64_t q)
   int room;
   uint64_t held = 0;
   i128 held_qty = 0;
+  int session = fo_route(q + 1);
+  tx_t *tx = &txs[session];
   bucket_to(x);
   for (int e = 0; e < NUM_ENTRIES; e++)
     if (released_at[e] == x) {
@@ -679,7 +700,7 @@ static void risk_request(order_req_t *req, int64_t q)
         held_qty += released_qty[e];
     }
   /* an order that starts in cycle x is taken as still queued in x */
-  room = tx_queue_count(x) + (tx_ready_o == x ? 1 : 0) <= 3;
+  room = tx_queue_count(tx, x) + (tx->ready_o == x ? 1 : 0) <= 3;
 #define CHECK(code, cond)               \
   do {                                  \
     if (!(cond)) {                      \
@@ -689,7 +710,9 @@ static void risk_request(order_req_t *req, int64_t q)
     }                                   \
   } while (0)
   CHECK(1, !M->kill);
-  CHECK(2, !M->halt && !session_halted(q) && !resp_queue_full(x));
+  /* with failover enabled a session halt no longer halts trading */
+  CHECK(2, !M->halt && (fo_enabled(q) || (!session_halted_of(0, q) && !session_halted_of(1, q))) &&
+               !fo_halted(q + 1) && !resp_queue_full_of(0, x) && !resp_queue_full_of(1, x));
   CHECK(3, room);
   CHECK(4, stream_report_room(x));
   CHECK(5, req->qty > 0);
@@ -702,10 +725,10 @@ static void risk_request(order_req_t *req, int64_t q)
   }
   if (req->side == 0)
     CHECK(8, (i128)M->position[c] + M->open_buy[c] + held_qty + req->qty <= (i128)M->limit[c] &&
-                 !resp_overfill(c, 0, x));
+                 !resp_overfill_of(0, c, 0, x) && !resp_overfill_of(1, c, 0, x));
   else
     CHECK(8, -(i128)M->position[c] + M->open_sell[c] + held_qty + req->qty <= (i128)M->limit[c] &&
-                 !resp_overfill(c, 1, x));
+                 !resp_overfill_of(0, c, 1, x) && !resp_overfill_of(1, c, 1, x));
   CHECK(9, M->tokens >= 1);
   CHECK(10, ~(M->entry_open | M->entry_intx | held) != 0);
 #undef CHECK
@@ -728,6 +751,10 @@ static void risk_request(order_req_t *req, int64_t q)
     M->entry_contract[entry] = c;
     M->entry_side[entry] = req->side;
     M->entry_qty[entry] = req->qty;
+    M->entry_session[entry] = session;
+    M->entry_orphan[entry] = 0;
+    M->entry_orphan_counted[entry] = 0;
+    M->entry_poisoned[entry] = 0;
     if (req->side == 0)
       M->open_buy[c] += req->qty;
     else
@@ -751,7 +778,8 @@ static void risk_request(order_req_t *req, int64_t q)
         else
           sell += M->entry_qty[i];
       }
-      if (buy + resp_pending(c, 0) != M->open_buy[c] || sell + resp_pending(c, 1) != M->open_sell[c])
+      if (buy + resp_pending_of(0, c, 0) + resp_pending_of(1, c, 0) != M->open_buy[c] ||
+          sell + resp_pending_of(0, c, 1) + resp_pending_of(1, c, 1) != M->open_sell[c])
         model_error("contract %d open quantity differs from its order table entries", c);
       if ((i128)M->position[c] + M->open_buy[c] > (i128)M->limit[c] ||
           -(i128)M->position[c] + M->open_sell[c] > (i128)M->limit[c])
@@ -762,21 +790,23 @@ static void risk_request(order_req_t *req, int64_t q)
     o->entry = entry;
     o->order_id = (M->order_counter << 6) | (uint64_t)entry;
     o->pass_cycle = q + 2;
+    o->session = session;
     M->order_counter = (M->order_counter + 1) & ((1ull << 58) - 1);
     M->passed++;
     free(req);
     /* the order is on order_i in q + 2 */
-    if (tx_queue_len == 8) {
+    if (tx->queue_len == 8) {
       model_error("transmitter queue overflow in the model");
       free(o);
       return;
     }
-    tx_ready_o = q + 2;
-    tx_queue[tx_queue_len].order = *o;
-    tx_queue[tx_queue_len].o = q + 2;
-    tx_queue_len++;
+    ev_push(q + 2, PRIO_HOST, EVT_TX_ARRIVE, entry, session, q + 2, 0, NULL);
+    tx->ready_o = q + 2;
+    tx->queue[tx->queue_len].order = *o;
+    tx->queue[tx->queue_len].o = q + 2;
+    tx->queue_len++;
     free(o);
-    tx_try_start();
+    tx_try_start(tx);
   }
 }
 
@@ -877,7 +907,7 @@ static uint16_t fold_complement(uint32_t s)
 }
 
 /* independent check: full checksums over the patched frame */
-static void check_checksums(const uint8_t *f, int T)
+static void check_checksums(const tx_t *tx, const uint8_t *f, int T)
 {
   int e = 14;
   int ihl, tl, proto;
@@ -885,16 +915,16 @@ static void check_checksums(const uint8_t *f, int T)
     e = 18;
   if (e == 18 && f[16] == 0x81 && f[17] == 0x00)
     e = 22;
-  if (!field_enable[8] && !field_enable[9])
+  if (!tx->field_enable[8] && !tx->field_enable[9])
     return;
   ihl = f[e] & 0xF;
   tl = f[e + 2] << 8 | f[e + 3];
   proto = f[e + 9];
-  if (field_enable[8] && e + 4 * ihl <= T) {
+  if (tx->field_enable[8] && e + 4 * ihl <= T) {
     if (csum_fold(csum_add(0, f + e, (size_t)(4 * ihl))) != 0xFFFF)
       model_error("order frame: incremental IPv4 checksum differs from a full checksum");
   }
-  if (field_enable[9] && proto == 6 && e + tl <= T) {
+  if (tx->field_enable[9] && proto == 6 && e + tl <= T) {
     uint8_t pseudo[12];
     uint32_t s;
     int seg = tl - 4 * ihl;
@@ -910,49 +940,49 @@ static void check_checksums(const uint8_t *f, int T)
   }
 }
 
-static void build_frame(order_out_t *out)
+static void build_frame(tx_t *tx, order_out_t *out)
 {
   uint8_t mask[128];
   uint8_t *f = out->frame;
   const order_req_t *req = &out->order.req;
-  uint32_t ip = ip_csum_base, tcp = tcp_csum_base;
+  uint32_t ip = tx->ip_csum_base, tcp = tx->tcp_csum_base;
   uint64_t value[8];
   static const int width[8] = {8, 4, 1, 4, 4, 2, 4, 4};
   memset(mask, 0, sizeof mask);
-  memcpy(f, template_bytes, 128);
+  memcpy(f, tx->template_bytes, 128);
   value[0] = out->order.order_id;
-  value[1] = instrument[req->contract];
+  value[1] = tx->instrument[req->contract];
   value[2] = req->side ? 1 : 0;
   value[3] = (uint32_t)req->price;
   value[4] = req->qty;
-  value[5] = ip_id;
-  value[6] = send_ptr;
-  value[7] = session_recv_ptr(M->processed + 1);
-  out->tcp_seq = send_ptr;
+  value[5] = tx->ip_id;
+  value[6] = tx->send_ptr;
+  value[7] = session_recv_ptr_of(tx->session, M->processed + 1);
+  out->tcp_seq = tx->send_ptr;
   /* checksums from the base and every byte of each enabled field */
   for (int i = 0; i < 8; i++) {
     int big = i >= 5;
-    if (!field_enable[i])
+    if (!tx->field_enable[i])
       continue;
     if (i == 5)
-      ip = csum_bytes(ip, field_offset[i], value[i], width[i], big);
+      ip = csum_bytes(ip, tx->field_offset[i], value[i], width[i], big);
     else
-      tcp = csum_bytes(tcp, field_offset[i], value[i], width[i], big);
+      tcp = csum_bytes(tcp, tx->field_offset[i], value[i], width[i], big);
   }
   /* lowest-numbered field wins on overlap */
   for (int i = 0; i < 8; i++) {
-    if (!field_enable[i])
+    if (!tx->field_enable[i])
       continue;
     if (i >= 5)
-      put_be(f, field_offset[i], value[i], width[i], mask);
+      put_be(f, tx->field_offset[i], value[i], width[i], mask);
     else
-      put_le(f, field_offset[i], value[i], width[i], mask);
+      put_le(f, tx->field_offset[i], value[i], width[i], mask);
   }
-  if (field_enable[8])
-    put_be(f, field_offset[8], fold_complement(ip), 2, mask);
-  if (field_enable[9])
-    put_be(f, field_offset[9], fold_complement(tcp), 2, mask);
-  check_checksums(f, template_len);
+  if (tx->field_enable[8])
+    put_be(f, tx->field_offset[8], fold_complement(ip), 2, mask);
+  if (tx->field_enable[9])
+    put_be(f, tx->field_offset[9], fold_complement(tcp), 2, mask);
+  check_checksums(tx, f, tx->template_len);
 }
 
 static void order_report(order_out_t *out, int64_t e)
@@ -976,7 +1006,9 @@ static void order_report(order_out_t *out, int64_t e)
   r->beats[2] = (uint64_t)(uint32_t)q->price | (uint64_t)q->qty << 32;
   r->beats[3] = (uint64_t)out->tx_stamp.ns | (uint64_t)q->trig[0].stamp.ns << 32;
   r->beats[4] = (uint64_t)q->trig[1].stamp.ns | (uint64_t)q->trig[2].stamp.ns << 32;
-  r->beats[5] = out->tx_stamp.sec & 0xFFFFFFFFFFFFull;
+  r->beats[5] = (out->tx_stamp.sec & 0xFFFFFFFFFFFFull) | (uint64_t)(out->resolve & 3) << 48 |
+                (uint64_t)(o->session & 1) << 50;
+  r->session = o->session & 1;
   for (int p = 0; p < NUM_PORTS; p++)
     r->beats[6 + p] = (q->trig[p].stamp.sec & 0xFFFFFFFFFFFFull) |
                       (uint64_t)(q->trig[p].fid & 0xF) << 48 | (uint64_t)(q->trig[p].valid & 1) << 52;
@@ -985,6 +1017,16 @@ static void order_report(order_out_t *out, int64_t e)
   r->beats[11] = (uint64_t)q->fair;
   r->beats[12] = (uint64_t)(uint32_t)q->book.bid_px | (uint64_t)q->book.bid_sz << 32;
   r->beats[13] = (uint64_t)(uint32_t)q->book.ask_px | (uint64_t)q->book.ask_sz << 32;
+}
+
+/* resolve of a report already made, when the failure comes between its FCS and its report */
+static void report_resolve(const order_out_t *out)
+{
+  report_t *r;
+  if (out->report_index < 0 || out->report_index >= M->reports_len)
+    return;
+  r = &M->reports[out->report_index];
+  r->beats[5] = (r->beats[5] & ~(3ull << 48)) | (uint64_t)(out->resolve & 3) << 48;
 }
 
 static order_out_t *order_slot(void)
@@ -996,20 +1038,20 @@ static order_out_t *order_slot(void)
   return &M->orders[M->orders_len++];
 }
 
-static void tx_try_start(void)
+static void tx_try_start(tx_t *tx)
 {
   int64_t d;
-  if (tx_busy || !tx_queue_len || purge_len)
+  if (tx->busy || !tx->queue_len || tx->purge_len)
     return;
-  d = tx_queue[0].o + 1;
-  if (port_free > d)
-    d = port_free;
-  ev_push(d, PRIO_TX, EVT_TX_START, 0, 0, 0, 0, NULL);
-  tx_busy = 1;
+  d = tx->queue[0].o + 1;
+  if (tx->port_free > d)
+    d = tx->port_free;
+  ev_push(d, PRIO_TX, EVT_TX_START, 0, tx->session, 0, 0, NULL);
+  tx->busy = 1;
 }
 
 /* verdicts of an order's triggers, captured when it enters the queue */
-static int tx_verdicts(tx_entry_t *t, int64_t *v, int *bad)
+static int tx_verdicts(const tx_entry_t *t, int64_t *v, int *bad)
 {
   int known = 1;
   *v = -1;
@@ -1033,132 +1075,307 @@ static int tx_verdicts(tx_entry_t *t, int64_t *v, int *bad)
   return known;
 }
 
-static tx_entry_t tx_current_entry;
-
-static void tx_start(int64_t d)
+static void tx_start(tx_t *tx, int64_t d)
 {
   order_out_t *out;
-  tx_busy = 1;
-  if (!tx_queue_len) {
-    tx_busy = 0;
+  tx->busy = 1;
+  if (!tx->queue_len) {
+    tx->busy = 0;
     return;
   }
   if (M->kill_pulse_cycle == d) {
     /* no order starts while kill_i is high, an unmarked one tries again later */
-    tx_busy = 0;
-    if (port_free < d + 1)
-      port_free = d + 1;
-    tx_try_start();
+    tx->busy = 0;
+    if (tx->port_free < d + 1)
+      tx->port_free = d + 1;
+    tx_try_start(tx);
     return;
   }
   /* a kill in the meantime pushed the port's free cycle back */
-  if (d < port_free) {
-    tx_busy = 0;
-    tx_try_start();
+  if (d < tx->port_free) {
+    tx->busy = 0;
+    tx_try_start(tx);
     return;
   }
-  model_note("order %llx starts in %lld", (unsigned long long)tx_queue[0].order.order_id, (long long)d);
-  tx_current_entry = tx_queue[0];
-  memmove(&tx_queue[0], &tx_queue[1], sizeof(tx_entry_t) * (size_t)(tx_queue_len - 1));
-  tx_queue_len--;
+  model_note("order %llx starts in %lld", (unsigned long long)tx->queue[0].order.order_id, (long long)d);
+  tx->current_entry = tx->queue[0];
+  memmove(&tx->queue[0], &tx->queue[1], sizeof(tx_entry_t) * (size_t)(tx->queue_len - 1));
+  tx->queue_len--;
   out = order_slot();
   memset(out, 0, sizeof *out);
-  out->order = tx_current_entry.order;
+  out->order = tx->current_entry.order;
   out->ready_cycle = -1;
-  tx_s = d + 1;
-  tx_T = template_len;
-  tx_K = tx_T / 8;
-  tx_pmax = max_frame_len >= tx_T + 4 ? (max_frame_len - tx_T - 4) / 8 : 0;
-  out->tx_cycle = tx_s;
-  out->tx_stamp = tod_at(tx_s);
-  build_frame(out);
-  ip_id = (ip_id + 1) & 0xFFFF;
-  tx_current = out;
-  ev_push(d, PRIO_TX, EVT_TX_CHECK, 0, 0, M->orders_base + M->orders_len - 1, 0, NULL);
+  out->port = tx->session ? ORDER_PORT1 : FUT_PORT;
+  tx->s = d + 1;
+  tx->T = tx->template_len;
+  tx->K = tx->T / 8;
+  tx->pmax = tx->max_frame_len >= tx->T + 4 ? (tx->max_frame_len - tx->T - 4) / 8 : 0;
+  out->tx_cycle = tx->s;
+  out->tx_stamp = tod_at(tx->s);
+  build_frame(tx, out);
+  tx->ip_id = (tx->ip_id + 1) & 0xFFFF;
+  tx->current = 1;
+  tx->current_index = M->orders_base + M->orders_len - 1;
+  tx->poison = 0;
+  ev_push(d, PRIO_TX, EVT_TX_CHECK, 0, tx->session, M->orders_base + M->orders_len - 1, 0, NULL);
 }
 
 /* decide the pad once every trigger verdict is known or the limit is reached */
-static void tx_check(int64_t index, int64_t now)
+static void tx_check(tx_t *tx, int64_t index, int64_t now)
 {
   order_out_t *out = &M->orders[index - M->orders_base];
   int64_t v;
   int bad;
-  int known = tx_verdicts(&tx_current_entry, &v, &bad);
-  int64_t limit = tx_s + tx_K + tx_pmax - 2;
+  int known = tx_verdicts(&tx->current_entry, &v, &bad);
+  int64_t limit = tx->s + tx->K + tx->pmax - 2;
   int pad, missing = 0, F, g;
   int64_t e;
   if (!known && now <= limit + 1) {
-    ev_push(now + 1, PRIO_TX, EVT_TX_CHECK, 0, 0, index, 0, NULL);
+    ev_push(now + 1, PRIO_TX, EVT_TX_CHECK, 0, tx->session, index, 0, NULL);
     return;
   }
   if (!known || v > limit) {
     missing = 1;
-    pad = tx_pmax;
+    pad = tx->pmax;
   } else if (v < 0) {
     pad = 0;
   } else {
-    int64_t p = v + 2 - tx_s - tx_K;
-    pad = (int)(p < 0 ? 0 : p > tx_pmax ? tx_pmax : p);
+    int64_t p = v + 2 - tx->s - tx->K;
+    pad = (int)(p < 0 ? 0 : p > tx->pmax ? tx->pmax : p);
   }
   out->pad_beats = pad;
-  out->fcs_inverted = bad || missing;
+  out->fcs_inverted = bad || missing || tx->poison;
+  if (tx->poison)
+    out->resolve = RESOLVE_POISONED;
   if (!out->fcs_inverted && (!known || bad))
     model_error("order %llx leaves with a good FCS from a bad trigger frame",
                 (unsigned long long)out->order.order_id);
-  F = tx_T + 8 * pad + 4;
+  F = tx->T + 8 * pad + 4;
   out->length = F;
-  memset(out->frame + tx_T, 0, (size_t)(8 * pad));
+  memset(out->frame + tx->T, 0, (size_t)(8 * pad));
   {
-    uint32_t fcs = crc32_frame(out->frame, (size_t)(tx_T + 8 * pad));
+    uint32_t fcs = crc32_frame(out->frame, (size_t)(tx->T + 8 * pad));
     if (out->fcs_inverted)
       fcs = ~fcs;
     for (int i = 0; i < 4; i++)
-      out->frame[tx_T + 8 * pad + i] = (uint8_t)(fcs >> (8 * i));
+      out->frame[tx->T + 8 * pad + i] = (uint8_t)(fcs >> (8 * i));
   }
-  e = tx_s + 1 + F / 8;
+  e = tx->s + 1 + F / 8;
   g = (F % 8) <= 3 ? 1 : 2;
   out->ready_cycle = e;
-  port_free = e + g;
-  ev_push(e - 1, PRIO_TX, EVT_TX_END, missing, 0, e, (uint64_t)index, NULL);
+  tx->port_free = e + g;
+  ev_push(e - 1, PRIO_TX, EVT_TX_END, missing, tx->session, e, (uint64_t)index, NULL);
 }
 
-static void tx_end(int64_t index, int missing, int64_t e)
+static void tx_end(tx_t *tx, int64_t index, int missing, int64_t e)
 {
   order_out_t *out = &M->orders[index - M->orders_base];
+  /* a failure of e - 1 is decided after this event, so look it up when the FCS is in the last block */
+  if (out->length % 8 >= 4 && fo_taking(tx->session, e - 1))
+    tx_poison(tx, out);
   if (!out->fcs_inverted) {
-    if (send_ptr_write_cycle != e - 1)
-      send_ptr = send_ptr + tcp_payload_len;
+    if (tx->send_ptr_write_cycle != e - 1)
+      tx->send_ptr = tx->send_ptr + tx->tcp_payload_len;
   } else {
-    log_event(e, EV_ORDER_POISONED, EV_SRC_ORDER_TX,
+    M->entry_poisoned[out->order.entry] = 1;
+    if (out->resolve == RESOLVE_POISONED)
+      fo_count(tx->session, FO_CNT_POISONED, e);
+    log_event(e, EV_ORDER_POISONED, tx->session ? EV_SRC_ORDER_TX1 : EV_SRC_ORDER_TX,
               (uint64_t)(out->order.entry & 0x3F) | (uint64_t)(out->order.req.contract & 7) << 8 |
-                  (uint64_t)(missing & 1) << 16 | (uint64_t)(out->pad_beats & 0xFF) << 24);
+                  (uint64_t)(missing & 1) << 16 | (uint64_t)(out->resolve == RESOLVE_POISONED) << 17 |
+                  (uint64_t)(out->pad_beats & 0xFF) << 24);
     /* release on release_o in e, entry free for checks from e + 1 */
     ev_push(e + 1, PRIO_HOST, EVT_RELEASE, out->order.entry, 1, 0, 0, NULL);
   }
   /* the report on sent_i ends the order's time in the transmitter */
   ev_push(e + 1, PRIO_HOST, EVT_SENT, out->order.entry, 0, 0, 0, NULL);
+  out->report_index = M->reports_len;
   order_report(out, e);
-  tx_busy = 0;
-  tx_current = NULL;
-  if (tx_queue_len)
-    tx_try_start();
+  tx->busy = 0;
+  tx->current = 0;
+  tx->last_index = index;
+  tx->last_e = e;
+  if (tx->queue_len)
+    tx_try_start(tx);
+}
+
+static order_out_t *tx_current_out(tx_t *tx)
+{
+  return &M->orders[tx->current_index - M->orders_base];
+}
+
+static void tx_purge_add(tx_t *tx, const tx_entry_t *t, int failed, int64_t x)
+{
+  if (tx->purge_len == 16) {
+    model_error("purge list overflow in the model");
+    return;
+  }
+  tx->purge[tx->purge_len] = *t;
+  tx->purge_mark[tx->purge_len] = (int)(x & 0x7FFFFFFF);
+  tx->purge_failed[tx->purge_len++] = failed;
+}
+
+/* the FCS of the order in flight leaves inverted because its session failed */
+static void tx_poison(tx_t *tx, order_out_t *out)
+{
+  int end = out->length - 4;
+  uint32_t fcs;
+  out->resolve = RESOLVE_POISONED;
+  if (out->fcs_inverted)
+    return;
+  out->fcs_inverted = 1;
+  fcs = ~crc32_frame(out->frame, (size_t)end);
+  for (int i = 0; i < 4; i++)
+    out->frame[end + i] = (uint8_t)(fcs >> (8 * i));
+  (void)tx;
+}
+
+/* report of an order purged by its session's failure: no stamp, sequence, pad or FCS flag */
+static void purge_report(tx_t *tx, const order_t *o, int64_t y)
+{
+  order_out_t out;
+  memset(&out, 0, sizeof out);
+  out.order = *o;
+  out.port = tx->session ? ORDER_PORT1 : FUT_PORT;
+  out.resolve = RESOLVE_PURGED;
+  order_report(&out, y);
+}
+
+/* kill_i in cycle x marks the queued orders, which leave oldest first from x + 1 */
+static void tx_kill(tx_t *tx, int64_t x)
+{
+  int j = 0;
+  for (int i = 0; i < tx->queue_len; i++) {
+    if (tx->queue[i].o <= x && tx->purge_len < 8)
+      tx_purge_add(tx, &tx->queue[i], 0, x);
+    else
+      tx->queue[j++] = tx->queue[i];
+  }
+  tx->queue_len = j;
+  if (tx->purge_len) {
+    if (tx->port_free < x + 2)
+      tx->port_free = x + 2;
+    ev_push(x + 1, PRIO_TX + 1, EVT_PURGE_LEAVE, 0, tx->session, 0, 0, NULL);
+  }
+  if (!tx->current)
+    tx->busy = 0;
+  if (tx->queue_len)
+    tx_try_start(tx);
+}
+
+/* one marked order leaves per cycle, but not into the release cycle of a poisoned frame */
+static void tx_purge_leave(tx_t *tx, int64_t x)
+{
+  if (!tx->purge_len)
+    return;
+  /* a failure mark also keeps off the cycle before any order's report */
+  if ((tx->current && tx_current_out(tx)->ready_cycle == x + 1 && tx_current_out(tx)->fcs_inverted) ||
+      (tx->purge_failed[0] && ((tx->current && tx_current_out(tx)->ready_cycle == x + 1) || tx->last_e == x + 1))) {
+    ev_push(x + 1, PRIO_TX + 1, EVT_PURGE_LEAVE, 0, tx->session, 0, 0, NULL);
+    return;
+  }
+  ev_push(x + 2, PRIO_HOST, EVT_RELEASE, tx->purge[0].order.entry, 1, 0, 0, NULL);
+  if (tx->purge_failed[0]) {
+    purge_report(tx, &tx->purge[0].order, x + 1);
+    ev_push(x + 2, PRIO_HOST, EVT_SENT, tx->purge[0].order.entry, 0, 0, 0, NULL);
+    fo_count(tx->session, FO_CNT_PURGED, x + 1);
+  }
+  memmove(&tx->purge[0], &tx->purge[1], sizeof(tx_entry_t) * (size_t)(tx->purge_len - 1));
+  memmove(&tx->purge_failed[0], &tx->purge_failed[1], sizeof(int) * (size_t)(tx->purge_len - 1));
+  memmove(&tx->purge_mark[0], &tx->purge_mark[1], sizeof(int) * (size_t)(tx->purge_len - 1));
+  tx->purge_len--;
+  if (tx->port_free < x + 1)
+    tx->port_free = x + 1;
+  if (tx->purge_len)
+    ev_push(x + 1, PRIO_TX + 1, EVT_PURGE_LEAVE, 0, tx->session, 0, 0, NULL);
+  else if (tx->queue_len && !tx->busy)
+    tx_try_start(tx);
+}
+
+/* an order on order_i in o while the session is down is marked when it enters the queue */
+static void tx_arrive(tx_t *tx, int entry, int64_t o)
+{
+  int j = 0, was = tx->purge_len;
+  if (!fo_down(tx->session, o))
+    return;
+  for (int i = 0; i < tx->queue_len; i++) {
+    if (tx->queue[i].order.entry == entry && tx->queue[i].o == o)
+      tx_purge_add(tx, &tx->queue[i], 1, o);
+    else
+      tx->queue[j++] = tx->queue[i];
+  }
+  tx->queue_len = j;
+  if (!was && tx->purge_len)
+    ev_push(o + 1, PRIO_TX + 1, EVT_PURGE_LEAVE, 0, tx->session, 0, 0, NULL);
+}
+
+/* fo_o.fail of the session in cycle d: purge, poison, and flag the open entries */
+void back_session_down(int session, int64_t d)
+{
+  tx_t *tx = &txs[session];
+  int was = tx->purge_len;
+
+  /* a kill mark of the same cycle becomes a failure mark */
+  for (int i = 0; i < tx->purge_len; i++)
+    if (tx->purge_mark[i] == (int)(d & 0x7FFFFFFF))
+      tx->purge_failed[i] = 1;
+  for (int i = 0; i < tx->queue_len; i++)
+    tx_purge_add(tx, &tx->queue[i], 1, d);
+  tx->queue_len = 0;
+  if (!was && tx->purge_len)
+    ev_push(d + 1, PRIO_TX + 1, EVT_PURGE_LEAVE, 0, tx->session, 0, 0, NULL);
+
+  /* order in flight */
+  if (tx->current) {
+    order_out_t *out = tx_current_out(tx);
+    if (out->ready_cycle < 0) {
+      tx->poison = 1;
+    } else {
+      int64_t c = out->ready_cycle - (out->length % 8 >= 4 ? 1 : 2);
+      if (d <= c)
+        tx_poison(tx, out);
+      else if (!out->fcs_inverted)
+        out->resolve = RESOLVE_ORPHANED;
+    }
+  } else if (tx->last_e >= d && tx->last_index >= M->orders_base) {
+    order_out_t *out = &M->orders[tx->last_index - M->orders_base];
+    if (!out->fcs_inverted && !out->host) {
+      out->resolve = RESOLVE_ORPHANED;
+      report_resolve(out);
+    }
+  }
+
+  /* orphan flags of the risk gate, from d + 1 */
+  for (int e = 0; e < NUM_ENTRIES; e++) {
+    if (!(M->entry_open >> e & 1) || M->entry_session[e] != session || M->entry_visible[e] > d)
+      continue;
+    M->entry_orphan[e] = 1;
+    M->entry_orphan_from[e] = d + 1;
+    M->entry_orphan_counted[e] = 0;
+    if (!(M->entry_intx >> e & 1) && released_at[e] != d) {
+      fo_count(session, FO_CNT_ORPHANED, d + 3);
+      M->entry_orphan_counted[e] = 1;
+    }
+  }
 }
 
 /* the port as a host frame sees it in cycle x: free, no order queued or on order_i */
-int tx_port_free_for_host(int64_t x)
+int tx_port_free_for_host(int session, int64_t x)
 {
-  if (tx_current || x < port_free || purge_len)
+  const tx_t *tx = &txs[session];
+  if (tx->current || x < tx->port_free || tx->purge_len)
     return 0;
-  for (int i = 0; i < tx_queue_len; i++)
-    if (tx_queue[i].o <= x)
+  for (int i = 0; i < tx->queue_len; i++)
+    if (tx->queue[i].o <= x)
       return 0;
   return 1;
 }
 
-void tx_port_claim(int64_t free_from)
+void tx_port_claim(int session, int64_t free_from)
 {
-  if (port_free < free_from)
-    port_free = free_from;
+  tx_t *tx = &txs[session];
+  if (tx->port_free < free_from)
+    tx->port_free = free_from;
 }
 
 order_out_t *tx_out_slot(void)
@@ -1167,18 +1384,20 @@ order_out_t *tx_out_slot(void)
 }
 
 /* session values of a patched host frame in its cycle d */
-void tx_session_take(uint32_t *ident, uint32_t *seq, uint32_t *ack)
+void tx_session_take(int session, uint32_t *ident, uint32_t *seq, uint32_t *ack)
 {
-  *ident = ip_id;
-  *seq = send_ptr;
-  *ack = session_recv_ptr(M->processed + 1);
-  ip_id = (ip_id + 1) & 0xFFFF;
+  tx_t *tx = &txs[session];
+  *ident = tx->ip_id;
+  *seq = tx->send_ptr;
+  *ack = session_recv_ptr_of(session, M->processed + 1);
+  tx->ip_id = (tx->ip_id + 1) & 0xFFFF;
 }
 
-void tx_session_advance(int64_t e, uint32_t amount)
+void tx_session_advance(int session, int64_t e, uint32_t amount)
 {
-  if (send_ptr_write_cycle != e - 1)
-    send_ptr = send_ptr + amount;
+  tx_t *tx = &txs[session];
+  if (tx->send_ptr_write_cycle != e - 1)
+    tx->send_ptr = tx->send_ptr + amount;
 }
 
 /* register writes of the back-end units, h the handshake cycle */
@@ -1407,15 +1626,28 @@ static void reg_risk(int off, uint32_t d, int64_t x)
     uint32_t v = FIELD(RISK_TOKENS, TOKENS, d);
     M->tokens = v < M->bucket_depth ? v : M->bucket_depth;
   } else if (off == REG(RISK_STATUS)) {
-    resp_host_write(x - 1, off, d);
+    resp_host_write_of(0, x - 1, off, d);
+    resp_host_write_of(1, x - 1, off, d);
   } else if (off == REG(RISK_RELEASE_LO)) {
     M->release_stage = d;
   } else if (off == REG(RISK_RELEASE_HI)) {
     host_release((uint64_t)d << 32 | M->release_stage, x);
+  } else if (off == REG(RISK_HOST_ID_LO)) {
+    M->host_id = (M->host_id & 0xFFFFFFFF00000000ull) | d;
+  } else if (off == REG(RISK_HOST_ID_HI)) {
+    M->host_id = (M->host_id & 0xFFFFFFFFull) | (uint64_t)d << 32;
+  } else if (off == REG(RISK_HOST_QTY)) {
+    M->host_qty = d;
+  } else if (off == REG(RISK_HOST_PRICE)) {
+    M->host_price = (int32_t)d;
+  } else if (off == REG(RISK_HOST_FILL) || off == REG(RISK_HOST_CLOSE)) {
+    int entry = (int)(M->host_id & 0x3F);
+    resp_host_command(M->entry_session[entry], x - 1, off == REG(RISK_HOST_FILL), M->host_id, M->host_qty,
+                      M->host_price);
   }
 }
 
-static void reg_order_tx(int off, uint32_t d, int64_t a)
+static void reg_order_tx(tx_t *tx, int off, uint32_t d, int64_t a)
 {
   int tmpl_stride = REG(ORDER_TX_TEMPLATE_1) - REG(ORDER_TX_TEMPLATE_0);
   int inst_stride = REG(ORDER_TX_INSTRUMENT_1) - REG(ORDER_TX_INSTRUMENT_0);
@@ -1424,43 +1656,43 @@ static void reg_order_tx(int off, uint32_t d, int64_t a)
       REG(ORDER_TX_FIELD_PRICE),    REG(ORDER_TX_FIELD_QTY),        REG(ORDER_TX_FIELD_IP_ID),
       REG(ORDER_TX_FIELD_TCP_SEQ),  REG(ORDER_TX_FIELD_TCP_ACK),    REG(ORDER_TX_FIELD_IP_CSUM),
       REG(ORDER_TX_FIELD_TCP_CSUM)};
-  if (host_reg_write(off, d, a))
+  if (host_reg_write(tx->session, off, d, a))
     return;
   if (off >= REG(ORDER_TX_TEMPLATE_0) && off < REG(ORDER_TX_TEMPLATE_0) + tmpl_stride * 32) {
     int i = (off - REG(ORDER_TX_TEMPLATE_0)) / tmpl_stride * 4;
     for (int b = 0; b < 4; b++)
-      template_bytes[i + b] = (uint8_t)(d >> (8 * b));
+      tx->template_bytes[i + b] = (uint8_t)(d >> (8 * b));
     return;
   }
   for (int i = 0; i < 10; i++) {
     if (off == field_reg[i]) {
-      field_offset[i] = (int)FIELD(ORDER_TX_FIELD_ORDER_ID, OFFSET, d);
-      field_enable[i] = (int)FIELD(ORDER_TX_FIELD_ORDER_ID, ENABLE, d);
+      tx->field_offset[i] = (int)FIELD(ORDER_TX_FIELD_ORDER_ID, OFFSET, d);
+      tx->field_enable[i] = (int)FIELD(ORDER_TX_FIELD_ORDER_ID, ENABLE, d);
       return;
     }
   }
   if (off >= REG(ORDER_TX_INSTRUMENT_0) && off < REG(ORDER_TX_INSTRUMENT_0) + inst_stride * MAX_CONTRACTS) {
     int c = (off - REG(ORDER_TX_INSTRUMENT_0)) / inst_stride;
     if (c < M->num_contracts)
-      instrument[c] = d;
+      tx->instrument[c] = d;
     return;
   }
   if (off == REG(ORDER_TX_TEMPLATE_LEN)) {
     int len = (int)FIELD(ORDER_TX_TEMPLATE_LEN, LENGTH, d);
-    template_len = len < 60 ? 60 : len > 128 ? 128 : len;
+    tx->template_len = len < 60 ? 60 : len > 128 ? 128 : len;
   } else if (off == REG(ORDER_TX_MAX_FRAME_LEN)) {
-    max_frame_len = (int)FIELD(ORDER_TX_MAX_FRAME_LEN, LENGTH, d);
+    tx->max_frame_len = (int)FIELD(ORDER_TX_MAX_FRAME_LEN, LENGTH, d);
   } else if (off == REG(ORDER_TX_TCP_PAYLOAD_LEN)) {
-    tcp_payload_len = FIELD(ORDER_TX_TCP_PAYLOAD_LEN, LENGTH, d);
+    tx->tcp_payload_len = FIELD(ORDER_TX_TCP_PAYLOAD_LEN, LENGTH, d);
   } else if (off == REG(ORDER_TX_IP_ID)) {
-    ip_id = FIELD(ORDER_TX_IP_ID, ID, d);
+    tx->ip_id = FIELD(ORDER_TX_IP_ID, ID, d);
   } else if (off == REG(ORDER_TX_SEND_PTR)) {
-    send_ptr = d;
-    send_ptr_write_cycle = a;
+    tx->send_ptr = d;
+    tx->send_ptr_write_cycle = a;
   } else if (off == REG(ORDER_TX_IP_CSUM_BASE)) {
-    ip_csum_base = FIELD(ORDER_TX_IP_CSUM_BASE, SUM, d);
+    tx->ip_csum_base = FIELD(ORDER_TX_IP_CSUM_BASE, SUM, d);
   } else if (off == REG(ORDER_TX_TCP_CSUM_BASE)) {
-    tcp_csum_base = FIELD(ORDER_TX_TCP_CSUM_BASE, SUM, d);
+    tx->tcp_csum_base = FIELD(ORDER_TX_TCP_CSUM_BASE, SUM, d);
   }
 }
 
@@ -1536,7 +1768,8 @@ static void reg_apply(reg_write_t *w, int64_t x)
   } else if (r == REGION(RISK)) {
     reg_risk(off, d, x);
   } else if (r == REGION(ORDER_TX)) {
-    reg_order_tx(off, d, a);
+    if (w->instance < NUM_SESSIONS)
+      reg_order_tx(&txs[w->instance], off, d, a);
   } else if (r == REGION(EVENT_LOG)) {
     if (off == REG(EVENT_LOG_CONTROL))
       stream_enable_write(x, (int)FIELD(EVENT_LOG_CONTROL, STREAM_ENABLE, d));
@@ -1731,6 +1964,19 @@ void back_event(event_t *ev)
     break;
   case EVT_SENT:
     M->entry_intx &= ~(1ull << ev->a);
+    if ((M->entry_open >> ev->a & 1) && M->entry_orphan[ev->a] && !M->entry_orphan_counted[ev->a]) {
+      fo_count(M->entry_session[ev->a], FO_CNT_ORPHANED, x + 3);
+      M->entry_orphan_counted[ev->a] = 1;
+    }
+    break;
+  case EVT_TX_ARRIVE:
+    tx_arrive(&txs[ev->b & 1], ev->a, ev->c);
+    break;
+  case EVT_FO_FAIL:
+  case EVT_FO_CMD:
+  case EVT_FO_ENABLE:
+  case EVT_FO_STEP:
+    fo_event(ev);
     break;
   case EVT_RESP_JUDGE:
   case EVT_RESP_TOTALS:
@@ -1741,53 +1987,25 @@ void back_event(event_t *ev)
     log_event(x, EV_KILL, EV_SRC_RISK_ALERT, 0);
     break;
   case EVT_TX_START:
-    tx_start(x);
+    tx_start(&txs[ev->b & 1], x);
     break;
   case EVT_TX_CHECK:
-    tx_check(ev->c, x);
+    tx_check(&txs[ev->b & 1], ev->c, x);
     break;
   case EVT_TX_END:
-    tx_end((int64_t)ev->d, ev->a, ev->c);
+    tx_end(&txs[ev->b & 1], (int64_t)ev->d, ev->a, ev->c);
     break;
-  case EVT_KILL: {
-    /* kill_i in cycle x marks the queued orders, which leave oldest first from x + 1 */
-    int j = 0;
-    for (int i = 0; i < tx_queue_len; i++) {
-      if (tx_queue[i].o <= x && purge_len < 8)
-        purge[purge_len++] = tx_queue[i].order.entry;
-      else
-        tx_queue[j++] = tx_queue[i];
-    }
-    tx_queue_len = j;
-    if (purge_len) {
-      if (port_free < x + 2)
-        port_free = x + 2;
-      ev_push(x + 1, PRIO_TX + 1, EVT_PURGE_LEAVE, 0, 0, 0, 0, NULL);
-    }
-    if (!tx_current)
-      tx_busy = 0;
-    if (tx_queue_len)
-      tx_try_start();
+  case EVT_KILL:
+    /* kill_i in cycle x marks the queued orders of both ports, which leave oldest first from x + 1 */
+    for (int k = 0; k < NUM_SESSIONS; k++)
+      tx_kill(&txs[k], x);
     break;
-  }
   case EVT_HOST_TRY:
   case EVT_HOST_END:
     host_event(ev);
     break;
   case EVT_PURGE_LEAVE:
-    /* one marked order leaves per cycle, but not into the release cycle of a poisoned frame */
-    if (tx_current && tx_current->ready_cycle == x + 1 && tx_current->fcs_inverted) {
-      ev_push(x + 1, PRIO_TX + 1, EVT_PURGE_LEAVE, 0, 0, 0, 0, NULL);
-      break;
-    }
-    ev_push(x + 2, PRIO_HOST, EVT_RELEASE, purge[0], 1, 0, 0, NULL);
-    memmove(&purge[0], &purge[1], sizeof(int) * (size_t)(--purge_len));
-    if (port_free < x + 1)
-      port_free = x + 1;
-    if (purge_len)
-      ev_push(x + 1, PRIO_TX + 1, EVT_PURGE_LEAVE, 0, 0, 0, 0, NULL);
-    else if (tx_queue_len && !tx_busy)
-      tx_try_start();
+    tx_purge_leave(&txs[ev->b & 1], x);
     break;
   default:
     break;
@@ -1817,7 +2035,20 @@ static int locked_lpt_model_tx_queue_count(long long now)
   if (!M)
     return 0;
   lpt_model_advance(now);
-  return tx_queue_len;
+  return txs[0].queue_len;
+}
+
+/* the queue count of either transmitter */
+int lpt_model_tx_queue_count_of(long long now, int session)
+{
+  int result = 0;
+  model_lock();
+  if (M && session >= 0 && session < NUM_SESSIONS) {
+    lpt_model_advance(now);
+    result = txs[session].queue_len;
+  }
+  model_unlock();
+  return result;
 }
 
 /* entry points, one caller at a time */

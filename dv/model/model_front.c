@@ -37,7 +37,7 @@ typedef struct {
 #define MAX_DWAIT 256
 static decoder_wait_t decoder_wait[MAX_DWAIT];
 static int decoder_wait_len;
-static int64_t decoder_applied[NUM_PORTS];
+static int64_t decoder_applied[NUM_LINKS];
 
 /* record waiting for its cycle to be final */
 typedef struct {
@@ -208,18 +208,18 @@ typedef struct {
   uint32_t value;
 } timed_t;
 
-static fill_t fills[NUM_PORTS][NUM_CHANNELS];
-static fill_hist_t fill_hist[NUM_PORTS][NUM_CHANNELS][FILL_HISTORY];
-static int fill_hist_len[NUM_PORTS][NUM_CHANNELS];
-static timed_t window_hist[NUM_PORTS][FILL_HISTORY];
-static int window_len[NUM_PORTS];
-static timed_t load_hist[NUM_PORTS][NUM_CHANNELS][FILL_HISTORY];
-static int load_len[NUM_PORTS][NUM_CHANNELS];
-static int64_t fault_pushed[NUM_PORTS][NUM_CHANNELS];
+static fill_t fills[NUM_LINKS][NUM_CHANNELS];
+static fill_hist_t fill_hist[NUM_LINKS][NUM_CHANNELS][FILL_HISTORY];
+static int fill_hist_len[NUM_LINKS][NUM_CHANNELS];
+static timed_t window_hist[NUM_LINKS][FILL_HISTORY];
+static int window_len[NUM_LINKS];
+static timed_t load_hist[NUM_LINKS][NUM_CHANNELS][FILL_HISTORY];
+static int load_len[NUM_LINKS][NUM_CHANNELS];
+static int64_t fault_pushed[NUM_LINKS][NUM_CHANNELS];
 
-static fport_t front[NUM_PORTS];
+static fport_t front[NUM_LINKS];
 /* id of the next frame per port whose done the testbench removes from the broadcast, plus one */
-static int drop_done[NUM_PORTS];
+static int drop_done[NUM_LINKS];
 
 static uint64_t rd_le(const uint8_t *p, int n)
 {
@@ -244,15 +244,15 @@ void front_reset(void)
   memset(window_len, 0, sizeof window_len);
   memset(load_hist, 0, sizeof load_hist);
   memset(load_len, 0, sizeof load_len);
-  for (int p = 0; p < NUM_PORTS; p++)
+  for (int p = 0; p < NUM_LINKS; p++)
     for (int c = 0; c < NUM_CHANNELS; c++)
       fault_pushed[p][c] = -1;
   memset(drop_done, 0, sizeof drop_done);
   front_change_len = 0;
   decoder_wait_len = 0;
-  for (int p = 0; p < NUM_PORTS; p++)
+  for (int p = 0; p < NUM_LINKS; p++)
     decoder_applied[p] = -1;
-  for (int p = 0; p < NUM_PORTS; p++) {
+  for (int p = 0; p < NUM_LINKS; p++) {
     port_t *pt = &M->port[p];
     memset(pt, 0, sizeof *pt);
     pt->port = p;
@@ -393,8 +393,8 @@ int64_t front_done_cycle(int p, int id)
 
 static void port_count(int p, int id, int64_t from)
 {
-  if (p == FUT_PORT)
-    session_port_count(id, from);
+  if (p == FUT_PORT || p == ORDER_PORT1)
+    session_port_count_of(p == ORDER_PORT1, id, from);
 }
 
 /* the frame is classified by the beat just in, and its counter moves at the edge that ends that beat's cycle */
@@ -459,7 +459,8 @@ static void dec_event_flush(int p, int64_t upto)
   int j = 0;
   for (int i = 0; i < f->event_count; i++) {
     if (f->event_cycle[i] <= upto) {
-      log_event(f->event_cycle[i], f->event_code[i], EV_SRC_DECODER + p, f->event_data[i]);
+      log_event(f->event_cycle[i], f->event_code[i], p == ORDER_PORT1 ? EV_SRC_RESP_DECODER : EV_SRC_DECODER + p,
+                f->event_data[i]);
     } else {
       f->event_cycle[j] = f->event_cycle[i];
       f->event_prio[j] = f->event_prio[i];
@@ -1151,6 +1152,7 @@ static void parse_tcp(int p, int e, int ihl, int tl)
   int u = e + 4 * ihl;
   int have = f->keep_zero_eof ? (f->nbeats - 1) * 8 : f->nbeats * 8;
   int offset, q, admitted, skip;
+  int s = p == ORDER_PORT1;
   int64_t decision;
 
   if (have < u + 13) {
@@ -1171,15 +1173,15 @@ static void parse_tcp(int p, int e, int ihl, int tl)
     return;
   }
   if (offset < 5 || 4 * ihl + 4 * offset > tl ||
-      !session_match(rd_be16(b + e + 12) << 16 | rd_be16(b + e + 14), rd_be16(b + e + 16) << 16 | rd_be16(b + e + 18),
-                     rd_be16(b + u), rd_be16(b + u + 2), decision)) {
-    session_parser_drop(offset < 5 || 4 * ihl + 4 * offset > tl, decision);
+      !session_match_of(s, rd_be16(b + e + 12) << 16 | rd_be16(b + e + 14),
+                        rd_be16(b + e + 16) << 16 | rd_be16(b + e + 18), rd_be16(b + u), rd_be16(b + u + 2), decision)) {
+    session_parser_drop_of(s, offset < 5 || 4 * ihl + 4 * offset > tl, decision);
     classify(p, 2, 0);
     return;
   }
   classify(p, 1, PORT_ACCEPTED);
-  admitted = session_segment(pt->frame_number, pt->ring[pt->frame_number % FRAME_RING].id, pt->stamp, decision, b + u,
-                             tl - 4 * ihl - 4 * offset, &skip);
+  admitted = session_segment_of(s, pt->frame_number, pt->ring[pt->frame_number % FRAME_RING].id, pt->stamp, decision,
+                                b + u, tl - 4 * ihl - 4 * offset, &skip);
 
   /* pseudo header: addresses, protocol and tcp length */
   f->tcp_check = 1;
@@ -1194,7 +1196,7 @@ static void parse_tcp(int p, int e, int ihl, int tl)
     f->tcp_pay_to = e + tl - 1;
     f->pay_start = u + 4 * offset + skip;
     f->last_pay = e + tl - 1;
-    session_payload_open(pt->frame_number, f->pay_start, f->last_pay, pt->beat_cycle[q]);
+    session_payload_open_of(s, pt->frame_number, f->pay_start, f->last_pay, pt->beat_cycle[q]);
   }
 }
 
@@ -1206,13 +1208,14 @@ static void tcp_check_progress(int p, int bi, int eof)
   int64_t c;
   int good;
   if (f->tcp_check && bi < f->tcp_last / 8 && !eof)
-    session_payload_bytes(pt->frame_number, bi * 8 + 7);
+    session_payload_bytes_of(p == ORDER_PORT1, pt->frame_number, bi * 8 + 7);
   if (!f->tcp_check || (bi < f->tcp_last / 8 && !eof))
     return;
   f->tcp_check = 0;
 
   /* a frame cut short ends its payload with the last byte of its last beat */
-  session_payload_end(pt->frame_number, bi < f->tcp_last / 8 ? bi * 8 + (f->keep_zero_eof ? -1 : 7) : f->tcp_last, bi);
+  session_payload_end_of(p == ORDER_PORT1, pt->frame_number,
+                         bi < f->tcp_last / 8 ? bi * 8 + (f->keep_zero_eof ? -1 : 7) : f->tcp_last, bi);
   if (bi < f->tcp_last / 8) {
     c = pt->beat_cycle[bi] - 1;
     good = 0;
@@ -1221,7 +1224,7 @@ static void tcp_check_progress(int p, int bi, int eof)
     c = last > f->tcp_decision ? last : f->tcp_decision;
     good = csum_fold(csum_add(f->tcp_pseudo, pt->buf + f->tcp_start, (size_t)f->tcp_length)) == 0xFFFF;
   }
-  session_tcp_checked(pt->frame_number, c, good);
+  session_tcp_checked_of(p == ORDER_PORT1, pt->frame_number, c, good);
   if (!good)
     front_verdict_flag(p, pt->frame_number, c + 3);
 }
@@ -1280,11 +1283,12 @@ static void parse_progress(int p)
   }
   if (have < e + 10)
     goto short_check;
-  if (p == FUT_PORT && b[e + 9] == 6) {
+  if ((p == FUT_PORT || p == ORDER_PORT1) && b[e + 9] == 6) {
     parse_tcp(p, e, ihl, tl);
     return;
   }
-  if (b[e + 9] != 17) {
+  /* port 3 takes its session's segments only */
+  if (b[e + 9] != 17 || p == ORDER_PORT1) {
     classify(p, 2, PORT_DROP_PROTOCOL);
     return;
   }
@@ -1812,7 +1816,7 @@ static void step_port(int p, int64_t n, int valid, int sh, uint64_t payload)
 
   /* the first cycle of an outage faults every channel one cycle later, reset counting as up, and closes every
      range without an event of its own */
-  if (!link_up && f->link_was_up) {
+  if (!link_up && f->link_was_up && p != ORDER_PORT1) {
     fault(p, 0xFFFF, n + 1);
     for (int c = 0; c < NUM_CHANNELS; c++) {
       fill_expire(p, c, n);
@@ -1884,7 +1888,7 @@ static void step_port(int p, int64_t n, int valid, int sh, uint64_t payload)
         pt->ber_cnt++;
       if (pt->ber_cnt == HIBER_LIMIT && !pt->hiber) {
         pt->hiber = 1;
-        log_event(n + 1, EV_HI_BER, EV_SRC_PCS + p, 3);
+        log_event(n + 1, EV_HI_BER, (p == ORDER_PORT1 ? EV_SRC_PCS3 : EV_SRC_PCS + p), 3);
       }
       if (n - pt->ber_window_start >= (int64_t)pt->hiber_timer - 1) {
         if (pt->ber_cnt < HIBER_LIMIT)
@@ -1894,7 +1898,7 @@ static void step_port(int p, int64_t n, int valid, int sh, uint64_t payload)
       }
     }
     if (pt->lock != pt->status_lock)
-      log_event(n + 1, pt->lock ? EV_LINK_UP : EV_LINK_DOWN, EV_SRC_PCS + p,
+      log_event(n + 1, pt->lock ? EV_LINK_UP : EV_LINK_DOWN, (p == ORDER_PORT1 ? EV_SRC_PCS3 : EV_SRC_PCS + p),
                 (uint64_t)(pt->lock ? 1 : 0) | (uint64_t)((pt->lock && pt->hiber) ? 2 : 0));
     pt->status_lock = pt->lock;
     pt->status_hiber = pt->lock && pt->hiber;
@@ -1913,8 +1917,8 @@ static void step_port(int p, int64_t n, int valid, int sh, uint64_t payload)
   flush_records(p, n + 3, 0);
   capture_resolve(p, n);
   fill_capture(p);
-  if (p == FUT_PORT)
-    resp_progress(n);
+  if (p == FUT_PORT || p == ORDER_PORT1)
+    resp_progress_of(p == ORDER_PORT1, n);
   for (int c = 0; c < NUM_CHANNELS; c++)
     fill_expire(p, c, n + 2);
   dec_event_flush(p, n + 2);
@@ -1924,7 +1928,7 @@ static void step_port(int p, int64_t n, int valid, int sh, uint64_t payload)
 
 void front_advance(int64_t cycle)
 {
-  for (int p = 0; p < NUM_PORTS; p++)
+  for (int p = 0; p < NUM_LINKS; p++)
     while (M->port[p].known < cycle)
       step_port(p, M->port[p].known + 1, 0, 0, 0);
 }
@@ -2062,7 +2066,7 @@ void front_host_write(int64_t h, int region, int instance, int offset, uint32_t 
   int64_t q = h + CSR_REQ;
   int64_t w = q + 1;
   int p = instance;
-  if (p >= NUM_PORTS)
+  if (p >= NUM_LINKS)
     return;
   if (region == REGION(PCS)) {
     if (offset == REG(PCS_HI_BER_TIMER) && front_change_len < MAX_FCHANGES)
@@ -2077,9 +2081,11 @@ void front_host_write(int64_t h, int region, int instance, int offset, uint32_t 
   if (region == REGION(PARSER)) {
     int stride = REG(PARSER_GROUP1_ADDR_LO) - REG(PARSER_GROUP0_ADDR_LO);
     int first = REG(PARSER_GROUP0_ADDR_LO);
-    if (p == FUT_PORT && offset == REG(PARSER_COUNTER_CLEAR) && FIELD(PARSER_COUNTER_CLEAR, CLEAR, data))
-      session_parser_clear(w);
-    if (offset >= first && offset < first + stride * NUM_GROUPS && front_change_len < MAX_FCHANGES) {
+    if ((p == FUT_PORT || p == ORDER_PORT1) && offset == REG(PARSER_COUNTER_CLEAR) &&
+        FIELD(PARSER_COUNTER_CLEAR, CLEAR, data))
+      session_parser_clear_of(p == ORDER_PORT1, w);
+    /* port 3 has no group table */
+    if (p != ORDER_PORT1 && offset >= first && offset < first + stride * NUM_GROUPS && front_change_len < MAX_FCHANGES) {
       int entry = (offset - first) / stride;
       int rel = (offset - first) % stride + first;
       int kind = rel == REG(PARSER_GROUP0_ADDR_LO)   ? CHANGE_GROUP_LO
@@ -2095,6 +2101,11 @@ void front_host_write(int64_t h, int region, int instance, int offset, uint32_t 
     port_t *pt = &M->port[p];
     decoder_wait_t wt;
     int type_stride = REG(DECODER_TYPE_1) - REG(DECODER_TYPE_0);
+    /* the response decoder of port 3 has the response-stream registers only */
+    if (p == ORDER_PORT1 && !(offset >= REG(DECODER_TMPL_KIND) && offset <= REG(DECODER_TMPL_LEAVES)) &&
+        !(offset >= REG(DECODER_TYPE_0) && offset < REG(DECODER_TYPE_0) + type_stride * NUM_TEMPLATES) &&
+        offset != REG(DECODER_RESP_RESET))
+      return;
     memset(&wt, 0, sizeof wt);
     wt.port = p;
     wt.q = q;
@@ -2116,7 +2127,7 @@ void front_host_write(int64_t h, int region, int instance, int offset, uint32_t 
       }
     }
     if (offset == REG(DECODER_RESP_RESET)) {
-      resp_host_write(h + CSR_REQ, offset, data);
+      resp_host_write_of(p == ORDER_PORT1, h + CSR_REQ, offset, data);
       return;
     }
     if (offset == REG(DECODER_TMPL_CMD)) {

@@ -41,52 +41,6 @@ enum {
   NUM_COUNTERS = ALERT_YIELDS + 1
 };
 
-/* one counter increment, visible in reads from cycle `from` on */
-static struct {
-  int64_t *from;
-  int *id;
-  int len;
-  int cap;
-  int64_t clear_from[MAX_CLEARS];
-  int clears;
-  int64_t parser_clear_from[MAX_CLEARS];
-  int parser_clears;
-} C;
-
-static void count(int id, int64_t from)
-{
-  if (C.len == C.cap) {
-    C.cap = C.cap ? 2 * C.cap : 65536;
-    C.from = (int64_t *)realloc(C.from, sizeof(int64_t) * (size_t)C.cap);
-    C.id = (int *)realloc(C.id, sizeof(int) * (size_t)C.cap);
-  }
-  C.from[C.len] = from;
-  C.id[C.len++] = id;
-}
-
-/* a port 2 parser or decoder counter event, visible in reads from cycle `from` on */
-void session_port_count(int id, int64_t from)
-{
-  count(id, from);
-}
-
-static int parser_counter(int id)
-{
-  return id == CNT_DROP_TCP || id == CNT_DROP_TCP_HEADER || (id >= PORT_FRAMES && id <= PORT_SHORT);
-}
-
-/* a tcp frame of port 2 dropped by the parser's header or session check in its decision cycle d */
-void session_parser_drop(int header, int64_t d)
-{
-  count(header ? CNT_DROP_TCP_HEADER : CNT_DROP_TCP, d + 1);
-}
-
-void session_parser_clear(int64_t a)
-{
-  if (C.parser_clears < MAX_CLEARS)
-    C.parser_clear_from[C.parser_clears++] = a + 1;
-}
-
 /* value of a register from a cycle on */
 typedef struct {
   int64_t from[HISTORY];
@@ -112,7 +66,19 @@ typedef struct {
   int lost_cause;
 } segment_t;
 
-static struct {
+/* one counter increment, visible in reads from cycle `from` on */
+typedef struct {
+  int64_t *from;
+  int *id;
+  int len;
+  int cap;
+  int64_t clear_from[MAX_CLEARS];
+  int clears;
+  int64_t parser_clear_from[MAX_CLEARS];
+  int parser_clears;
+} counts_t;
+
+typedef struct {
   int enable;
   uint32_t local_ip;
   uint32_t remote_ip;
@@ -121,6 +87,12 @@ static struct {
   uint32_t committed;
   uint32_t speculative;
   int halted;
+  uint32_t timeout;
+  int64_t restart;
+  int expired;
+  int64_t link_checked;
+  int link_before;
+  history_t enable_history;
   swrite_t writes[MAX_SWRITES];
   int writes_len;
   segment_t seg;
@@ -131,7 +103,229 @@ static struct {
   int64_t event_cycles[EVENT_RING];
   int lost_event_cycles[EVENT_RING];
   int events_len;
-} S;
+} sess_rx_t;
+
+/* response stream of the futures decoder: position in the current message and its bytes so far */
+typedef struct {
+  int have;
+  int need;
+  int stopped;
+  int stopped_partial;
+  int matched;
+  template_t tmpl;
+  uint8_t bytes[65536];
+} rstream_t;
+
+#define MAX_RESP 4096
+#define RESP_DEPTH 256
+#define RESP_GROUPS 32
+#define CAPTURE_RING 64
+#define HOST_COMMANDS 16
+
+/* RESP_STATE bits */
+#define STATE_PARTIAL 1
+#define STATE_HELD 2
+#define STATE_MALFORMED 4
+#define STATE_STOPPED 8
+
+/* a change of RESP_STATE bits, seen in reads from cycle `from` on */
+typedef struct {
+  int64_t from;
+  int bits;
+  int value;
+} rchange_t;
+
+/* a response capture of cycle c, no longer held from cycle `end` on (-1 while it stands), and the cycle of the
+   bad verdict it applied (-1 for none) */
+typedef struct {
+  int64_t frame;
+  int64_t c;
+  int64_t end;
+  int64_t bad_v;
+} rcapture_t;
+
+/* a response of the beat at n, put in the queue only once every input that can still drop it is known */
+typedef struct {
+  int64_t n;
+  int64_t frame;
+  int fid;
+  int kind;
+  uint64_t order_id;
+  int32_t price;
+  uint32_t size;
+  uint32_t leaves;
+  int held;
+} rlater_t;
+
+/* a finding of the response stream in the beat at n */
+typedef struct {
+  int64_t n;
+  int64_t frame;
+  int fid;
+  int cause;
+} rfinding_t;
+
+#define LATER_RING 64
+#define FINDING_RING 16
+#define RESET_RING 64
+
+typedef struct {
+  int64_t c;
+  int64_t frame;
+  int fid;
+  int kind;
+  uint64_t order_id;
+  int32_t price;
+  uint32_t size;
+  uint32_t leaves;
+  int64_t v;
+  int good;
+  int64_t r;
+} resp_t;
+
+typedef struct {
+  rstream_t live;
+  rstream_t committed;
+  rstream_t held;
+  int settle;
+  int64_t settle_frame;
+  int settle_fid;
+  int64_t settle_e;
+  int64_t settle_drop;
+  rlater_t later[LATER_RING];
+  int later_head;
+  int later_len;
+  rfinding_t findings[FINDING_RING];
+  int findings_head;
+  int findings_len;
+  int64_t beat;
+  int beat_partial;
+  int64_t resets[RESET_RING];
+  int resets_len;
+  int64_t reset_applied;
+  int capture;
+  int64_t capture_frame;
+  int64_t capture_cycle;
+  int64_t open_frame;
+  int open_start;
+  int open_next;
+  int open_last;
+  int open_first;
+  int64_t open_cycle;
+  int open_dropped;
+  int open_stopped;
+  int64_t open_drop;
+  int64_t capture_drop;
+  int restore_pending;
+  int64_t restore_cycle;
+  int64_t stopped_from;
+  rchange_t *changes;
+  int changes_len;
+  int changes_cap;
+  int partial;
+  int malformed;
+  rcapture_t captures[CAPTURE_RING];
+  int captures_len;
+
+  resp_t q[MAX_RESP];
+  int head;
+  int len;
+  int64_t last_r;
+  int64_t full_history_from[256];
+  int full_history_value[256];
+  int full_len;
+  int64_t full_clear_a;
+  int64_t lost_cycle;
+  int overfill_contract[MAX_RESP];
+  int overfill_side[MAX_RESP];
+  int64_t overfill_cycle[MAX_RESP];
+  int overfill_len;
+  uint64_t pending[MAX_CONTRACTS][2];
+
+  /* host fills and closes: the slot cycle x + 1 of each, in which no response leaves */
+  int64_t host_slot[HOST_COMMANDS];
+  int host_fill[HOST_COMMANDS];
+  uint64_t host_id[HOST_COMMANDS];
+  uint32_t host_qty[HOST_COMMANDS];
+  int32_t host_price[HOST_COMMANDS];
+  int host_len;
+} resp_queue_t;
+
+/* one order session with its response stream and queue: session 0 on port 2, session 1 on port 3 */
+typedef struct {
+  int session;
+  int port;
+  counts_t c;
+  sess_rx_t s;
+  resp_queue_t r;
+} sess_t;
+
+static sess_t sessions[NUM_SESSIONS];
+static sess_t *cur = &sessions[0];
+
+#define C (cur->c)
+#define S (cur->s)
+#define R (cur->r)
+
+/* every entry point works on the session it names and restores the caller's */
+#define ENTER(k) \
+  sess_t *saved = cur; \
+  cur = &sessions[(k) & 1]
+#define LEAVE() cur = saved
+
+static void local_session_port_count(int id, int64_t from);
+static void local_resp_host_command(int64_t x, int fill, uint64_t id, uint32_t qty, int32_t price);
+static void local_session_parser_drop(int header, int64_t d);
+static void local_session_parser_clear(int64_t a);
+static void local_session_host_write(int64_t h, int offset, uint32_t data, int strobe);
+static int local_session_match(uint32_t src_ip, uint32_t dst_ip, int src_port, int dst_port, int64_t d);
+static int local_session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_t *tcp, int length, int *skip);
+static void local_session_tcp_checked(int64_t frame, int64_t c, int good);
+static uint32_t local_session_recv_ptr(int64_t x);
+static int local_session_halted(int64_t x);
+static void local_resp_host_write(int64_t a, int offset, uint32_t data);
+static int local_resp_queue_full(int64_t x);
+static void local_session_payload_open(int64_t frame, int pay_start, int last_pay, int64_t first_cycle);
+static void local_session_payload_bytes(int64_t frame, int last_byte);
+static void local_session_payload_end(int64_t frame, int last_byte, int ending_beat);
+static void local_resp_progress(int64_t n);
+static int local_resp_overfill(int contract, int side, int64_t x);
+static uint64_t local_resp_pending(int contract, int side);
+
+static void count(int id, int64_t from)
+{
+  if (C.len == C.cap) {
+    C.cap = C.cap ? 2 * C.cap : 65536;
+    C.from = (int64_t *)realloc(C.from, sizeof(int64_t) * (size_t)C.cap);
+    C.id = (int *)realloc(C.id, sizeof(int) * (size_t)C.cap);
+  }
+  C.from[C.len] = from;
+  C.id[C.len++] = id;
+}
+
+/* a parser or decoder counter event of the session's port, visible in reads from cycle `from` on */
+static void local_session_port_count(int id, int64_t from)
+{
+  count(id, from);
+}
+
+static int parser_counter(int id)
+{
+  return id == CNT_DROP_TCP || id == CNT_DROP_TCP_HEADER || (id >= PORT_FRAMES && id <= PORT_SHORT);
+}
+
+/* a tcp frame dropped by the parser's header or session check in its decision cycle d */
+static void local_session_parser_drop(int header, int64_t d)
+{
+  count(header ? CNT_DROP_TCP_HEADER : CNT_DROP_TCP, d + 1);
+}
+
+static void local_session_parser_clear(int64_t a)
+{
+  if (C.parser_clears < MAX_CLEARS)
+    C.parser_clear_from[C.parser_clears++] = a + 1;
+}
+
 
 static void history_set(history_t *h, int64_t from, uint32_t value)
 {
@@ -196,17 +390,82 @@ static void session_log(int64_t cycle, int code, uint64_t data, int unmarked)
   S.event_cycles[k] = cycle;
   S.lost_event_cycles[k] = unmarked;
   S.events_len++;
-  log_event(cycle, code, EV_SRC_SESSION, data);
+  log_event(cycle, code, cur->session ? EV_SRC_SESSION1 : EV_SRC_SESSION, data);
 }
 
 void session_reset(void)
 {
-  memset(&S, 0, sizeof S);
-  C.len = 0;
-  C.clears = 0;
-  C.parser_clears = 0;
-  history_set(&S.ptr_history, M->reset_cycle, 0);
-  history_set(&S.halt_history, M->reset_cycle, 0);
+  for (int k = 0; k < NUM_SESSIONS; k++) {
+    ENTER(k);
+    cur->session = k;
+    cur->port = k ? ORDER_PORT1 : FUT_PORT;
+    memset(&S, 0, sizeof S);
+    C.len = 0;
+    C.clears = 0;
+    C.parser_clears = 0;
+    history_set(&S.ptr_history, M->reset_cycle, 0);
+    history_set(&S.halt_history, M->reset_cycle, 0);
+    history_set(&S.enable_history, M->reset_cycle, 0);
+    S.restart = M->reset_cycle;
+    S.link_checked = M->reset_cycle - 1;
+    S.link_before = 0;
+    LEAVE();
+  }
+}
+
+/* the halt reads set from cycle `from`, and a failure goes to the failover unit when the halt was clear and the
+   session enabled in the cycle before */
+static void halt_set(int64_t from, int cause)
+{
+  if (!history_at(&S.halt_history, from - 1) && history_at(&S.enable_history, from - 1))
+    fo_session_fail(cur->session, from, cause);
+  S.halted = 1;
+  history_set(&S.halt_history, from, 1);
+}
+
+/* receive timer: restarted in cycle r, expiring in r + TIMEOUT */
+static void timer_restart(int64_t r)
+{
+  if (r > S.restart) {
+    S.restart = r;
+    S.expired = 0;
+  }
+}
+
+static int64_t timer_expiry(void)
+{
+  if (!S.timeout || S.expired || !S.enable)
+    return -1;
+  return S.restart + (int64_t)S.timeout;
+}
+
+/* session 1 loses port 3's link in n when it is enabled in n, the link is down in n, and in n - 1 the link was up,
+   the session disabled or the unit in reset; the halt reads set from n + 1 */
+static int64_t link_next(int64_t x)
+{
+  int64_t n = S.link_checked + 1;
+  if (cur->session != 1 || !front_has_port3() || n + 1 > x || n > M->port[ORDER_PORT1].known)
+    return -1;
+  return n;
+}
+
+static void link_step(int64_t n)
+{
+  int up, enabled;
+  enabled = (int)history_at(&S.enable_history, n);
+  /* a disabled cycle needs no link state, and the front end keeps only the last few */
+  if (!enabled) {
+    S.link_before = 0;
+    S.link_checked = n;
+    return;
+  }
+  up = front_link_up(ORDER_PORT1, n);
+  if (enabled && !up && (S.link_before || !history_at(&S.enable_history, n - 1) || n == M->reset_cycle)) {
+    halt_set(n + 1, FAIL_LINK);
+    session_log(n + 1, EV_SESSION_HALT, event_data(SEG_DROPPED, 9, 0, history_at(&S.ptr_history, n)), 1);
+  }
+  S.link_before = up;
+  S.link_checked = n;
 }
 
 /* the verdict of the followed segment, taken at the edge that ends v */
@@ -221,10 +480,11 @@ static void verdict_edge(int64_t v)
       S.speculative = S.committed;
     }
   }
-  if (s->lost || (s->good && halts_when_good(s))) {
-    S.halted = 1;
-    history_set(&S.halt_history, v + 1, 1);
-  }
+  if (s->good)
+    timer_restart(v);
+  if (s->lost || (s->good && halts_when_good(s)))
+    halt_set(v + 1, s->lost ? FAIL_LOST : s->kind == SEG_RESET ? FAIL_RESET : s->kind == SEG_OUT_OF_ORDER ? FAIL_GAP
+                                                                                                   : FAIL_CLOSE);
   s->active = 0;
 }
 
@@ -248,11 +508,16 @@ static void write_edge(const swrite_t *w)
     /* both control bits lie in byte 0 */
     if (w->strobe & 1) {
       S.enable = (int)FIELD(SESSION_CONTROL, ENABLE, d);
+      history_set(&S.enable_history, w->a + 1, (uint32_t)S.enable);
+      timer_restart(w->a);
       if (FIELD(SESSION_CONTROL, HALT_CLEAR, d)) {
         S.halted = 0;
         history_set(&S.halt_history, w->a + 1, 0);
       }
     }
+  } else if (w->offset == REG(SESSION_TIMEOUT)) {
+    S.timeout = strobe_merge(S.timeout, d, w->strobe);
+    timer_restart(w->a);
   } else if (w->offset == REG(SESSION_LOCAL_IP)) {
     S.local_ip = strobe_merge(S.local_ip, d, w->strobe);
   } else if (w->offset == REG(SESSION_REMOTE_IP)) {
@@ -285,7 +550,7 @@ static int verdict_known(int64_t *v)
   if (!s->active)
     return 0;
   if (s->v < 0) {
-    if (!front_holder_verdict(FUT_PORT, s->frame, s->d + 1, &at, &good))
+    if (!front_holder_verdict(cur->port, s->frame, s->d + 1, &at, &good))
       return 0;
     /* a pointer write acknowledged by the verdict cycle drops the segment, and such a write has reached the model
        once it has every input of cycle at - 3 */
@@ -324,8 +589,28 @@ static void session_to(int64_t x)
     int have_write = S.writes_len && a + 1 <= x;
     int64_t p = S.lost_len ? S.lost_halts[0] : -1;
     int have_lost = S.lost_len && p + 1 <= x;
-    if (!have_verdict && !have_write && !have_lost)
-      break;
+    int64_t e = timer_expiry();
+    int have_expiry = e >= 0 && e + 1 <= x;
+    int64_t n = link_next(x);
+    /* a link cycle goes ahead of every change of a later cycle and behind those of its own edge */
+    if (n >= 0 && (!have_write || n < a) && (!have_lost || n < p) && (!have_verdict || n < v) &&
+        (!have_expiry || n < e)) {
+      link_step(n);
+      continue;
+    }
+    /* a restart in e wins over the expiry, and a lost response of the same edge takes the event */
+    if (have_expiry && (!have_write || e < a) && (!have_lost || e < p) && (!have_verdict || e < v)) {
+      S.expired = 1;
+      halt_set(e + 1, FAIL_TIMEOUT);
+      session_log(e + 1, EV_SESSION_HALT, event_data(SEG_DROPPED, 8, 0, history_at(&S.ptr_history, e)), 1);
+      continue;
+    }
+    if (!have_verdict && !have_write && !have_lost) {
+      if (n < 0)
+        break;
+      link_step(n);
+      continue;
+    }
     /* a halt set and a halt clear at one edge leave it set, so the write goes first */
     if (have_write && (!have_lost || a <= p) && (!have_verdict || a <= v)) {
       swrite_t w = S.writes[0];
@@ -335,15 +620,14 @@ static void session_to(int64_t x)
     } else if (have_lost && (!have_verdict || p <= v)) {
       memmove(S.lost_halts, S.lost_halts + 1, sizeof(int64_t) * (size_t)(S.lost_len - 1));
       S.lost_len--;
-      S.halted = 1;
-      history_set(&S.halt_history, p + 1, 1);
+      halt_set(p + 1, FAIL_LOST);
     } else {
       verdict_edge(v);
     }
   }
 }
 
-void session_host_write(int64_t h, int offset, uint32_t data, int strobe)
+static void local_session_host_write(int64_t h, int offset, uint32_t data, int strobe)
 {
   int64_t a = h + CSR_REQ + 1;
   if (S.writes_len == MAX_SWRITES) {
@@ -363,7 +647,7 @@ void session_host_write(int64_t h, int offset, uint32_t data, int strobe)
   S.writes_len++;
 }
 
-int session_match(uint32_t src_ip, uint32_t dst_ip, int src_port, int dst_port, int64_t d)
+static int local_session_match(uint32_t src_ip, uint32_t dst_ip, int src_port, int dst_port, int64_t d)
 {
   session_to(d);
   return S.enable && src_ip == S.remote_ip && dst_ip == S.local_ip && src_port == S.remote_port &&
@@ -377,7 +661,7 @@ static int32_t seq_diff(uint32_t x, uint32_t y)
 
 /* the header of a session segment decided in cycle d; returns 1 when it is admitted, with the number of its
    payload bytes below the pointer in *skip */
-int session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_t *tcp, int length, int *skip)
+static int local_session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_t *tcp, int length, int *skip)
 {
   segment_t *s = &S.seg;
   uint32_t seq = (uint32_t)tcp[4] << 24 | (uint32_t)tcp[5] << 16 | (uint32_t)tcp[6] << 8 | tcp[7];
@@ -475,19 +759,19 @@ static void session_lost(int64_t p, int fid, int cause)
 }
 
 /* tcp checksum of a segment, for the trace only: a failure reaches the session through the verdict */
-void session_tcp_checked(int64_t frame, int64_t c, int good)
+static void local_session_tcp_checked(int64_t frame, int64_t c, int good)
 {
   if (!good)
     model_note("session frame %lld failed its tcp checksum in cycle %lld", (long long)frame, (long long)c);
 }
 
-uint32_t session_recv_ptr(int64_t x)
+static uint32_t local_session_recv_ptr(int64_t x)
 {
   session_to(x);
   return history_at(&S.ptr_history, x);
 }
 
-int session_halted(int64_t x)
+static int local_session_halted(int64_t x)
 {
   session_to(x);
   return (int)history_at(&S.halt_history, x);
@@ -497,164 +781,33 @@ int session_halted(int64_t x)
 static void session_record(int64_t cycle, const segment_t *s, int kind)
 {
   uint64_t beats[3];
-  beats[0] = 0x04 | (uint64_t)(kind & 7) << 8 | (uint64_t)(s->fid & 0xF) << 12 | (uint64_t)(s->flags & 0xFF) << 16 |
+  beats[0] = 0x04 | (uint64_t)(kind & 7) << 8 | (uint64_t)(cur->session & 1) << 11 | (uint64_t)(s->fid & 0xF) << 12 |
+             (uint64_t)(s->flags & 0xFF) << 16 |
              (uint64_t)s->stamp.ns << 32;
   beats[1] = (uint64_t)s->seq | (uint64_t)s->ack << 32;
   beats[2] = (s->stamp.sec & 0xFFFFFFFFFFFFull) | (uint64_t)(s->length & 0xFFFF) << 48;
-  stream_side_record(2, cycle, beats, 3);
+  stream_side_record_of(2, cur->session, cycle, beats, 3);
   count(kind & 7, cycle + 1);
 }
 
-/* response stream of the futures decoder: position in the current message and its bytes so far */
-typedef struct {
-  int have;
-  int need;
-  int stopped;
-  int stopped_partial;
-  int matched;
-  template_t tmpl;
-  uint8_t bytes[65536];
-} rstream_t;
-
-#define MAX_RESP 4096
-#define RESP_DEPTH 256
-#define RESP_GROUPS 32
-#define CAPTURE_RING 64
-
-/* RESP_STATE bits */
-#define STATE_PARTIAL 1
-#define STATE_HELD 2
-#define STATE_MALFORMED 4
-#define STATE_STOPPED 8
-
-/* a change of RESP_STATE bits, seen in reads from cycle `from` on */
-typedef struct {
-  int64_t from;
-  int bits;
-  int value;
-} rchange_t;
-
-/* a response capture of cycle c, no longer held from cycle `end` on (-1 while it stands), and the cycle of the
-   bad verdict it applied (-1 for none) */
-typedef struct {
-  int64_t frame;
-  int64_t c;
-  int64_t end;
-  int64_t bad_v;
-} rcapture_t;
-
-/* a response of the beat at n, put in the queue only once every input that can still drop it is known */
-typedef struct {
-  int64_t n;
-  int64_t frame;
-  int fid;
-  int kind;
-  uint64_t order_id;
-  int32_t price;
-  uint32_t size;
-  uint32_t leaves;
-  int held;
-} rlater_t;
-
-/* a finding of the response stream in the beat at n */
-typedef struct {
-  int64_t n;
-  int64_t frame;
-  int fid;
-  int cause;
-} rfinding_t;
-
-#define LATER_RING 64
-#define FINDING_RING 16
-#define RESET_RING 64
-
-typedef struct {
-  int64_t c;
-  int64_t frame;
-  int fid;
-  int kind;
-  uint64_t order_id;
-  int32_t price;
-  uint32_t size;
-  uint32_t leaves;
-  int64_t v;
-  int good;
-  int64_t r;
-} resp_t;
-
-static struct {
-  rstream_t live;
-  rstream_t committed;
-  rstream_t held;
-  int settle;
-  int64_t settle_frame;
-  int settle_fid;
-  int64_t settle_e;
-  int64_t settle_drop;
-  rlater_t later[LATER_RING];
-  int later_head;
-  int later_len;
-  rfinding_t findings[FINDING_RING];
-  int findings_head;
-  int findings_len;
-  int64_t beat;
-  int beat_partial;
-  int64_t resets[RESET_RING];
-  int resets_len;
-  int64_t reset_applied;
-  int capture;
-  int64_t capture_frame;
-  int64_t capture_cycle;
-  int64_t open_frame;
-  int open_start;
-  int open_next;
-  int open_last;
-  int open_first;
-  int64_t open_cycle;
-  int open_dropped;
-  int open_stopped;
-  int64_t open_drop;
-  int64_t capture_drop;
-  int restore_pending;
-  int64_t restore_cycle;
-  int64_t stopped_from;
-  rchange_t *changes;
-  int changes_len;
-  int changes_cap;
-  int partial;
-  int malformed;
-  rcapture_t captures[CAPTURE_RING];
-  int captures_len;
-
-  resp_t q[MAX_RESP];
-  int head;
-  int len;
-  int64_t last_r;
-  int64_t full_history_from[256];
-  int full_history_value[256];
-  int full_len;
-  int64_t full_clear_a;
-  int64_t lost_cycle;
-  int overfill_contract[MAX_RESP];
-  int overfill_side[MAX_RESP];
-  int64_t overfill_cycle[MAX_RESP];
-  int overfill_len;
-  uint64_t pending[MAX_CONTRACTS][2];
-} R;
 
 void resp_reset(void)
 {
-  free(R.changes);
-  memset(&R, 0, sizeof R);
-  R.reset_applied = -1;
-  R.beat = -1;
-  R.stopped_from = -1;
-  R.open_frame = -1;
-  R.open_drop = -1;
-  R.capture_drop = -1;
-  R.last_r = M->reset_cycle;
-  R.full_clear_a = -1;
-  R.lost_cycle = -1;
+  for (int k = 0; k < NUM_SESSIONS; k++) {
+    ENTER(k);
+    free(R.changes);
+    memset(&R, 0, sizeof R);
+    R.reset_applied = -1;
+    R.beat = -1;
+    R.stopped_from = -1;
+    R.open_frame = -1;
+    R.open_drop = -1;
+    R.capture_drop = -1;
+    R.last_r = M->reset_cycle;
+    R.full_clear_a = -1;
+    R.lost_cycle = -1;
+    LEAVE();
+  }
 }
 
 static void state_change(int64_t from, int bits, int value)
@@ -697,7 +850,7 @@ static void stream_replaced(int64_t v)
 }
 
 /* RESP_RESET acknowledged in cycle a: the next tcp payload byte starts a message */
-void resp_host_write(int64_t a, int offset, uint32_t data)
+static void local_resp_host_write(int64_t a, int offset, uint32_t data)
 {
   (void)data;
   if (offset == REG(DECODER_RESP_RESET)) {
@@ -769,7 +922,7 @@ static void full_set(int64_t from, int value)
 }
 
 /* the queue-full halt in cycle x */
-int resp_queue_full(int64_t x)
+static int local_resp_queue_full(int64_t x)
 {
   int value = 0;
   if (R.full_clear_a >= 0 && R.full_clear_a + 1 <= x) {
@@ -787,6 +940,14 @@ int resp_queue_full(int64_t x)
 
 /* verdicts of queued responses, once their frame has one; each leaves one cycle after the later of
    its verdict and the previous response */
+static int64_t slot_skip(int64_t r)
+{
+  for (int i = R.host_len > HOST_COMMANDS ? R.host_len - HOST_COMMANDS : 0; i < R.host_len; i++)
+    if (R.host_slot[i % HOST_COMMANDS] == r)
+      return slot_skip(r + 1);
+  return r;
+}
+
 static void resp_resolve(void)
 {
   for (int i = R.head; i < R.len; i++) {
@@ -795,15 +956,15 @@ static void resp_resolve(void)
     int good;
     if (e->r >= 0)
       continue;
-    if (!front_holder_verdict(FUT_PORT, e->frame, e->c, &at, &good))
+    if (!front_holder_verdict(cur->port, e->frame, e->c, &at, &good))
       return;
     e->v = at > e->c ? at : e->c;
     e->good = good;
-    e->r = e->v + 1 > R.last_r + 1 ? e->v + 1 : R.last_r + 1;
+    e->r = slot_skip(e->v + 1 > R.last_r + 1 ? e->v + 1 : R.last_r + 1);
     R.last_r = e->r;
     /* the back end's state at event cycle x is what checks of cycle x see, so the judgment of cycle u
        runs at u + 1, ahead of the releases applied in that cycle */
-    ev_push(e->r + 3, -1, EVT_RESP_JUDGE, 0, 0, (int64_t)i, 0, NULL);
+    ev_push(e->r + 3, -1, EVT_RESP_JUDGE, cur->session, 0, (int64_t)i, 0, NULL);
   }
 }
 
@@ -825,11 +986,12 @@ static void resp_capture(int64_t c, int64_t frame, int fid, int kind, uint64_t o
   }
   joins = level > 0 && last_frame == frame;
   if (level >= RESP_DEPTH || (!joins && groups >= RESP_GROUPS) || R.len - R.head >= MAX_RESP) {
-    if (!resp_queue_full(c + 1)) {
+    if (!resp_queue_full_of(0, c + 1) && !resp_queue_full_of(1, c + 1)) {
       int64_t at = c + 2;
       if (M->kill_pulse_cycle >= 0 && M->kill_pulse_cycle + 1 == at)
         at++;
-      log_event(at, 0x32, EV_SRC_RISK_ALERT, (uint64_t)(fid & 0xF) | (uint64_t)(kind & 7) << 8);
+      log_event(at, 0x32, EV_SRC_RISK_ALERT,
+                (uint64_t)(fid & 0xF) | (uint64_t)(kind & 7) << 8 | (uint64_t)cur->session << 16);
     }
     full_set(c + 1, 1);
     count(CNT_RESP_LOST, c + 2);
@@ -867,7 +1029,7 @@ static uint64_t rd_field(const uint8_t *b, int off, int width)
 /* the held capture's verdict: its frame's own, or a bad one in the cycle of a session drop that names it first */
 static int held_verdict(int64_t *at, int *good)
 {
-  int known = front_holder_verdict(FUT_PORT, R.capture_frame, R.capture_cycle, at, good);
+  int known = front_holder_verdict(cur->port, R.capture_frame, R.capture_cycle, at, good);
   if (R.capture_drop >= 0 && (!known || *at >= R.capture_drop)) {
     *at = R.capture_drop;
     *good = 0;
@@ -923,7 +1085,7 @@ static void capture_hold(int64_t frame, int64_t c, const rstream_t *state)
 }
 
 /* an admitted segment whose payload beats start in cycle first_cycle, decoded from byte pay_start on */
-void session_payload_open(int64_t frame, int pay_start, int last_pay, int64_t first_cycle)
+static void local_session_payload_open(int64_t frame, int pay_start, int last_pay, int64_t first_cycle)
 {
   R.open_frame = frame;
   R.open_start = pay_start;
@@ -1010,8 +1172,8 @@ static void finding_report(const rfinding_t *f)
 {
   session_lost(f->n + 1, f->fid, f->cause);
   count(PORT_MALFORMED, f->n + 2);
-  front_verdict_flag_late(FUT_PORT, f->frame, f->n + 2);
-  front_decoder_event(FUT_PORT, f->n + 2, EV_MALFORMED, (uint64_t)(f->fid & 0xF) << 4 | (uint64_t)f->cause << 24);
+  front_verdict_flag_late(cur->port, f->frame, f->n + 2);
+  front_decoder_event(cur->port, f->n + 2, EV_MALFORMED, (uint64_t)(f->fid & 0xF) << 4 | (uint64_t)f->cause << 24);
 }
 
 /* findings wait for every input of cycle n - 2, because a RESP_RESET acknowledged in n leaves the beat at n
@@ -1054,7 +1216,7 @@ static void resp_finding(int64_t n, int64_t frame, int fid, int cause)
 static void resp_decode(int64_t frame, int last_byte)
 {
   static const int width[NUM_FIELDS] = {4, 4, 4, 1, 8, 4};
-  port_t *pt = &M->port[FUT_PORT];
+  port_t *pt = &M->port[cur->port];
   rstream_t *s = &R.live;
   int last = last_byte < R.open_last ? last_byte : R.open_last;
   int first = R.open_next;
@@ -1149,7 +1311,7 @@ static void resp_decode(int64_t frame, int last_byte)
   }
 }
 
-void session_payload_bytes(int64_t frame, int last_byte)
+static void local_session_payload_bytes(int64_t frame, int last_byte)
 {
   if (frame == R.open_frame)
     resp_decode(frame, last_byte);
@@ -1169,9 +1331,9 @@ static void resp_segment_dropped(int64_t x, int64_t frame)
     R.capture_drop = x;
 }
 
-void session_payload_end(int64_t frame, int last_byte, int ending_beat)
+static void local_session_payload_end(int64_t frame, int last_byte, int ending_beat)
 {
-  port_t *pt = &M->port[FUT_PORT];
+  port_t *pt = &M->port[cur->port];
   int fid;
   if (frame != R.open_frame)
     return;
@@ -1226,7 +1388,7 @@ static void resp_settle(void)
     held_known = 1;
     held_good = good;
   }
-  own_known = R.settle_drop >= 0 || (front_holder_verdict(FUT_PORT, frame, capture, &at, &good) && at <= capture);
+  own_known = R.settle_drop >= 0 || (front_holder_verdict(cur->port, frame, capture, &at, &good) && at <= capture);
   own_good = R.settle_drop < 0 && own_known && good;
   if (R.settle_drop >= 0)
     model_note("capture of cycle %lld of a dropped segment applied as bad", (long long)capture);
@@ -1328,7 +1490,7 @@ static int resp_state(int64_t x)
   for (int i = 0; i < CAPTURE_RING && i < R.captures_len; i++) {
     const rcapture_t *k = &R.captures[i];
     int64_t end = k->end;
-    if (end < 0 && front_holder_verdict(FUT_PORT, k->frame, k->c, &at, &good))
+    if (end < 0 && front_holder_verdict(cur->port, k->frame, k->c, &at, &good))
       end = (at > k->c ? at : k->c) + 1;
     if (k->c < x && (end < 0 || x < end))
       value |= STATE_HELD;
@@ -1338,7 +1500,7 @@ static int resp_state(int64_t x)
 
 /* the port 2 front end has stepped cycle n: responses of beats up to n - 1 and the capture of cycle n + 1 are
    settled */
-void resp_progress(int64_t n)
+static void local_resp_progress(int64_t n)
 {
   int64_t v;
   findings_flush();
@@ -1349,6 +1511,47 @@ void resp_progress(int64_t n)
   resp_resolve();
 }
 
+/* a fill of `size` or a done on an entry judged in u, as the totals see them from u + 2 */
+static void entry_apply(int entry, int done, uint32_t size, int overfill, int64_t u)
+{
+  uint64_t remaining = M->entry_qty[entry];
+  int side = M->entry_side[entry];
+  if (!done) {
+    uint64_t moved = size < remaining ? size : remaining;
+    M->entry_qty[entry] = remaining - moved;
+    R.pending[M->entry_contract[entry]][side] += moved;
+    ev_push(u + 2, PRIO_DECIDE, EVT_RESP_TOTALS, entry, side | cur->session << 1, (int64_t)moved, size, NULL);
+    if (overfill && R.overfill_len < MAX_RESP) {
+      R.overfill_contract[R.overfill_len] = M->entry_contract[entry];
+      R.overfill_side[R.overfill_len] = side;
+      R.overfill_cycle[R.overfill_len++] = u + 1;
+    }
+  } else {
+    M->entry_open &= ~(1ull << entry);
+    M->entry_qty[entry] = 0;
+    R.pending[M->entry_contract[entry]][side] += remaining;
+    ev_push(u + 2, PRIO_DECIDE, EVT_RESP_TOTALS, entry, side | cur->session << 1, (int64_t)remaining, 0, NULL);
+  }
+}
+
+static int entry_orphan_at(int entry, int64_t u)
+{
+  return M->entry_orphan[entry] && M->entry_orphan_from[entry] <= u;
+}
+
+/* response record of the current queue, with its session and not-applied bits */
+static void resp_record(int64_t y, int kind, int fid, int outcome, uint32_t leaves, uint64_t order_id, int32_t price,
+                        uint32_t size, int not_applied)
+{
+  uint64_t beats[3];
+  beats[0] = 0x03 | (uint64_t)(kind & 7) << 8 | (uint64_t)(fid & 0xF) << 12 | (uint64_t)(outcome & 0xF) << 16 |
+             (uint64_t)(cur->session & 1) << RESP_REC_SESSION_BIT |
+             (uint64_t)(not_applied & 1) << RESP_REC_NOT_APPLIED_BIT | (uint64_t)leaves << 32;
+  beats[1] = order_id;
+  beats[2] = (uint64_t)(uint32_t)price | (uint64_t)size << 32;
+  stream_side_record_of(1, cur->session, y, beats, 3);
+}
+
 /* judged in cycle u against the order table of cycle u */
 static void resp_judge(int index, int64_t u)
 {
@@ -1357,54 +1560,95 @@ static void resp_judge(int index, int64_t u)
   uint64_t counter = e->order_id >> 6;
   int outcome;
   uint64_t remaining = M->entry_qty[entry];
-  uint64_t beats[3];
   int open = (M->entry_open >> entry & 1) && M->entry_visible[entry] <= u;
+  /* the tag belongs to the capture cycle, whose failover state is settled by now */
+  int tagged = fo_failed(cur->session, e->c) || fo_down(cur->session, e->c);
   if (!e->good)
     outcome = 2;
   else if (e->kind < KIND_ACCEPTED || e->kind > KIND_REJECT)
     outcome = 5;
-  else if (!open)
+  else if (!open || M->entry_session[entry] != cur->session)
     outcome = 3;
   else if (M->entry_counter[entry] != counter)
     outcome = 4;
+  else if (entry_orphan_at(entry, u))
+    outcome = 6;
   else if (e->kind == KIND_FILL && e->size > remaining)
     outcome = 1;
   else
     outcome = 0;
 
-  if (outcome <= 1 && e->kind == KIND_FILL) {
-    uint64_t moved = e->size < remaining ? e->size : remaining;
-    M->entry_qty[entry] = remaining - moved;
-    R.pending[M->entry_contract[entry]][M->entry_side[entry]] += moved;
-    ev_push(u + 2, PRIO_DECIDE, EVT_RESP_TOTALS, entry, M->entry_side[entry], (int64_t)moved, e->size, NULL);
-    if (outcome == 1 && R.overfill_len < MAX_RESP) {
-      R.overfill_contract[R.overfill_len] = M->entry_contract[entry];
-      R.overfill_side[R.overfill_len] = M->entry_side[entry];
-      R.overfill_cycle[R.overfill_len++] = u + 1;
-    }
-  } else if (outcome == 0 && e->kind >= KIND_DONE) {
-    M->entry_open &= ~(1ull << entry);
-    M->entry_qty[entry] = 0;
-    R.pending[M->entry_contract[entry]][M->entry_side[entry]] += remaining;
-    ev_push(u + 2, PRIO_DECIDE, EVT_RESP_TOTALS, entry, M->entry_side[entry], (int64_t)remaining, 0, NULL);
-  }
-  count(outcome <= 1 ? CNT_RESP_APPLIED : outcome == 2 ? CNT_RESP_DROPPED : CNT_RESP_IGNORED, u + 2);
+  if (!tagged && outcome <= 1 && e->kind == KIND_FILL)
+    entry_apply(entry, 0, e->size, outcome == 1, u);
+  else if (!tagged && outcome == 0 && e->kind >= KIND_DONE)
+    entry_apply(entry, 1, 0, 0, u);
+  if (tagged || outcome == 6)
+    fo_count(cur->session, FO_CNT_NOT_APPLIED, u + 2);
+  else
+    count(outcome <= 1 ? CNT_RESP_APPLIED : outcome == 2 ? CNT_RESP_DROPPED : CNT_RESP_IGNORED, u + 2);
   if (M->kill_pulse_cycle == u)
     count(CNT_KILL_JUDGED, u + 1);
-  model_note("response %d kind %d order %llx outcome %d in cycle %lld", index, e->kind,
-             (unsigned long long)e->order_id, outcome, (long long)u);
+  model_note("response %d kind %d order %llx outcome %d%s in cycle %lld", index, e->kind,
+             (unsigned long long)e->order_id, outcome, tagged ? " not applied" : "", (long long)u);
 
-  beats[0] = 0x03 | (uint64_t)(e->kind & 7) << 8 | (uint64_t)(e->fid & 0xF) << 12 | (uint64_t)(outcome & 0xF) << 16 |
-             (uint64_t)e->leaves << 32;
-  beats[1] = e->order_id;
-  beats[2] = (uint64_t)(uint32_t)e->price | (uint64_t)e->size << 32;
-  stream_side_record(1, u + 1, beats, 3);
+  resp_record(u + 1, e->kind, e->fid, outcome, e->leaves, e->order_id, e->price, e->size, tagged);
   while (R.head < R.len && R.q[R.head % MAX_RESP].r >= 0 && R.head <= index)
     R.head++;
 }
 
+/* host fill or close k, judged in u = x + 3 */
+static void host_judge(int k, int64_t u)
+{
+  int i = k % HOST_COMMANDS;
+  uint64_t id = R.host_id[i];
+  int entry = (int)(id & 0x3F);
+  int fill = R.host_fill[i];
+  int open = (M->entry_open >> entry & 1) && M->entry_visible[entry] <= u;
+  int known = open && M->entry_session[entry] == cur->session && M->entry_counter[entry] == id >> 6 &&
+              entry_orphan_at(entry, u);
+  int outcome = !known ? 3 : fill ? 7 : 8;
+  if (known && fill)
+    entry_apply(entry, 0, R.host_qty[i], R.host_qty[i] > M->entry_qty[entry], u);
+  else if (known)
+    entry_apply(entry, 1, 0, 0, u);
+  fo_count(0, known ? FO_CNT_HOST_RESOLVED : FO_CNT_HOST_UNKNOWN, u + 2);
+  model_note("host %s of order %llx outcome %d in cycle %lld", fill ? "fill" : "close", (unsigned long long)id,
+             outcome, (long long)u);
+  resp_record(u + 1, fill ? KIND_FILL : KIND_DONE, 0, outcome, 0, id, fill ? R.host_price[i] : 0,
+              fill ? R.host_qty[i] : 0, 0);
+}
+
+/* a HOST_FILL or HOST_CLOSE acknowledged in x takes slot x + 1 of the queue, and the responses not yet judged that
+   would leave from x + 1 on move behind it */
+static void local_resp_host_command(int64_t x, int fill, uint64_t id, uint32_t qty, int32_t price)
+{
+  int k = R.host_len % HOST_COMMANDS;
+  int64_t slot = x + 1;
+  int64_t previous = -1;
+  R.host_slot[k] = slot;
+  R.host_fill[k] = fill;
+  R.host_id[k] = id;
+  R.host_qty[k] = qty;
+  R.host_price[k] = price;
+  ev_push(x + 4, -1, EVT_RESP_JUDGE, cur->session, 1, (int64_t)R.host_len, 0, NULL);
+  R.host_len++;
+  for (int i = R.head; i < R.len; i++) {
+    resp_t *e = &R.q[i % MAX_RESP];
+    if (e->r < 0)
+      break;
+    if (e->r < slot) {
+      previous = e->r;
+      continue;
+    }
+    e->r = slot_skip(e->v + 1 > previous + 1 ? e->v + 1 : previous + 1);
+    previous = e->r;
+    R.last_r = e->r;
+    ev_push(e->r + 3, -1, EVT_RESP_JUDGE, cur->session, 0, (int64_t)i, 0, NULL);
+  }
+}
+
 /* an overfill of the contract and side reaches the totals at the edge that ends x - 1 */
-int resp_overfill(int contract, int side, int64_t x)
+static int local_resp_overfill(int contract, int side, int64_t x)
 {
   for (int i = 0; i < R.overfill_len; i++)
     if (R.overfill_contract[i] == contract && R.overfill_side[i] == side && R.overfill_cycle[i] == x)
@@ -1414,15 +1658,20 @@ int resp_overfill(int contract, int side, int64_t x)
 
 void resp_event(event_t *ev)
 {
-  if (ev->type == EVT_RESP_JUDGE) {
-    resp_judge((int)ev->c, ev->cycle - 1);
+  ENTER(ev->type == EVT_RESP_JUDGE ? ev->a : ev->b >> 1);
+  if (ev->type == EVT_RESP_JUDGE && ev->b) {
+    host_judge((int)ev->c, ev->cycle - 1);
+  } else if (ev->type == EVT_RESP_JUDGE) {
+    /* a judgment moved behind a host slot leaves its old event behind */
+    if (R.q[ev->c % MAX_RESP].r + 3 == ev->cycle)
+      resp_judge((int)ev->c, ev->cycle - 1);
   } else if (ev->type == EVT_RESP_TOTALS) {
     int entry = ev->a;
     int c = M->entry_contract[entry];
     uint64_t moved = (uint64_t)ev->c;
     uint64_t size = ev->d;
-    R.pending[c][ev->b] -= moved;
-    if (ev->b == 0) {
+    R.pending[c][ev->b & 1] -= moved;
+    if ((ev->b & 1) == 0) {
       M->open_buy[c] -= moved;
       M->position[c] += (int64_t)size;
     } else {
@@ -1431,10 +1680,11 @@ void resp_event(event_t *ev)
     }
     M->position[c] = (int64_t)((uint64_t)M->position[c] << 16) >> 16;
   }
+  LEAVE();
 }
 
 /* quantity out of the entries whose totals change at the next edge */
-uint64_t resp_pending(int contract, int side)
+static uint64_t local_resp_pending(int contract, int side)
 {
   return R.pending[contract][side];
 }
@@ -1470,6 +1720,8 @@ static uint32_t counter_at(int id, int64_t x)
   return (uint32_t)n;
 }
 
+static int summed_counter(int id);
+
 long long lpt_model_session_counter(long long now, int id)
 {
   long long value = 0;
@@ -1478,6 +1730,11 @@ long long lpt_model_session_counter(long long now, int id)
     if (now > M->input_cycle)
       lpt_model_advance(now);
     value = counter_at(id, now);
+    if (summed_counter(id)) {
+      ENTER(1);
+      value = (uint32_t)(value + counter_at(id, now));
+      LEAVE();
+    }
   }
   model_unlock();
   return value;
@@ -1499,7 +1756,7 @@ int lpt_model_resp_state(long long now)
 void lpt_model_drop_done(int port, int id)
 {
   model_lock();
-  if (M && port >= 0 && port < NUM_PORTS)
+  if (M && port >= 0 && (port < NUM_PORTS || (port == ORDER_PORT1 && front_has_port3())))
     front_drop_done(port, id);
   model_unlock();
 }
@@ -1509,7 +1766,7 @@ long long lpt_model_done_cycle(int port, int id)
 {
   long long value = -1;
   model_lock();
-  if (M && port >= 0 && port < NUM_PORTS)
+  if (M && port >= 0 && (port < NUM_PORTS || (port == ORDER_PORT1 && front_has_port3())))
     value = front_done_cycle(port, id);
   model_unlock();
   return value;
@@ -1522,7 +1779,7 @@ uint32_t lpt_model_recv_ptr(long long now)
   if (M) {
     if (now > M->input_cycle)
       lpt_model_advance(now);
-    value = session_recv_ptr(now);
+    value = local_session_recv_ptr(now);
   }
   model_unlock();
   return value;
@@ -1546,7 +1803,327 @@ long long lpt_model_risk_total(long long now, int contract, int which)
 void lpt_model_late_done(int port, int id, long long cycle)
 {
   model_lock();
-  if (M && port >= 0 && port < NUM_PORTS)
+  if (M && port >= 0 && (port < NUM_PORTS || (port == ORDER_PORT1 && front_has_port3())))
     front_late_done(port, id, cycle);
   model_unlock();
+}
+
+/* entry points by session */
+void session_port_count_of(int session, int id, int64_t from)
+{
+  ENTER(session);
+  local_session_port_count(id, from);
+  LEAVE();
+}
+
+void session_port_count(int id, int64_t from)
+{
+  session_port_count_of(0, id, from);
+}
+
+void session_parser_drop_of(int session, int header, int64_t d)
+{
+  ENTER(session);
+  local_session_parser_drop(header, d);
+  LEAVE();
+}
+
+void session_parser_drop(int header, int64_t d)
+{
+  session_parser_drop_of(0, header, d);
+}
+
+void session_parser_clear_of(int session, int64_t a)
+{
+  ENTER(session);
+  local_session_parser_clear(a);
+  LEAVE();
+}
+
+void session_parser_clear(int64_t a)
+{
+  session_parser_clear_of(0, a);
+}
+
+void session_host_write_of(int session, int64_t h, int offset, uint32_t data, int strobe)
+{
+  ENTER(session);
+  local_session_host_write(h, offset, data, strobe);
+  LEAVE();
+}
+
+void session_host_write(int64_t h, int offset, uint32_t data, int strobe)
+{
+  session_host_write_of(0, h, offset, data, strobe);
+}
+
+int session_match_of(int session, uint32_t src_ip, uint32_t dst_ip, int src_port, int dst_port, int64_t d)
+{
+  int value;
+  ENTER(session);
+  value = local_session_match(src_ip, dst_ip, src_port, dst_port, d);
+  LEAVE();
+  return value;
+}
+
+int session_match(uint32_t src_ip, uint32_t dst_ip, int src_port, int dst_port, int64_t d)
+{
+  return session_match_of(0, src_ip, dst_ip, src_port, dst_port, d);
+}
+
+int session_segment_of(int session, int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_t *tcp, int length, int *skip)
+{
+  int value;
+  ENTER(session);
+  value = local_session_segment(frame, fid, stamp, d, tcp, length, skip);
+  LEAVE();
+  return value;
+}
+
+int session_segment(int64_t frame, int fid, tod_t stamp, int64_t d, const uint8_t *tcp, int length, int *skip)
+{
+  return session_segment_of(0, frame, fid, stamp, d, tcp, length, skip);
+}
+
+void session_tcp_checked_of(int session, int64_t frame, int64_t c, int good)
+{
+  ENTER(session);
+  local_session_tcp_checked(frame, c, good);
+  LEAVE();
+}
+
+void session_tcp_checked(int64_t frame, int64_t c, int good)
+{
+  session_tcp_checked_of(0, frame, c, good);
+}
+
+uint32_t session_recv_ptr_of(int session, int64_t x)
+{
+  uint32_t value;
+  ENTER(session);
+  value = local_session_recv_ptr(x);
+  LEAVE();
+  return value;
+}
+
+uint32_t session_recv_ptr(int64_t x)
+{
+  return session_recv_ptr_of(0, x);
+}
+
+int session_halted_of(int session, int64_t x)
+{
+  int value;
+  ENTER(session);
+  value = local_session_halted(x);
+  LEAVE();
+  return value;
+}
+
+int session_halted(int64_t x)
+{
+  return session_halted_of(0, x);
+}
+
+void resp_host_write_of(int session, int64_t a, int offset, uint32_t data)
+{
+  ENTER(session);
+  local_resp_host_write(a, offset, data);
+  LEAVE();
+}
+
+void resp_host_write(int64_t a, int offset, uint32_t data)
+{
+  resp_host_write_of(0, a, offset, data);
+}
+
+int resp_queue_full_of(int session, int64_t x)
+{
+  int value;
+  ENTER(session);
+  value = local_resp_queue_full(x);
+  LEAVE();
+  return value;
+}
+
+int resp_queue_full(int64_t x)
+{
+  return resp_queue_full_of(0, x);
+}
+
+void session_payload_open_of(int session, int64_t frame, int pay_start, int last_pay, int64_t first_cycle)
+{
+  ENTER(session);
+  local_session_payload_open(frame, pay_start, last_pay, first_cycle);
+  LEAVE();
+}
+
+void session_payload_open(int64_t frame, int pay_start, int last_pay, int64_t first_cycle)
+{
+  session_payload_open_of(0, frame, pay_start, last_pay, first_cycle);
+}
+
+void session_payload_bytes_of(int session, int64_t frame, int last_byte)
+{
+  ENTER(session);
+  local_session_payload_bytes(frame, last_byte);
+  LEAVE();
+}
+
+void session_payload_bytes(int64_t frame, int last_byte)
+{
+  session_payload_bytes_of(0, frame, last_byte);
+}
+
+void session_payload_end_of(int session, int64_t frame, int last_byte, int ending_beat)
+{
+  ENTER(session);
+  local_session_payload_end(frame, last_byte, ending_beat);
+  LEAVE();
+}
+
+void session_payload_end(int64_t frame, int last_byte, int ending_beat)
+{
+  session_payload_end_of(0, frame, last_byte, ending_beat);
+}
+
+void resp_progress_of(int session, int64_t n)
+{
+  ENTER(session);
+  local_resp_progress(n);
+  LEAVE();
+}
+
+void resp_progress(int64_t n)
+{
+  resp_progress_of(0, n);
+}
+
+int resp_overfill_of(int session, int contract, int side, int64_t x)
+{
+  int value;
+  ENTER(session);
+  value = local_resp_overfill(contract, side, x);
+  LEAVE();
+  return value;
+}
+
+int resp_overfill(int contract, int side, int64_t x)
+{
+  return resp_overfill_of(0, contract, side, x);
+}
+
+uint64_t resp_pending_of(int session, int contract, int side)
+{
+  uint64_t value;
+  ENTER(session);
+  value = local_resp_pending(contract, side);
+  LEAVE();
+  return value;
+}
+
+uint64_t resp_pending(int contract, int side)
+{
+  return resp_pending_of(0, contract, side);
+}
+
+void session_poll(int session, int64_t x)
+{
+  ENTER(session);
+  session_to(x);
+  LEAVE();
+}
+
+/* TIMEOUT in force in cycle x, and the cycles since the timer's last restart */
+uint32_t session_timeout(int session, int64_t x)
+{
+  uint32_t value;
+  ENTER(session);
+  session_to(x);
+  value = S.timeout;
+  LEAVE();
+  return value;
+}
+
+int64_t session_timer(int session, int64_t x)
+{
+  int64_t value;
+  ENTER(session);
+  session_to(x);
+  value = S.enable ? x - S.restart : 0;
+  LEAVE();
+  return value;
+}
+
+/* the risk gate's response counters count both queues */
+static int summed_counter(int id)
+{
+  return id == CNT_RESP_APPLIED || id == CNT_RESP_DROPPED || id == CNT_RESP_IGNORED || id == CNT_RESP_LOST;
+}
+
+long long lpt_model_session_counter_of(long long now, int session, int id)
+{
+  long long value = 0;
+  model_lock();
+  if (M && id >= 0 && id < NUM_COUNTERS) {
+    if (now > M->input_cycle)
+      lpt_model_advance(now);
+    ENTER(session);
+    value = counter_at(id, now);
+    LEAVE();
+  } else if (M && id == LPT_MODEL_FO_COUNTER + FO_CNT_PARSER_DROPS) {
+    if (now > M->input_cycle)
+      lpt_model_advance(now);
+    ENTER(session);
+    value = session ? counter_at(CNT_DROP_TCP, now) : 0;
+    LEAVE();
+  } else if (M && id >= LPT_MODEL_FO_COUNTER && id < LPT_MODEL_FO_COUNTER + FO_NUM_COUNTERS) {
+    if (now > M->input_cycle)
+      lpt_model_advance(now);
+    value = fo_counter_at(session, id - LPT_MODEL_FO_COUNTER, now);
+  }
+  model_unlock();
+  return value;
+}
+
+long long lpt_model_session_value_of(long long now, int session, int which)
+{
+  long long value = 0;
+  model_lock();
+  if (M) {
+    if (now > M->input_cycle)
+      lpt_model_advance(now);
+    if (which == 0)
+      value = session_recv_ptr_of(session, now);
+    else if (which == 1)
+      value = session_halted_of(session, now);
+    else if (which == 2)
+      value = session_timeout(session, now);
+    else if (which == 3)
+      value = session_timer(session, now);
+  }
+  model_unlock();
+  return value;
+}
+
+int lpt_model_resp_state_of(long long now, int session)
+{
+  int value = 0;
+  model_lock();
+  if (M) {
+    if (now > M->input_cycle)
+      lpt_model_advance(now);
+    ENTER(session);
+    value = resp_state(now);
+    LEAVE();
+  }
+  model_unlock();
+  return value;
+}
+
+void resp_host_command(int session, int64_t x, int fill, uint64_t id, uint32_t qty, int32_t price)
+{
+  ENTER(session);
+  local_resp_host_command(x, fill, id, qty, price);
+  LEAVE();
 }

@@ -16,6 +16,7 @@ static const int side_depth[NUM_SIDE_QUEUES] = {8, 32, 16};
 typedef struct {
   int64_t cycle;
   int kind;
+  int session;
   int count;
   int status;
   uint64_t beats[16];
@@ -25,18 +26,25 @@ static side_rec_t *side;
 static int side_len;
 static int side_cap;
 static int side_scan;
-static int side_taken[NUM_SIDE_QUEUES];
+static int side_taken[NUM_SIDE_QUEUES][NUM_SESSIONS + 1];
 
-/* event and report queues and the stream output register, one cycle at a time */
+/* record queues: kind 0 order reports, kinds 1 to 3 the side queues, one queue per session each */
+#define NUM_KINDS (1 + NUM_SIDE_QUEUES)
+#define QUEUE_MAX 32
+
+/* event and record queues and the stream output register, one cycle at a time */
 typedef struct {
   int64_t cycle;
   int event_queue[EVENT_DEPTH];
   int event_level;
-  int report_queue[REPORT_DEPTH];
-  int report_level;
-  int readout;
+  int queue[NUM_KINDS][NUM_SESSIONS][QUEUE_MAX];
+  int level[NUM_KINDS][NUM_SESSIONS];
+  int readout[NUM_KINDS][NUM_SESSIONS];
+  int last_session[NUM_KINDS];
   int tvalid;
   int record;
+  int record_kind;
+  int record_session;
   int record_index;
   int beat;
   int enable;
@@ -52,9 +60,7 @@ typedef struct {
   int placed_cap;
   int placed_head;
   int scan_from;
-  int side_queue[NUM_SIDE_QUEUES][SIDE_DEPTH_MAX];
-  int side_level[NUM_SIDE_QUEUES];
-  int side_readout[NUM_SIDE_QUEUES];
+  int report_scan;
   int64_t side_drops[NUM_SIDE_QUEUES];
 } stream_t;
 
@@ -67,18 +73,19 @@ void stream_reset(int64_t cycle)
   memset(&S, 0, sizeof S);
   S.cycle = cycle;
   S.enable = 1;
-  S.readout = -1;
+  for (int k = 0; k < NUM_KINDS; k++) {
+    S.last_session[k] = NUM_SESSIONS - 1;
+    for (int t = 0; t < NUM_SESSIONS; t++)
+      S.readout[k][t] = -1;
+  }
   free(side);
   side = NULL;
   side_len = side_cap = side_scan = 0;
-  for (int k = 0; k < NUM_SIDE_QUEUES; k++) {
-    S.side_readout[k] = -1;
-    side_taken[k] = 0;
-  }
+  memset(side_taken, 0, sizeof side_taken);
 }
 
-/* a record presented in cycle `cycle` to queue `kind` (0 host frame, 1 response, 2 segment) */
-void stream_side_record(int kind, int64_t cycle, const uint64_t *beats, int count)
+/* a record of a session presented in cycle `cycle` to queue `kind` (0 host frame, 1 response, 2 segment) */
+void stream_side_record_of(int kind, int session, int64_t cycle, const uint64_t *beats, int count)
 {
   side_rec_t *r;
   if (cycle < S.cycle)
@@ -92,32 +99,45 @@ void stream_side_record(int kind, int64_t cycle, const uint64_t *beats, int coun
   memset(r, 0, sizeof *r);
   r->cycle = cycle;
   r->kind = kind;
+  r->session = session & 1;
   r->count = count;
   for (int i = 0; i < count && i < 16; i++)
     r->beats[i] = beats[i];
 }
 
-/* next record of queue `kind` that was placed, in placement order, or NULL */
-const uint64_t *stream_next_side(int64_t now, int kind, int *count, int64_t *cycle)
+void stream_side_record(int kind, int64_t cycle, const uint64_t *beats, int count)
 {
+  stream_side_record_of(kind, 0, cycle, beats, count);
+}
+
+/* next record of queue `kind` and a session (NUM_SESSIONS for either) that was placed, in placement order */
+const uint64_t *stream_next_side_of(int64_t now, int kind, int session, int *count, int64_t *cycle)
+{
+  int *taken = &side_taken[kind][session];
   stream_to(now);
-  for (int i = side_taken[kind]; i < side_len; i++) {
+  for (int i = *taken; i < side_len; i++) {
     side_rec_t *r = &side[i];
-    if (r->kind != kind)
+    if (r->kind != kind || (session < NUM_SESSIONS && r->session != session))
       continue;
     if (r->status == 0)
       return NULL;
-    side_taken[kind] = i + 1;
-    if (r->status == 2)
+    *taken = i + 1;
+    if (r->status == 2 || r->status == 3)
       continue;
+    /* a record taken through one pointer is not given again through the other */
+    r->status = 3;
     *count = r->count;
     *cycle = r->cycle;
     return r->beats;
   }
-  side_taken[kind] = side_len;
+  *taken = side_len;
   return NULL;
 }
 
+const uint64_t *stream_next_side(int64_t now, int kind, int *count, int64_t *cycle)
+{
+  return stream_next_side_of(now, kind, NUM_SESSIONS, count, cycle);
+}
 
 /* the host clears or sets stream_enable from cycle x */
 void stream_enable_write(int64_t x, int enable)
@@ -175,7 +195,7 @@ static void place_events(int64_t y, int level_before)
       report_t *r = &M->events[i];
       if (r->status || r->cycle != y)
         continue;
-      if (best < 0 || ((r->beats[0] >> 8) & 0xF) < ((M->events[best].beats[0] >> 8) & 0xF))
+      if (best < 0 || ((r->beats[0] >> 8) & 0x1F) < ((M->events[best].beats[0] >> 8) & 0x1F))
         best = i;
     }
     if (best < 0)
@@ -192,13 +212,24 @@ static void place_events(int64_t y, int level_before)
   }
 }
 
+static int record_beats(int kind, int index)
+{
+  return kind == 0 ? REPORT_BEATS : side[index].count;
+}
+
+static int queue_depth(int kind)
+{
+  return kind == 0 ? REPORT_DEPTH : side_depth[kind - 1];
+}
+
 /* one stream cycle n, then the edge that ends it */
 static void stream_step(int64_t n)
 {
   int tready = tready_at(n);
   int can_load = !S.tvalid || tready;
-  int leave_event = 0, leave_report = 0, read = 0, level_before;
-  int leave_side = -1, read_side[NUM_SIDE_QUEUES];
+  int leave_event = 0, level_before;
+  int leave_kind = -1, leave_session = -1;
+  int read[NUM_KINDS][NUM_SESSIONS];
   int enable = S.enable;
 
   while (S.enable_len && n >= S.enable_cycle[0]) {
@@ -210,44 +241,40 @@ static void stream_step(int64_t n)
   /* no record starts before the engine is ready */
   enable = S.enable && n >= M->ready_cycle;
 
-  /* the oldest report is read out of the queue memory before it can start */
-  if (S.readout < 0 && S.report_level > 0 && !(S.record == 2))
-    read = 1;
-  for (int k = 0; k < NUM_SIDE_QUEUES; k++)
-    read_side[k] = S.side_readout[k] < 0 && S.side_level[k] > 0 && S.record != 3 + k;
+  /* the oldest record of each queue is read out of the queue memory before it can start */
+  for (int k = 0; k < NUM_KINDS; k++)
+    for (int t = 0; t < NUM_SESSIONS; t++)
+      read[k][t] = S.readout[k][t] < 0 && S.level[k][t] > 0 &&
+                   !(S.record == 2 && S.record_kind == k && S.record_session == t);
 
   if (can_load) {
-    int first_side = -1;
-    for (int k = NUM_SIDE_QUEUES - 1; k >= 0; k--)
-      if (S.side_level[k] > 0)
-        first_side = k;
+    int kind = -1;
+    for (int k = NUM_KINDS - 1; k >= 0; k--)
+      if (S.level[k][0] > 0 || S.level[k][1] > 0)
+        kind = k;
     if (S.record) {
-      int beats = S.record == 2 ? REPORT_BEATS
-                  : S.record >= 3 ? side[S.record_index].count
-                                  : EVENT_BEATS;
+      int beats = S.record == 2 ? record_beats(S.record_kind, S.record_index) : EVENT_BEATS;
       S.beat++;
       if (S.beat == beats - 1) {
-        if (S.record == 2)
-          leave_report = 1;
-        else if (S.record >= 3)
-          leave_side = S.record - 3;
-        else
+        if (S.record == 2) {
+          leave_kind = S.record_kind;
+          leave_session = S.record_session;
+        } else {
           leave_event = 1;
+        }
       }
       S.tvalid = 1;
-    } else if (enable && S.report_level == 0 && first_side >= 0) {
-      if (S.side_readout[first_side] >= 0) {
-        S.record = 3 + first_side;
-        S.record_index = S.side_readout[first_side];
-        S.beat = 0;
-        S.tvalid = 1;
-      } else {
-        S.tvalid = 0;
-      }
-    } else if (enable && S.report_level > 0) {
-      if (S.readout >= 0) {
+    } else if (enable && kind >= 0) {
+      /* the two queues of a kind take turns */
+      int t = !S.last_session[kind];
+      if (S.level[kind][t] == 0)
+        t = !t;
+      if (S.readout[kind][t] >= 0) {
         S.record = 2;
-        S.record_index = S.readout;
+        S.record_kind = kind;
+        S.record_session = t;
+        S.record_index = S.readout[kind][t];
+        S.last_session[kind] = t;
         S.beat = 0;
         S.tvalid = 1;
       } else {
@@ -265,50 +292,52 @@ static void stream_step(int64_t n)
 
   /* edge that ends n */
   level_before = S.event_level;
-  if (read)
-    S.readout = S.report_queue[0];
-  if (leave_report) {
-    memmove(&S.report_queue[0], &S.report_queue[1], sizeof(int) * (size_t)(--S.report_level));
-    S.readout = -1;
+  for (int k = 0; k < NUM_KINDS; k++)
+    for (int t = 0; t < NUM_SESSIONS; t++)
+      if (read[k][t])
+        S.readout[k][t] = S.queue[k][t][0];
+  if (leave_kind >= 0) {
+    int k = leave_kind, t = leave_session;
+    memmove(&S.queue[k][t][0], &S.queue[k][t][1], sizeof(int) * (size_t)(--S.level[k][t]));
+    S.readout[k][t] = -1;
     S.record = 0;
   }
   if (leave_event) {
     memmove(&S.event_queue[0], &S.event_queue[1], sizeof(int) * (size_t)(--S.event_level));
     S.record = 0;
   }
-  for (int k = 0; k < NUM_SIDE_QUEUES; k++) {
-    int leaving = leave_side == k;
-    if (read_side[k])
-      S.side_readout[k] = S.side_queue[k][0];
-    if (leaving) {
-      memmove(&S.side_queue[k][0], &S.side_queue[k][1], sizeof(int) * (size_t)(--S.side_level[k]));
-      S.side_readout[k] = -1;
-      S.record = 0;
-    }
-    while (side_scan < side_len && side[side_scan].status)
-      side_scan++;
-    for (int i = side_scan; i < side_len; i++) {
-      side_rec_t *r = &side[i];
-      if (r->status || r->kind != k || r->cycle != n)
-        continue;
-      if (S.side_level[k] + leaving < side_depth[k]) {
-        r->status = 1;
-        S.side_queue[k][S.side_level[k]++] = i;
-      } else {
-        r->status = 2;
-        S.side_drops[k]++;
-      }
+
+  /* side records of cycle n */
+  while (side_scan < side_len && side[side_scan].status)
+    side_scan++;
+  for (int i = side_scan; i < side_len; i++) {
+    side_rec_t *r = &side[i];
+    int k = r->kind + 1, t = r->session;
+    int leaving = leave_kind == k && leave_session == t;
+    if (r->status || r->cycle != n)
+      continue;
+    if (S.level[k][t] + leaving < queue_depth(k)) {
+      r->status = 1;
+      S.queue[k][t][S.level[k][t]++] = i;
+    } else {
+      r->status = 2;
+      S.side_drops[r->kind]++;
     }
   }
   place_events(n - 1, level_before);
-  for (int i = 0; i < M->reports_len; i++) {
+
+  /* order reports of cycle n; the level of cycle n decides, an entry leaving at this edge makes no room */
+  while (S.report_scan < M->reports_len && M->reports[S.report_scan].status)
+    S.report_scan++;
+  for (int i = S.report_scan; i < M->reports_len; i++) {
     report_t *r = &M->reports[i];
+    int t = r->session & 1;
+    int leaving = leave_kind == 0 && leave_session == t;
     if (r->status || r->cycle != n)
       continue;
-    /* the level of cycle n decides, an entry leaving at this edge makes no room */
-    if (S.report_level + leave_report < REPORT_DEPTH) {
+    if (S.level[0][t] + leaving < REPORT_DEPTH) {
       r->status = 1;
-      S.report_queue[S.report_level++] = i;
+      S.queue[0][t][S.level[0][t]++] = i;
     } else {
       r->status = 2;
       M->report_drops++;
@@ -326,7 +355,7 @@ void stream_to(int64_t x)
 int stream_report_room(int64_t n)
 {
   stream_to(n);
-  return S.report_level <= REPORT_DEPTH - REPORT_MARGIN;
+  return S.level[0][0] <= REPORT_DEPTH - REPORT_MARGIN && S.level[0][1] <= REPORT_DEPTH - REPORT_MARGIN;
 }
 
 /* next placed event in queue order, once its placement is known */

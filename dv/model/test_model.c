@@ -173,10 +173,10 @@ static int encode(const frame_t *f, block_t *out)
 static int64_t now;
 static const uint64_t cash_mac = 0x01005E000001ull;
 static uint64_t cash_seq = 2;
-static int bubble[NUM_PORTS];
+static int bubble[NUM_LINKS];
 static int64_t presented0;
-static block_t stream[NUM_PORTS][4096];
-static int stream_len[NUM_PORTS];
+static block_t stream[NUM_LINKS][4096];
+static int stream_len[NUM_LINKS];
 
 static void host(int addr, uint32_t data)
 {
@@ -184,7 +184,7 @@ static void host(int addr, uint32_t data)
   now += 6;
 }
 
-static uint64_t scrambler[NUM_PORTS];
+static uint64_t scrambler[NUM_LINKS];
 
 static uint64_t scramble(int p, uint64_t in)
 {
@@ -201,7 +201,7 @@ static uint64_t scramble(int p, uint64_t in)
 
 static void tick(void)
 {
-  for (int p = 0; p < NUM_PORTS; p++) {
+  for (int p = 0; p < NUM_LINKS; p++) {
     block_t b = {1, 0x1E, 0};
     if (bubble[p]) {
       bubble[p]--;
@@ -259,6 +259,60 @@ static int64_t clear_faults(int p)
 
 static const uint64_t fut_mac = 0x01005E000002ull;
 
+/* order template of the transmitter instance: ethernet, ipv4, tcp and a 20-byte message */
+static void load_order_template(int inst)
+{
+  uint8_t t[128];
+  uint32_t ip_sum, tcp_sum;
+  int e = 14, u = 34;
+  memset(t, 0, sizeof t);
+  for (int i = 0; i < 6; i++)
+    t[i] = (uint8_t)(0x10 + i);
+  put16(t + 12, 0x0800);
+  t[e] = 0x45;
+  put16(t + e + 2, 20 + 20 + 20);
+  t[e + 8] = 64;
+  t[e + 9] = 6;
+  t[e + 12] = 10;
+  t[e + 15] = 1;
+  t[e + 16] = 10;
+  t[e + 19] = 2;
+  put16(t + u, 40000);
+  put16(t + u + 2, 9000);
+  t[u + 12] = 0x50;
+  t[u + 13] = 0x18;
+  put16(t + u + 14, 1024);
+  t[54] = 20;
+  t[56] = 0x30;
+  ip_sum = csum_fold(csum_add(0, t + e, 20));
+  {
+    uint8_t pseudo[12];
+    memcpy(pseudo, t + e + 12, 8);
+    pseudo[8] = 0;
+    pseudo[9] = 6;
+    put16(pseudo + 10, 40);
+    tcp_sum = csum_fold(csum_add(csum_add(0, pseudo, 12), t + u, 40));
+  }
+  for (int i = 0; i < 32; i++)
+    host(A(ORDER_TX, inst, TEMPLATE_0) + 4 * i,
+         (uint32_t)(t[4 * i] | t[4 * i + 1] << 8 | t[4 * i + 2] << 16 | (uint32_t)t[4 * i + 3] << 24));
+  host(A(ORDER_TX, inst, TEMPLATE_LEN), 74);
+  host(A(ORDER_TX, inst, TCP_PAYLOAD_LEN), 20);
+  host(A(ORDER_TX, inst, IP_CSUM_BASE), ip_sum);
+  host(A(ORDER_TX, inst, TCP_CSUM_BASE), tcp_sum);
+  host(A(ORDER_TX, inst, FIELD_ORDER_ID), 58u | 1u << 8);
+  host(A(ORDER_TX, inst, FIELD_INSTRUMENT), 66u | 1u << 8);
+  host(A(ORDER_TX, inst, FIELD_SIDE), 57u | 1u << 8);
+  host(A(ORDER_TX, inst, FIELD_PRICE), 70u | 1u << 8);
+  host(A(ORDER_TX, inst, FIELD_QTY), 62u + 100u);
+  host(A(ORDER_TX, inst, FIELD_IP_ID), (uint32_t)(e + 4) | 1u << 8);
+  host(A(ORDER_TX, inst, FIELD_TCP_SEQ), (uint32_t)(u + 4) | 1u << 8);
+  host(A(ORDER_TX, inst, FIELD_TCP_ACK), (uint32_t)(u + 8) | 1u << 8);
+  host(A(ORDER_TX, inst, FIELD_IP_CSUM), (uint32_t)(e + 10) | 1u << 8);
+  host(A(ORDER_TX, inst, FIELD_TCP_CSUM), (uint32_t)(u + 16) | 1u << 8);
+  host(A(ORDER_TX, inst, INSTRUMENT_0), 5001);
+}
+
 /* reset, lock, configure and a two-sided book (bid 99, ask 100) */
 static void setup_engine(void)
 {
@@ -266,13 +320,13 @@ static void setup_engine(void)
   uint8_t pay[256];
 
   now = 100;
-  stream_len[0] = stream_len[1] = stream_len[2] = 0;
-  bubble[0] = bubble[1] = bubble[2] = 0;
+  stream_len[0] = stream_len[1] = stream_len[2] = stream_len[3] = 0;
+  bubble[0] = bubble[1] = bubble[2] = bubble[3] = 0;
   presented0 = 0;
   cash_seq = 2;
   lpt_model_reset_at(now, 4, 512, 8);
   lpt_model_ready(now);
-  for (int p = 0; p < NUM_PORTS; p++)
+  for (int p = 0; p < NUM_LINKS; p++)
     scrambler[p] = 0x2AAAAAAAAAAAAAAull + (uint64_t)p;
   run(100);
   EXPECT(M->port[0].status_lock && M->port[2].status_lock, "block lock after idles");
@@ -334,58 +388,7 @@ static void setup_engine(void)
   host(A(RISK, 0, TOKENS), 10);
   host(A(RISK, 0, C0_LIMIT), 1000);
 
-  /* order template: ethernet, ipv4, tcp and a 20-byte message */
-  {
-    uint8_t t[128];
-    uint32_t ip_sum, tcp_sum;
-    int e = 14, u = 34;
-    memset(t, 0, sizeof t);
-    for (int i = 0; i < 6; i++)
-      t[i] = (uint8_t)(0x10 + i);
-    put16(t + 12, 0x0800);
-    t[e] = 0x45;
-    put16(t + e + 2, 20 + 20 + 20);
-    t[e + 8] = 64;
-    t[e + 9] = 6;
-    t[e + 12] = 10;
-    t[e + 15] = 1;
-    t[e + 16] = 10;
-    t[e + 19] = 2;
-    put16(t + u, 40000);
-    put16(t + u + 2, 9000);
-    t[u + 12] = 0x50;
-    t[u + 13] = 0x18;
-    put16(t + u + 14, 1024);
-    t[54] = 20;
-    t[56] = 0x30;
-    ip_sum = csum_fold(csum_add(0, t + e, 20));
-    {
-      uint8_t pseudo[12];
-      memcpy(pseudo, t + e + 12, 8);
-      pseudo[8] = 0;
-      pseudo[9] = 6;
-      put16(pseudo + 10, 40);
-      tcp_sum = csum_fold(csum_add(csum_add(0, pseudo, 12), t + u, 40));
-    }
-    for (int i = 0; i < 32; i++)
-      host(A(ORDER_TX, 0, TEMPLATE_0) + 4 * i,
-           (uint32_t)(t[4 * i] | t[4 * i + 1] << 8 | t[4 * i + 2] << 16 | (uint32_t)t[4 * i + 3] << 24));
-    host(A(ORDER_TX, 0, TEMPLATE_LEN), 74);
-    host(A(ORDER_TX, 0, TCP_PAYLOAD_LEN), 20);
-    host(A(ORDER_TX, 0, IP_CSUM_BASE), ip_sum);
-    host(A(ORDER_TX, 0, TCP_CSUM_BASE), tcp_sum);
-    host(A(ORDER_TX, 0, FIELD_ORDER_ID), 58u | 1u << 8);
-    host(A(ORDER_TX, 0, FIELD_INSTRUMENT), 66u | 1u << 8);
-    host(A(ORDER_TX, 0, FIELD_SIDE), 57u | 1u << 8);
-    host(A(ORDER_TX, 0, FIELD_PRICE), 70u | 1u << 8);
-    host(A(ORDER_TX, 0, FIELD_QTY), 62u + 100u);
-    host(A(ORDER_TX, 0, FIELD_IP_ID), (uint32_t)(e + 4) | 1u << 8);
-    host(A(ORDER_TX, 0, FIELD_TCP_SEQ), (uint32_t)(u + 4) | 1u << 8);
-    host(A(ORDER_TX, 0, FIELD_TCP_ACK), (uint32_t)(u + 8) | 1u << 8);
-    host(A(ORDER_TX, 0, FIELD_IP_CSUM), (uint32_t)(e + 10) | 1u << 8);
-    host(A(ORDER_TX, 0, FIELD_TCP_CSUM), (uint32_t)(u + 16) | 1u << 8);
-    host(A(ORDER_TX, 0, INSTRUMENT_0), 5001);
-  }
+  load_order_template(0);
   run(40);
   EXPECT(M->acc[0][0] == (i128)100 << 16, "price write reaches the accumulator");
 
@@ -1514,9 +1517,9 @@ static void test_random_decode(void)
   lpt_model_reset_at(now, 2, 64, 2);
   lpt_model_ready(now);
   M->rec_log_on = 1;
-  for (int p = 0; p < NUM_PORTS; p++)
+  for (int p = 0; p < NUM_LINKS; p++)
     scrambler[p] = 0x155555555555555ull ^ (uint64_t)p;
-  stream_len[0] = stream_len[1] = stream_len[2] = 0;
+  stream_len[0] = stream_len[1] = stream_len[2] = stream_len[3] = 0;
   run(80);
   host(A(PARSER, 0, GROUP0_ADDR_LO), (uint32_t)cash_mac);
   host(A(PARSER, 0, GROUP0_ADDR_HI), (uint32_t)(cash_mac >> 32));
@@ -1704,7 +1707,7 @@ static int replay(const char *path)
   FILE *in = fopen(path, "r");
   char kind;
   long long a, b2;
-  int x, y, z;
+  int x, y, z, w;
   unsigned long long u;
   unsigned char frame[LPT_MODEL_FRAME_MAX];
   long long beats[16];
@@ -1727,6 +1730,8 @@ static int replay(const char *path)
     case 'O': ok = fscanf(in, "%lld", &a) == 1; if (ok) orders += lpt_model_next_order(a, frame, &x, &b2, &y, &z); break;
     case 'Q': ok = fscanf(in, "%lld", &a) == 1; if (ok) records += lpt_model_next_report(a, beats, &x, &b2); break;
     case 'E': ok = fscanf(in, "%lld", &a) == 1; if (ok) records += lpt_model_next_event(a, beats, &x, &b2); break;
+    case 'N': ok = fscanf(in, "%lld %d", &a, &w) == 2; if (ok) orders += lpt_model_next_tx(a, w, frame, &x, &b2, &y, &z, &w); break;
+    case 'M': ok = fscanf(in, "%lld", &a) == 1; if (ok) orders += lpt_model_next_tx_any(a, &w, frame, &x, &b2, &y, &z, &w); break;
     default: ok = 0; break;
     }
     if (!ok) {
@@ -3180,6 +3185,1009 @@ static void test_fill_book(void)
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
+/* failover: session 0 on port 2 with responses, port 3's transmitter loaded, failover on, session 1 standby */
+#define FO_CONTROL A(FAILOVER, 0, CONTROL)
+#define FO_COMMAND A(FAILOVER, 0, COMMAND)
+
+static void fo_setup(int enable, int standby)
+{
+  session_setup(1000);
+  load_order_template(1);
+  cash_seq = 1;
+  if (enable)
+    host(FO_CONTROL, 1);
+  if (standby)
+    host(FO_COMMAND, FO_STANDBY | 1u << 4);
+  run(10);
+}
+
+/* a TIMEOUT write in this cycle whose expiry puts the session down in cycle d */
+static void timeout_at(int session, int64_t d)
+{
+  EXPECT(d - now - 4 >= 1, "timeout too close (%lld)", (long long)(d - now - 4));
+  lpt_model_host_write(now, A(SESSION, session, TIMEOUT), (int)(d - now - 4));
+}
+
+/* a command given in this cycle, deciding in m = now + 4 */
+static int64_t fo_command_now(int op, int session)
+{
+  lpt_model_host_write(now, FO_COMMAND, op | session << 4);
+  return now + 4;
+}
+
+/* a re-arming price, then the cycle of the price block of a buy at 120 */
+static int64_t fo_trigger(void)
+{
+  int64_t t;
+  send_cash(100, 0, 0, 0, NULL);
+  cash_seq++;
+  run(80);
+  t = send_cash(120, 0, 0, 0, NULL);
+  cash_seq++;
+  return t;
+}
+
+/* a logged event with this code and source, the nth of them */
+static int fo_find(int code, int source, int nth, uint64_t *data, int64_t *cycle)
+{
+  for (int i = 0; i < M->events_len; i++) {
+    const report_t *r = &M->events[i];
+    if ((int)(r->beats[0] >> 16 & 0xFF) != code || (int)(r->beats[0] >> 8 & 0x1F) != source)
+      continue;
+    if (nth-- > 0)
+      continue;
+    *data = r->beats[2];
+    *cycle = r->cycle;
+    return 1;
+  }
+  return 0;
+}
+
+/* order reports placed so far, the last one kept */
+static int fo_last_report(long long *beats)
+{
+  long long b[16], cyc;
+  int count, n = 0;
+  memset(beats, 0, 16 * sizeof *beats);
+  while (lpt_model_next_report(now, b, &count, &cyc)) {
+    memcpy(beats, b, sizeof b);
+    n++;
+  }
+  return n;
+}
+
+static int fo_next_tx(int port, int64_t *tx, int *inverted, unsigned char *frame, int *length)
+{
+  long long txc = -1;
+  int pad, host_frame = 0;
+  *inverted = 0;
+  *length = 0;
+  int got = lpt_model_next_tx(now, port, frame, length, &txc, &pad, inverted, &host_frame);
+  *tx = txc;
+  return got && !host_frame;
+}
+
+/* a receive timeout of the active session with a standby: the down cycle, the states, K = 2 and L on port 3 */
+static void test_fo_timeout(void)
+{
+  unsigned char frame[LPT_MODEL_FRAME_MAX];
+  int length, inverted;
+  int64_t t, d, tx, at, end;
+  uint64_t data;
+  long long beats[16];
+
+  fo_setup(1, 1);
+  EXPECT(lpt_model_session_state(now, 0) == SESS_ACTIVE && lpt_model_session_state(now, 1) == SESS_STANDBY &&
+             lpt_model_active_session(now) == 0,
+         "session 0 active, session 1 standby");
+  EXPECT(lpt_model_tx_line(now, 3) == 1, "port 3 idle");
+  t = fo_trigger();
+  /* the order is checked in d + 1 and passes in d + 2, the first pass that goes to the new session */
+  d = t + 25;
+  timeout_at(0, d);
+  run(150);
+  EXPECT(lpt_model_down_cycle(0, 0) == d, "down cycle r + T + 1 (%lld, want %lld)", lpt_model_down_cycle(0, 0),
+         (long long)d);
+  EXPECT(!lpt_model_session_value_of(d - 1, 0, 1) && lpt_model_session_value_of(d, 0, 1), "session halt from d");
+  EXPECT(lpt_model_session_state(d, 0) == SESS_ACTIVE && lpt_model_session_state(d + 1, 0) == SESS_DOWN &&
+             lpt_model_session_state(d + 1, 1) == SESS_ACTIVE,
+         "states change at the edge that ends d");
+  EXPECT(lpt_model_active_session(d) == 0 && lpt_model_active_session(d + 1) == 1, "fo_o.active from d + 1");
+  EXPECT(lpt_model_fail_cause(d + 1, 0) == FAIL_TIMEOUT && (lpt_model_failover_status(d + 1) & 0x70F) == 0x508,
+         "cause and STATUS (%x)", lpt_model_failover_status(d + 1));
+  EXPECT(fo_next_tx(3, &tx, &inverted, frame, &length) && tx == t + LAT_TOTAL && !inverted,
+         "order passing in d + 2 leaves port 3 at t + 29 (%lld, want %lld)", (long long)tx,
+         (long long)(t + LAT_TOTAL));
+  end = tx + 1 + length / 8;
+  EXPECT(tx > 0 && tx <= now && lpt_model_tx_line(tx - 1, 3) == 1 && lpt_model_tx_line(tx, 3) == 0,
+         "port 3 line busy from the start block");
+  EXPECT(!fo_next_tx(2, &tx, &inverted, frame, &length), "nothing on port 2");
+  EXPECT(lpt_model_entry_state(now, 0, 0) && lpt_model_entry_state(now, 0, 1) == 1, "entry of session 1");
+  {
+    long long cyc;
+    int count;
+    EXPECT(!lpt_model_next_report_of(now, 0, beats, &count, &cyc) &&
+               lpt_model_next_report_of(now, 1, beats, &count, &cyc) && (beats[5] >> 48 & 3) == RESOLVE_NONE &&
+               (beats[5] >> 50 & 1) == 1 && cyc == end,
+           "report of session 1 from its own queue in e, resolve none");
+    EXPECT(fo_last_report(beats) == 0, "a report taken by session is not given again");
+  }
+  EXPECT(fo_find(EV_SESSION_DOWN, EV_SRC_FAILOVER, 0, &data, &at) && at == d + 2 &&
+             data == (0 | FAIL_TIMEOUT << 4 | SESS_ACTIVE << 8),
+         "EvSessionDown in d + 2 (%lld, data %llx)", (long long)at, (unsigned long long)data);
+  EXPECT(fo_find(EV_FAILOVER, EV_SRC_FAILOVER, 0, &data, &at) && at == d + 3 && data == (0 | 1 << 4),
+         "EvFailover behind it in d + 3");
+  EXPECT(fo_find(EV_SESSION_HALT, EV_SRC_SESSION, 0, &data, &at) && at == d && (data >> 36 & 0xF) == 8,
+         "timer halt event of session 0 with cause 8");
+  EXPECT(lpt_model_failover_counter(d, 0, 0) == 0 && lpt_model_failover_counter(d + 1, 0, 0) == 1 &&
+             lpt_model_session_counter_of(d + 1, 0, LPT_MODEL_FO_COUNTER) == 1 &&
+             lpt_model_failover_counter(d + 1, 0, 8) == 1,
+         "FAILOVERS_0 and DOWN_0 count at the edge that ends d");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* the order checked in d passes in d + 1 and goes to the failed session, which purges it */
+static void test_fo_k_boundary(void)
+{
+  unsigned char frame[LPT_MODEL_FRAME_MAX];
+  int length, inverted;
+  int64_t t, d, tx;
+  long long beats[16];
+
+  fo_setup(1, 1);
+  t = fo_trigger();
+  d = t + 26;
+  timeout_at(0, d);
+  run(150);
+  EXPECT(!fo_next_tx(2, &tx, &inverted, frame, &length) && !fo_next_tx(3, &tx, &inverted, frame, &length),
+         "the order passing in d + 1 never starts");
+  EXPECT(fo_last_report(beats) == 1 && (beats[5] >> 48 & 3) == RESOLVE_PURGED && (beats[5] >> 50 & 1) == 0 &&
+             (beats[3] & 0xFFFFFFFF) == 0 && (beats[5] & 0xFFFFFFFFFFFFll) == 0 && (beats[0] >> 24 & 0xFF) == 0,
+         "purge report of session 0 without a stamp or pad");
+  EXPECT(lpt_model_session_counter_of(now, 0, LPT_MODEL_FO_COUNTER + 1) == 1 && M->open_buy[0] == 0 &&
+             !lpt_model_entry_state(now, 0, 0),
+         "FAIL_PURGED_0 counts and the quantity is released");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* purge, poison and orphan by the cycle in which the start block is encoded, and by the first FCS block */
+static void fo_resolve_case(int template_len)
+{
+  unsigned char frame[LPT_MODEL_FRAME_MAX];
+  int length = 0, inverted, f;
+  int64_t t, tx = 0, start, c, e;
+  long long beats[16];
+  uint64_t data;
+  int64_t at;
+
+  /* a run without failure gives the start and end cycles */
+  fo_setup(1, 1);
+  host(A(ORDER_TX, 0, TEMPLATE_LEN), (uint32_t)template_len);
+  t = fo_trigger();
+  run(150);
+  EXPECT(fo_next_tx(2, &tx, &inverted, frame, &length) && tx == t + LAT_TOTAL && (length - template_len) % 8 == 4,
+         "order on port 2 with its template");
+  f = length;
+  start = tx - 1;
+  e = tx + 1 + f / 8;
+  c = e - (f % 8 >= 4 ? 1 : 2);
+
+  for (int k = 0; k < 5; k++) {
+    int64_t d = k == 0 ? start - 1 : k == 1 ? start : k == 2 ? c : k == 3 ? c + 1 : e + 1;
+    int want = k == 0 ? RESOLVE_PURGED : k <= 2 ? RESOLVE_POISONED : k == 3 ? RESOLVE_ORPHANED : RESOLVE_NONE;
+    int sent;
+    fo_setup(1, 1);
+    host(A(ORDER_TX, 0, TEMPLATE_LEN), (uint32_t)template_len);
+    t = fo_trigger();
+    timeout_at(0, d + (t + LAT_TOTAL - 1 - start));
+    d += t + LAT_TOTAL - 1 - start;
+    run(200);
+    sent = fo_next_tx(2, &tx, &inverted, frame, &length);
+    EXPECT(fo_last_report(beats) == 1 && (int)(beats[5] >> 48 & 3) == want, "failure in %+lld of the start: resolve %d, want %d",
+           (long long)(d - (tx - 1)), (int)(beats[5] >> 48 & 3), want);
+    if (k == 0) {
+      EXPECT(!sent, "purged order never starts");
+    } else if (k <= 2) {
+      EXPECT(sent && inverted && crc32_update(0xFFFFFFFFu, frame, (size_t)length) != 0xDEBB20E3u,
+             "poisoned order sent in full with an inverted FCS (failure at %lld)", (long long)d);
+      EXPECT(fo_find(EV_ORDER_POISONED, EV_SRC_ORDER_TX, 0, &data, &at) && (data >> 17 & 1) && at == e,
+             "EvOrderPoisoned with bit 17 in e");
+      EXPECT(lpt_model_session_counter_of(e - 1, 0, LPT_MODEL_FO_COUNTER + 2) == 0 &&
+                 lpt_model_session_counter_of(e, 0, LPT_MODEL_FO_COUNTER + 2) == 1,
+             "FAIL_POISONED counts at the edge that ends e - 1");
+      EXPECT(M->open_buy[0] == 0 && !lpt_model_entry_state(now, 0, 0), "poisoned quantity released");
+    } else {
+      EXPECT(sent && !inverted && crc32_update(0xFFFFFFFFu, frame, (size_t)length) == 0xDEBB20E3u,
+             "order with its good FCS before d is sent whole");
+      EXPECT(lpt_model_entry_state(now, 0, 0) && lpt_model_entry_state(now, 0, 2) && M->open_buy[0] == 5,
+             "entry stays open as an orphan with its quantity");
+      EXPECT(lpt_model_session_counter_of(now, 0, LPT_MODEL_FO_COUNTER + 3) == 1, "ORPHANED_0 counts once");
+    }
+  }
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* the first FCS byte in the Terminate block (template 74) and in the block before it (template 78) */
+static void test_fo_resolve(void)
+{
+  fo_resolve_case(74);
+  fo_resolve_case(78);
+}
+
+/* venue responses of a down session and to an orphan, host fill, host close and a host command naming no orphan */
+static void test_fo_orphan(void)
+{
+  uint8_t msg[24];
+  int kinds[2];
+  int64_t t, d, first;
+  uint64_t id;
+  long long beats[16] = {0}, cyc;
+  int count;
+
+  fo_setup(1, 1);
+  host(A(DECODER, 2, TMPL_KIND), KIND_FILL);
+  host(A(DECODER, 2, TMPL_ORDER_ID), 4u | 1u << 31);
+  host(A(DECODER, 2, TMPL_SIZE), 12u | 1u << 31);
+  host(A(DECODER, 2, TMPL_PRICE), 16u | 1u << 31);
+  host(A(DECODER, 2, TMPL_CMD), 2u);
+  run(10);
+  host(A(DECODER, 2, TYPE_2), 0x31u | 1u << 8);
+  run(20);
+  t = fo_trigger();
+  run(150);
+  id = M->entry_counter[0] << 6;
+  d = now + 20;
+  timeout_at(0, d);
+  run(60);
+  EXPECT(lpt_model_entry_state(now, 0, 2) && M->open_buy[0] == 5, "the sent order is an orphan");
+  while (lpt_model_next_record(now, 0x03, beats, &count, &cyc))
+    ;
+
+  /* the venue's fill while session 0 is down: reported with not_applied, nothing applied */
+  host(A(SESSION, 0, TIMEOUT), 0);
+  host(A(SESSION, 0, CONTROL), 1u | 1u << 1);
+  run(10);
+  memset(msg, 0, sizeof msg);
+  le(msg, 20, 2);
+  msg[2] = 0x31;
+  le(msg + 4, id, 8);
+  le(msg + 12, 2, 4);
+  le(msg + 16, 100, 4);
+  EXPECT(session_payload(1000, 0x18, msg, 20, 0, kinds, &first) == 2 && kinds[1] == 7, "fill segment committed");
+  EXPECT(lpt_model_next_record(now, 0x03, beats, &count, &cyc) && (beats[0] >> 16 & 0xF) == 6 &&
+             (beats[0] >> 21 & 1) && !(beats[0] >> 20 & 1),
+         "fill of the orphan on the down session: outcome 6, not applied (%llx)", (unsigned long long)beats[0]);
+  EXPECT(M->position[0] == 0 && M->open_buy[0] == 5, "nothing applied");
+
+  /* standby again, the venue's fill is untagged and still not applied to the orphan */
+  host(FO_COMMAND, FO_STANDBY | 0u << 4);
+  run(10);
+  EXPECT(lpt_model_session_state(now, 0) == SESS_STANDBY, "session 0 standby");
+  EXPECT(session_payload(1020, 0x18, msg, 20, 0, kinds, &first) == 2, "second fill segment");
+  EXPECT(lpt_model_next_record(now, 0x03, beats, &count, &cyc) && (beats[0] >> 16 & 0xF) == 6 &&
+             !(beats[0] >> 21 & 1),
+         "fill of the orphan: outcome 6 without the tag");
+  EXPECT(lpt_model_session_counter_of(now, 0, LPT_MODEL_FO_COUNTER + 4) == 2 && lpt_model_session_counter(now, 8) == 0,
+         "both counted in NOT_APPLIED_0 and not in RESP_APPLIED");
+
+  /* host fill of 2 at 101: position 2, open 3 */
+  host(A(RISK, 0, HOST_ID_LO), (uint32_t)id);
+  host(A(RISK, 0, HOST_ID_HI), (uint32_t)(id >> 32));
+  host(A(RISK, 0, HOST_QTY), 2);
+  host(A(RISK, 0, HOST_PRICE), 101);
+  host(A(RISK, 0, HOST_FILL), 0);
+  run(10);
+  EXPECT(lpt_model_next_record(now, 0x03, beats, &count, &cyc) && (beats[0] >> 16 & 0xF) == 7 &&
+             (beats[0] >> 8 & 7) == KIND_FILL && (uint64_t)beats[1] == id && beats[2] == (101ll | 2ll << 32),
+         "host fill record, outcome 7");
+  EXPECT(M->position[0] == 2 && M->open_buy[0] == 3 && lpt_model_entry_state(now, 0, 2),
+         "host fill moves 2 into the position and the entry stays an orphan");
+
+  /* host close: the rest is released */
+  host(A(RISK, 0, HOST_CLOSE), 0);
+  run(10);
+  EXPECT(lpt_model_next_record(now, 0x03, beats, &count, &cyc) && (beats[0] >> 16 & 0xF) == 8 &&
+             (beats[0] >> 8 & 7) == KIND_DONE && beats[2] == 0,
+         "host close record, outcome 8");
+  EXPECT(M->position[0] == 2 && M->open_buy[0] == 0 && !lpt_model_entry_state(now, 0, 0), "host close frees the entry");
+
+  /* the same ID again names no orphan */
+  host(A(RISK, 0, HOST_CLOSE), 0);
+  run(10);
+  EXPECT(lpt_model_next_record(now, 0x03, beats, &count, &cyc) && (beats[0] >> 16 & 0xF) == 3,
+         "host close of a free entry is unknown");
+  EXPECT(lpt_model_session_counter_of(now, 0, LPT_MODEL_FO_COUNTER + 6) == 2 &&
+             lpt_model_session_counter_of(now, 0, LPT_MODEL_FO_COUNTER + 7) == 1,
+         "HOST_RESOLVED and HOST_UNKNOWN");
+  (void)t;
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* planned switch, first order on the new port, and each refusal reason that the model can reach */
+static void test_fo_switch(void)
+{
+  unsigned char frame[LPT_MODEL_FRAME_MAX];
+  int length, inverted;
+  int64_t t, m, tx, at;
+  uint64_t data;
+
+  fo_setup(0, 0);
+  /* commands act with failover disabled too */
+  m = fo_command_now(FO_SWITCH, 1);
+  run(10);
+  EXPECT(fo_find(EV_SWITCH_REFUSED, EV_SRC_FAILOVER, 0, &data, &at) && at == m + 2 &&
+             data == (FO_SWITCH | 1 << 4 | SESS_DOWN << 8 | 1 << 12),
+         "switch to a down session refused with reason 1 (%llx)", (unsigned long long)data);
+  m = fo_command_now(FO_STANDBY, 0);
+  run(10);
+  EXPECT(fo_find(EV_SWITCH_REFUSED, EV_SRC_FAILOVER, 1, &data, &at) && at == m + 2 &&
+             data == (FO_STANDBY | 0 << 4 | SESS_ACTIVE << 8 | 2 << 12),
+         "standby of the active session refused with reason 2");
+  m = fo_command_now(FO_STANDBY, 1);
+  run(10);
+  EXPECT(lpt_model_session_state(m, 1) == SESS_DOWN && lpt_model_session_state(m + 1, 1) == SESS_STANDBY,
+         "standby from m + 1");
+  EXPECT(fo_find(EV_SESSION_STANDBY, EV_SRC_FAILOVER, 0, &data, &at) && at == m + 2 && data == 1, "EvSessionStandby");
+
+  /* the switch acknowledged in w sends orders passing from w + 3 on the new port */
+  t = fo_trigger();
+  run((int)(t + 21 - now));
+  m = fo_command_now(FO_SWITCH, 1);
+  EXPECT(m - 1 + 3 == t + 27, "switch placed for the order's pass cycle");
+  run(150);
+  EXPECT(lpt_model_active_session(m) == 0 && lpt_model_active_session(m + 1) == 1 &&
+             lpt_model_session_state(m + 1, 0) == SESS_STANDBY,
+         "session 1 active from m + 1, session 0 standby");
+  EXPECT(fo_next_tx(3, &tx, &inverted, frame, &length) && tx == t + LAT_TOTAL, "first order on port 3 at t + 29");
+  EXPECT(fo_find(EV_HOST_SWITCH, EV_SRC_FAILOVER, 0, &data, &at) && at == m + 2 && data == (0 | 1 << 4),
+         "EvHostSwitch");
+  EXPECT(lpt_model_failover_counter(m + 1, 0, 9) == 1 && lpt_model_failover_counter(now, 0, 10) == 2,
+         "SWITCHES and REFUSED");
+
+  /* one pass earlier goes to the old port */
+  fo_setup(0, 1);
+  t = fo_trigger();
+  run((int)(t + 22 - now));
+  m = fo_command_now(FO_SWITCH, 1);
+  run(150);
+  if (m - 1 + 3 == t + 28)
+    EXPECT(fo_next_tx(2, &tx, &inverted, frame, &length) && tx == t + LAT_TOTAL, "order passing in w + 2 on port 2");
+  else
+    EXPECT(0, "switch not placed one pass after the order (w %lld, t %lld)", (long long)(m - 1), (long long)t);
+
+  /* halt clear with no active session is refused with reason 4, switch to the active one with reason 1 */
+  m = fo_command_now(FO_SWITCH, 1);
+  run(10);
+  EXPECT(fo_find(EV_SWITCH_REFUSED, EV_SRC_FAILOVER, 0, &data, &at) && (data >> 12 & 0xF) == 1 &&
+             (data >> 8 & 3) == SESS_ACTIVE,
+         "switch to the active session refused with reason 1");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* failure and command in one decision cycle, one cycle apart each way, and both sessions failing together */
+static void test_fo_same_cycle(void)
+{
+  int64_t d, m, at;
+  uint64_t data;
+
+  /* d = m: the failure acts, the switch is refused with reason 5 */
+  fo_setup(1, 1);
+  d = now + 30;
+  timeout_at(0, d);
+  run(d - 4 - now);
+  m = fo_command_now(FO_SWITCH, 1);
+  run(20);
+  EXPECT(m == d, "command placed in d");
+  EXPECT(lpt_model_active_session(d + 1) == 1 && lpt_model_session_state(d + 1, 0) == SESS_DOWN,
+         "failover as without the command");
+  EXPECT(fo_find(EV_SWITCH_REFUSED, EV_SRC_FAILOVER, 0, &data, &at) && (data >> 12 & 0xF) == 5 &&
+             (data >> 8 & 3) == SESS_STANDBY,
+         "switch refused with reason 5 (%llx)", (unsigned long long)data);
+  {
+    uint64_t down, over;
+    int64_t down_at, over_at;
+    EXPECT(fo_find(EV_SESSION_DOWN, EV_SRC_FAILOVER, 0, &down, &down_at) &&
+               fo_find(EV_FAILOVER, EV_SRC_FAILOVER, 0, &over, &over_at) && down_at == d + 2 && over_at == d + 3 &&
+               at == d + 4,
+           "event order: down, failover, refusal");
+  }
+
+  /* d = m + 1: the old session is standby when it fails */
+  fo_setup(1, 1);
+  d = now + 30;
+  timeout_at(0, d);
+  run(d - 5 - now);
+  m = fo_command_now(FO_SWITCH, 1);
+  run(20);
+  EXPECT(m + 1 == d && lpt_model_active_session(d + 1) == 1 && lpt_model_session_state(d + 1, 0) == SESS_DOWN,
+         "switch taken, then the standby fails");
+  EXPECT(!fo_find(EV_FAILOVER, EV_SRC_FAILOVER, 0, &data, &at) && fo_find(EV_SESSION_DOWN, EV_SRC_FAILOVER, 0, &data, &at) &&
+             (data >> 8 & 3) == SESS_STANDBY,
+         "a standby failure is no failover");
+  EXPECT(lpt_model_failover_counter(now, 0, 0) == 0, "FAILOVERS_0 stays 0");
+
+  /* m = d + 1: a switch to the session that has just taken over is refused with reason 1 */
+  fo_setup(1, 1);
+  d = now + 30;
+  timeout_at(0, d);
+  run(d - 3 - now);
+  m = fo_command_now(FO_SWITCH, 1);
+  run(20);
+  EXPECT(m == d + 1 && fo_find(EV_SWITCH_REFUSED, EV_SRC_FAILOVER, 0, &data, &at) && (data >> 12 & 0xF) == 1,
+         "switch after the failover refused with reason 1");
+
+  /* both sessions fail in one cycle: both down, failover halt, and orders from d + 2 refused */
+  fo_setup(1, 1);
+  host(A(SESSION, 1, CONTROL), 1);
+  d = now + 40;
+  timeout_at(0, d);
+  now += 6;
+  timeout_at(1, d);
+  run(20 + (int)(d - now));
+  EXPECT(lpt_model_session_state(d + 1, 0) == SESS_DOWN && lpt_model_session_state(d + 1, 1) == SESS_DOWN &&
+             lpt_model_failover_halt(d + 1) && !lpt_model_failover_halt(d),
+         "both down and the halt set at the edge that ends d");
+  EXPECT(fo_find(EV_SESSION_DOWN, EV_SRC_FAILOVER, 1, &data, &at) && (data & 1) == 1 && at == d + 3 &&
+             fo_find(EV_NO_STANDBY, EV_SRC_FAILOVER, 0, &data, &at) && at == d + 4 &&
+             data == (0 | SESS_STANDBY << 8),
+         "down 0, down 1, no standby with the other's state of d");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* no standby: the failover halt refuses orders until a session is active again and the host clears it */
+static void test_fo_no_standby(void)
+{
+  unsigned char frame[LPT_MODEL_FRAME_MAX];
+  int length, inverted;
+  int64_t t, d, tx, at;
+  uint64_t data;
+
+  fo_setup(1, 0);
+  d = now + 30;
+  timeout_at(0, d);
+  run(60);
+  EXPECT(lpt_model_failover_halt(d + 1) && lpt_model_active_session(d + 1) == 0, "halt set, active unchanged");
+  EXPECT(fo_find(EV_NO_STANDBY, EV_SRC_FAILOVER, 0, &data, &at) && data == (0 | SESS_DOWN << 8), "EvNoStandby");
+  {
+    long long passed = lpt_model_counter(0);
+    t = fo_trigger();
+    run(150);
+    EXPECT(!fo_next_tx(2, &tx, &inverted, frame, &length) && !fo_next_tx(3, &tx, &inverted, frame, &length) &&
+               lpt_model_counter(0) == passed,
+           "no order passes under the failover halt");
+  }
+  fo_command_now(FO_HALT_CLEAR, 0);
+  run(10);
+  EXPECT(fo_find(EV_SWITCH_REFUSED, EV_SRC_FAILOVER, 0, &data, &at) && (data >> 12 & 0xF) == 4,
+         "halt clear with no active session refused with reason 4");
+  host(FO_COMMAND, FO_STANDBY | 1u << 4);
+  host(FO_COMMAND, FO_SWITCH | 1u << 4);
+  host(FO_COMMAND, FO_HALT_CLEAR);
+  run(10);
+  EXPECT(!lpt_model_failover_halt(now) && lpt_model_active_session(now) == 1, "trading resumes on session 1");
+  t = fo_trigger();
+  run(150);
+  EXPECT(fo_next_tx(3, &tx, &inverted, frame, &length) && tx == t + LAT_TOTAL, "order on port 3 after the recovery");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* a kill and a failure in one cycle purge the queued orders once, as failure purges */
+static void test_fo_kill(void)
+{
+  unsigned char frame[LPT_MODEL_FRAME_MAX];
+  int length, inverted, sent = 0, purged = 0;
+  int64_t s, t1, tx, x;
+  long long beats[16], cyc;
+  int count;
+  msg_t m[8];
+
+  fo_setup(1, 1);
+  for (int i = 0; i < 8; i++) {
+    m[i].len = 12;
+    m[i].type = 0x10;
+    m[i].price = (i & 1) ? 140 : 100;
+  }
+  s = send_pkt(1, 8, m, 8, 0);
+  cash_seq = 2;
+  t1 = pay_block(s, 10 + 12 + 11);
+  run((int)(t1 + 34 - now));
+  EXPECT(lpt_model_tx_queue_count(now) >= 2, "orders wait in the queue (%d)", lpt_model_tx_queue_count(now));
+  /* a kill acknowledged in w pulses in w + 1, the failure is put in the same cycle */
+  x = now + 6 + 4;
+  timeout_at(0, x);
+  run(6);
+  lpt_model_host_write(now, A(RISK, 0, CONTROL), 1);
+  run(120);
+  while (fo_next_tx(2, &tx, &inverted, frame, &length))
+    sent++;
+  while (lpt_model_next_report(now, beats, &count, &cyc))
+    if ((beats[5] >> 48 & 3) == RESOLVE_PURGED)
+      purged++;
+  EXPECT(lpt_model_down_cycle(0, 0) == x, "failure in the kill cycle");
+  EXPECT(sent >= 1 && purged >= 1 && sent + purged == lpt_model_counter(0) &&
+             lpt_model_session_counter_of(now, 0, LPT_MODEL_FO_COUNTER + 1) == purged,
+         "queued orders purged once each as failure purges (%d sent, %d purged of %lld)", sent, purged,
+         lpt_model_counter(0));
+  EXPECT(M->open_buy[0] == (lpt_model_entry_state(now, 0, 2) ? 5u : 0u) &&
+             M->open_buy[0] == 5 * (uint64_t)lpt_model_session_counter_of(now, 0, LPT_MODEL_FO_COUNTER + 3),
+         "only the order on the wire can keep its quantity, as an orphan (%llu)", (unsigned long long)M->open_buy[0]);
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* failover disabled: a timeout is the release halt, nothing else; a reset in mid-failover restores the reset state */
+static void test_fo_disabled_and_reset(void)
+{
+  unsigned char frame[LPT_MODEL_FRAME_MAX];
+  int length, inverted;
+  int64_t t, d, tx, at;
+  uint64_t data;
+
+  fo_setup(0, 1);
+  d = now + 30;
+  timeout_at(0, d);
+  run(60);
+  EXPECT(lpt_model_session_value_of(d, 0, 1) && lpt_model_session_state(now, 0) == SESS_ACTIVE &&
+             lpt_model_down_cycle(0, 0) < 0,
+         "halt only, no failure taken");
+  EXPECT(!fo_find(EV_SESSION_DOWN, EV_SRC_FAILOVER, 0, &data, &at), "no failover event");
+  t = fo_trigger();
+  run(150);
+  EXPECT(!fo_next_tx(2, &tx, &inverted, frame, &length), "the session halt stops trading with failover disabled");
+  (void)t;
+
+  /* the timer restarts with a good segment and stops at TIMEOUT 0 */
+  fo_setup(0, 0);
+  host(A(SESSION, 0, TIMEOUT), 300);
+  run(150);
+  {
+    int kinds[2];
+    int64_t first;
+    EXPECT(session_step(1000, 0x10, 0, 0, kinds, &first) >= 1, "heartbeat segment");
+  }
+  run(100);
+  EXPECT(!lpt_model_session_value_of(now, 0, 1) && lpt_model_session_value_of(now, 0, 3) < 200,
+         "a good segment restarts the timer (%lld)", lpt_model_session_value_of(now, 0, 3));
+  host(A(SESSION, 0, TIMEOUT), 0);
+  run(400);
+  EXPECT(!lpt_model_session_value_of(now, 0, 1), "TIMEOUT 0 never expires");
+
+  /* reset in mid-failover */
+  fo_setup(1, 1);
+  d = now + 30;
+  timeout_at(0, d);
+  run(60);
+  EXPECT(lpt_model_active_session(now) == 1, "failed over");
+  lpt_model_reset_at(now, 4, 512, 8);
+  lpt_model_ready(now);
+  EXPECT(lpt_model_session_state(now, 0) == SESS_ACTIVE && lpt_model_session_state(now, 1) == SESS_DOWN &&
+             lpt_model_active_session(now) == 0 && !lpt_model_failover_halt(now) &&
+             lpt_model_failover_counter(now, 0, 0) == 0 && lpt_model_failover_status(now) == (SESS_ACTIVE | 1 << 16),
+         "reset values after a reset in mid-failover (%x)", lpt_model_failover_status(now));
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* the four causes that the model can raise on session 0: d is the first cycle the session halt reads set */
+static void test_fo_causes(void)
+{
+  static const int cause[4] = {FAIL_RESET, FAIL_CLOSE, FAIL_GAP, FAIL_LOST};
+  uint8_t bad[16];
+  int kinds[2];
+  int64_t first, start, d;
+  uint64_t data;
+  int64_t at;
+
+  memset(bad, 0, sizeof bad);
+  le(bad, 4, 2);
+  bad[2] = 0x30;
+  for (int k = 0; k < 4; k++) {
+    fo_setup(1, 1);
+    start = now;
+    if (k == 0)
+      session_step(1000, 0x14, 0, 0, kinds, &first);
+    else if (k == 1)
+      session_step(1000, 0x11, 8, 0, kinds, &first);
+    else if (k == 2)
+      session_step(1100, 0x10, 8, 0, kinds, &first);
+    else
+      session_payload(1000, 0x18, bad, 12, 0, kinds, &first);
+    run(40);
+    d = -1;
+    for (int64_t x = start; x <= now && d < 0; x++)
+      if (lpt_model_session_value_of(x, 0, 1))
+        d = x;
+    EXPECT(d > 0 && lpt_model_down_cycle(0, 0) == d, "cause %d: down cycle %lld, first halt cycle %lld", cause[k],
+           lpt_model_down_cycle(0, 0), (long long)d);
+    EXPECT(lpt_model_fail_cause(now, 0) == cause[k] && lpt_model_active_session(d + 1) == 1,
+           "cause %d stored and session 1 takes over", cause[k]);
+    EXPECT(fo_find(EV_SESSION_DOWN, EV_SRC_FAILOVER, 0, &data, &at) && (int)(data >> 4 & 7) == cause[k] && at == d + 2,
+           "EvSessionDown with cause %d", cause[k]);
+    EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+  }
+
+  /* a failure of the down session is ignored */
+  fo_setup(1, 0);
+  session_step(1000, 0x14, 0, 0, kinds, &first);
+  run(40);
+  EXPECT(lpt_model_down_cycle(0, 0) > 0 && lpt_model_down_cycle(1, 0) < 0, "session 0 down, session 1 untouched");
+  host(A(SESSION, 0, CONTROL), 1u | 1u << 1);
+  run(10);
+  session_step(1000, 0x14, 0, 0, kinds, &first);
+  run(40);
+  EXPECT(lpt_model_session_value_of(now, 0, 1) && lpt_model_down_cycle(0, 1) < 0 &&
+             lpt_model_failover_counter(now, 0, 8) == 1,
+         "second reset of the down session halts it but is no failure");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* responses of both queues in one cycle: a venue fill on queue 0 and a host fill of a session 1 orphan on queue 1
+   reach contract 0's totals at one edge */
+static void test_fo_two_applies(void)
+{
+  uint8_t msg[24];
+  int kinds[2];
+  int64_t first, d, u = -1, judge;
+  uint64_t orphan, live;
+  long long beats[16] = {0}, cyc;
+  int count;
+
+  for (int pass = 0; pass < 2; pass++) {
+    fo_setup(1, 1);
+    host(A(DECODER, 2, TMPL_KIND), KIND_FILL);
+    host(A(DECODER, 2, TMPL_ORDER_ID), 4u | 1u << 31);
+    host(A(DECODER, 2, TMPL_SIZE), 12u | 1u << 31);
+    host(A(DECODER, 2, TMPL_PRICE), 16u | 1u << 31);
+    host(A(DECODER, 2, TMPL_CMD), 2u);
+    run(10);
+    host(A(DECODER, 2, TYPE_2), 0x31u | 1u << 8);
+    host(A(SESSION, 1, CONTROL), 1);
+    host(FO_COMMAND, FO_SWITCH | 1u << 4);
+    run(10);
+
+    /* an order on port 3, then session 1 times out and session 0 takes over */
+    fo_trigger();
+    run(150);
+    orphan = M->entry_counter[0] << 6;
+    d = now + 20;
+    timeout_at(1, d);
+    run(40);
+    EXPECT(lpt_model_active_session(now) == 0 && lpt_model_entry_state(now, 0, 1) == 1 &&
+               lpt_model_entry_state(now, 0, 2),
+           "session 1's order is an orphan after the failover to session 0");
+
+    /* a live order of session 0 and the venue's fill of 3 for it */
+    fo_trigger();
+    run(150);
+    live = M->entry_counter[1] << 6 | 1u;
+    EXPECT(lpt_model_entry_state(now, 1, 0) && lpt_model_entry_state(now, 1, 1) == 0, "live order of session 0");
+    while (lpt_model_next_record(now, 0x03, beats, &count, &cyc))
+      ;
+    memset(msg, 0, sizeof msg);
+    le(msg, 20, 2);
+    msg[2] = 0x31;
+    le(msg + 4, live, 8);
+    le(msg + 12, 3, 4);
+    le(msg + 16, 100, 4);
+    host(A(RISK, 0, HOST_ID_LO), (uint32_t)orphan);
+    host(A(RISK, 0, HOST_ID_HI), (uint32_t)(orphan >> 32));
+    host(A(RISK, 0, HOST_QTY), 4);
+    host(A(RISK, 0, HOST_PRICE), 100);
+    if (pass == 0) {
+      session_payload(1000, 0x18, msg, 20, 0, kinds, &first);
+      EXPECT(lpt_model_next_record(now, 0x03, beats, &count, &cyc) && (beats[0] >> 16 & 0xF) == 0, "venue fill applied");
+      u = cyc - 1;
+
+      /* a venue fill on queue 0 naming session 1's entry is an unknown order */
+      le(msg + 4, orphan, 8);
+      session_payload(1020, 0x18, msg, 20, 0, kinds, &first);
+      EXPECT(lpt_model_next_record(now, 0x03, beats, &count, &cyc) && (beats[0] >> 16 & 0xF) == 3 &&
+                 !(beats[0] >> 20 & 1) && !(beats[0] >> 21 & 1),
+             "fill naming the other session's entry: outcome 3 on queue 0");
+      EXPECT(M->position[0] == 3 && lpt_model_entry_state(now, 0, 3) == 5, "the other session's entry unchanged");
+      continue;
+    }
+
+    /* the same fill again, with the host fill judged in its cycle u */
+    {
+      frame_t f;
+      tcp_frame(&f, 1000, 0x18, msg, 20, 0);
+      queue_frame(2, &f);
+      judge = u - 3;
+      run((int)(judge - now - 3));
+      lpt_model_host_write(now, A(RISK, 0, HOST_FILL), 0);
+      run(80);
+    }
+    {
+      int venue = 0, host_fill = 0;
+      while (lpt_model_next_record(now, 0x03, beats, &count, &cyc)) {
+        if (cyc == u + 1 && (beats[0] >> 16 & 0xF) == 0 && !(beats[0] >> 20 & 1))
+          venue = 1;
+        if (cyc == u + 1 && (beats[0] >> 16 & 0xF) == 7 && (beats[0] >> 20 & 1))
+          host_fill = 1;
+      }
+      EXPECT(venue && host_fill, "venue fill of queue 0 and host fill of queue 1 judged in one cycle %lld",
+             (long long)u);
+    }
+    EXPECT(lpt_model_risk_total(now, 0, 0) == 7 && lpt_model_risk_total(now, 0, 1) == 3,
+           "both fills reach position and open quantity at one edge (position %lld, open %lld)",
+           lpt_model_risk_total(now, 0, 0), lpt_model_risk_total(now, 0, 1));
+  }
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* the bounded wait is behind a host frame of the order's own port only */
+static void test_fo_host_frames(void)
+{
+  unsigned char frame[LPT_MODEL_FRAME_MAX];
+  int length, inverted, host_frame;
+  long long txc;
+  int pad;
+  int64_t t, h, tx;
+
+  fo_setup(0, 1);
+  host(FO_COMMAND, FO_SWITCH | 1u << 4);
+  for (int inst = 0; inst < NUM_SESSIONS; inst++) {
+    for (int i = 0; i < 64; i++)
+      host(A(ORDER_TX, inst, HOST_BUF_0) + 4 * i, 0x01010101u * (uint32_t)(i + 1 + 64 * inst));
+    host(A(ORDER_TX, inst, HOST_LEN), 256);
+  }
+  run(20);
+
+  /* a host frame of port 2 starting just before the request leaves port 3 alone */
+  t = fo_trigger();
+  run((int)(t + LAT_TOTAL - 2 - 3 - 4 - now));
+  h = now;
+  lpt_model_host_write(now, A(ORDER_TX, 0, HOST_SEND), 1);
+  run(150);
+  EXPECT(lpt_model_next_tx(now, 2, frame, &length, &txc, &pad, &inverted, &host_frame) && host_frame &&
+             txc == h + 5 && length == 260,
+         "host frame on port 2 at h + 5");
+  EXPECT(fo_next_tx(3, &tx, &inverted, frame, &length) && tx == t + LAT_TOTAL,
+         "order on port 3 at t + 29 beside port 2's host frame (%lld, want %lld)", (long long)tx,
+         (long long)(t + LAT_TOTAL));
+
+  /* the same on port 3 makes the order wait for the rest of the frame and its gap */
+  t = fo_trigger();
+  run((int)(t + LAT_TOTAL - 2 - 3 - 4 - now));
+  h = now;
+  lpt_model_host_write(now, A(ORDER_TX, 1, HOST_SEND), 1);
+  run(150);
+  EXPECT(lpt_model_next_tx(now, 3, frame, &length, &txc, &pad, &inverted, &host_frame) && host_frame &&
+             txc == h + 5 && length == 260,
+         "host frame on port 3 at h + 5");
+  EXPECT((lpt_model_host_status_of(h + 5, 1) & 2) && !(lpt_model_host_status_of(h + 5, 0) & 2) &&
+             lpt_model_host_status_of(now, 1) == 0,
+         "HOST_STATUS busy on port 3's transmitter only");
+  EXPECT(fo_next_tx(3, &tx, &inverted, frame, &length) && tx == t + LAT_TOTAL + 32,
+         "order on port 3 waits the rest of its port's host frame and the gap (%lld, want %lld)", (long long)tx,
+         (long long)(t + LAT_TOTAL + 32));
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* a host fill takes its queue's slot x + 1, so a venue response that would leave in x + 1 leaves behind it */
+static void test_fo_host_slot(void)
+{
+  uint8_t msg[24];
+  int kinds[2];
+  int64_t first, y = -1;
+  uint64_t id;
+  long long beats[16] = {0}, cyc;
+  int count;
+
+  for (int pass = 0; pass < 2; pass++) {
+    fo_setup(1, 1);
+    host(A(DECODER, 2, TMPL_KIND), KIND_FILL);
+    host(A(DECODER, 2, TMPL_ORDER_ID), 4u | 1u << 31);
+    host(A(DECODER, 2, TMPL_SIZE), 12u | 1u << 31);
+    host(A(DECODER, 2, TMPL_PRICE), 16u | 1u << 31);
+    host(A(DECODER, 2, TMPL_CMD), 2u);
+    run(10);
+    host(A(DECODER, 2, TYPE_2), 0x31u | 1u << 8);
+    run(20);
+    fo_trigger();
+    run(150);
+    id = M->entry_counter[0] << 6;
+    timeout_at(0, now + 20);
+    run(60);
+    host(A(SESSION, 0, TIMEOUT), 0);
+    host(A(SESSION, 0, CONTROL), 1u | 1u << 1);
+    host(FO_COMMAND, FO_STANDBY | 0u << 4);
+    host(A(RISK, 0, HOST_ID_LO), (uint32_t)id);
+    host(A(RISK, 0, HOST_ID_HI), (uint32_t)(id >> 32));
+    host(A(RISK, 0, HOST_QTY), 1);
+    host(A(RISK, 0, HOST_PRICE), 100);
+    run(10);
+    while (lpt_model_next_record(now, 0x03, beats, &count, &cyc))
+      ;
+    memset(msg, 0, sizeof msg);
+    le(msg, 20, 2);
+    msg[2] = 0x31;
+    le(msg + 4, id, 8);
+    le(msg + 12, 1, 4);
+    le(msg + 16, 100, 4);
+    if (pass == 0) {
+      session_payload(1000, 0x18, msg, 20, 0, kinds, &first);
+      EXPECT(lpt_model_next_record(now, 0x03, beats, &count, &cyc) && (beats[0] >> 16 & 0xF) == 6,
+             "venue fill of the orphan, outcome 6");
+      y = cyc;
+      continue;
+    }
+
+    /* the venue's response leaves in r = y - 3, and the host fill acknowledged in r - 1 takes that slot */
+    {
+      frame_t f;
+      int64_t h = y - 3 - 1 - 3;
+      long long first_cycle = -1, second_cycle = -1;
+      int first_outcome = -1, second_outcome = -1;
+      tcp_frame(&f, 1000, 0x18, msg, 20, 0);
+      queue_frame(2, &f);
+      run((int)(h - now));
+      lpt_model_host_write(now, A(RISK, 0, HOST_FILL), 0);
+      run(80);
+      if (lpt_model_next_record(now, 0x03, beats, &count, &cyc)) {
+        first_cycle = cyc;
+        first_outcome = (int)(beats[0] >> 16 & 0xF);
+      }
+      if (lpt_model_next_record(now, 0x03, beats, &count, &cyc)) {
+        second_cycle = cyc;
+        second_outcome = (int)(beats[0] >> 16 & 0xF);
+      }
+      EXPECT(first_outcome == 7 && first_cycle == y && second_outcome == 6 && second_cycle == y + 1,
+             "host fill in the slot (%d in %lld), the venue response one cycle later (%d in %lld, want %lld)",
+             first_outcome, first_cycle, second_outcome, second_cycle, (long long)(y + 1));
+      EXPECT(M->position[0] == 1 && M->open_buy[0] == 4, "only the host fill applied");
+    }
+  }
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* random failures, commands and triggers: every passed order leaves on one port or is purged, once */
+static void test_fo_random(void)
+{
+  unsigned char frame[LPT_MODEL_FRAME_MAX];
+  int length, inverted, host_frame, pad, port;
+  long long txc, beats[16], cyc;
+  int count, frames = 0, purged = 0, reports = 0;
+  int64_t last_tx[2] = {-1, -1};
+
+  rng_state = 0x5DEECE66Dull;
+  fo_setup(1, 1);
+  host(A(SESSION, 1, CONTROL), 1);
+  host(A(RISK, 0, BUCKET_INTERVAL), 20);
+  for (int step = 0; step < 240; step++) {
+    uint32_t r = rnd(10);
+    if (r < 5) {
+      int64_t t = fo_trigger();
+      /* now and then a failure lands near the order's pass, start or FCS */
+      if (rnd(4) == 0)
+        lpt_model_host_write(now, A(SESSION, fo_route(now), TIMEOUT), (int)(t + 20 + rnd(20) - now));
+      run((int)rnd(60));
+    } else if (r == 5 && rnd(2)) {
+      lpt_model_host_write(now, A(SESSION, rnd(2), TIMEOUT), (int)(5 + rnd(60)));
+      run(6);
+    } else if (r == 6) {
+      /* reopen whatever is down and trade again */
+      for (int k = 0; k < NUM_SESSIONS; k++) {
+        host(A(SESSION, k, TIMEOUT), 0);
+        host(A(SESSION, k, CONTROL), 3);
+        host(FO_COMMAND, FO_STANDBY | (uint32_t)k << 4);
+      }
+      host(FO_COMMAND, FO_SWITCH | rnd(2) << 4);
+      host(FO_COMMAND, FO_HALT_CLEAR);
+    } else if (r == 7) {
+      host(FO_COMMAND, FO_SWITCH | rnd(2) << 4);
+    } else if (r == 8) {
+      host(FO_COMMAND, FO_HALT_CLEAR);
+    } else {
+      uint32_t e = rnd(4);
+      host(A(RISK, 0, HOST_ID_LO), (uint32_t)(M->entry_counter[e] << 6 | e));
+      host(A(RISK, 0, HOST_ID_HI), (uint32_t)((M->entry_counter[e] << 6) >> 32));
+      host(A(RISK, 0, HOST_QTY), rnd(6));
+      host(rnd(2) ? A(RISK, 0, HOST_FILL) : A(RISK, 0, HOST_CLOSE), 0);
+    }
+    while (lpt_model_next_tx_any(now, &port, frame, &length, &txc, &pad, &inverted, &host_frame)) {
+      EXPECT(!host_frame && (port == 2 || port == 3) && txc > last_tx[port - 2], "frames of a port in start order");
+      last_tx[port - 2] = txc;
+      frames++;
+    }
+  }
+  host(A(SESSION, 0, TIMEOUT), 0);
+  host(A(SESSION, 1, TIMEOUT), 0);
+  run(300);
+  while (lpt_model_next_tx_any(now, &port, frame, &length, &txc, &pad, &inverted, &host_frame))
+    frames++;
+  while (lpt_model_next_report(now, beats, &count, &cyc)) {
+    reports++;
+    if ((beats[5] >> 48 & 3) == RESOLVE_PURGED)
+      purged++;
+  }
+  EXPECT(lpt_model_counter(0) > 0 && frames + purged == lpt_model_counter(0) && reports == lpt_model_counter(0),
+         "each of %lld passed orders sent or purged once (%d frames, %d purged, %d reports)", lpt_model_counter(0),
+         frames, purged, reports);
+  EXPECT(lpt_model_down_cycle(0, 0) > 0 || lpt_model_down_cycle(1, 0) > 0, "the run took failures");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+  printf("failover random: %lld orders, %lld refused, halt %d, %d purged, %lld and %lld failures\n", lpt_model_counter(0), lpt_model_counter(1), lpt_model_failover_halt(now), purged,
+         lpt_model_failover_counter(now, 0, 8), lpt_model_failover_counter(now, 1, 8));
+}
+
+/* port 3: session 1 segments and responses, a foreign frame dropped, and the loss of its link */
+static void test_port3_lane(void)
+{
+  uint8_t msg[24];
+  frame_t f;
+  long long beats[16] = {0}, cyc;
+  int count, segs = 0, session_bit = 0;
+  int64_t d, tx;
+  unsigned char frame[LPT_MODEL_FRAME_MAX];
+  int length, inverted;
+
+  fo_setup(1, 0);
+  EXPECT(front_has_port3() && M->port[3].status_lock, "port 3 steps and locks");
+  host(A(SESSION, 1, LOCAL_IP), 0x0A010002u);
+  host(A(SESSION, 1, REMOTE_IP), 0x0A010003u);
+  host(A(SESSION, 1, PORTS), 50000u | 8080u << 16);
+  host(A(SESSION, 1, RCV_PTR), 5000);
+  host(A(SESSION, 1, CONTROL), 1u);
+  host(A(DECODER, 3, TMPL_KIND), KIND_FILL);
+  host(A(DECODER, 3, TMPL_ORDER_ID), 4u | 1u << 31);
+  host(A(DECODER, 3, TMPL_SIZE), 12u | 1u << 31);
+  host(A(DECODER, 3, TMPL_PRICE), 16u | 1u << 31);
+  host(A(DECODER, 3, TMPL_CMD), 2u);
+  run(10);
+  host(A(DECODER, 3, TYPE_2), 0x31u | 1u << 8);
+  host(FO_COMMAND, FO_STANDBY | 1u << 4);
+  host(FO_COMMAND, FO_SWITCH | 1u << 4);
+  run(10);
+  fo_trigger();
+  run(150);
+  EXPECT(fo_next_tx(3, &tx, &inverted, frame, &length), "order on port 3");
+  while (lpt_model_next_record(now, 0x04, beats, &count, &cyc))
+    ;
+
+  /* a fill of 3 from the venue on port 3 */
+  memset(msg, 0, sizeof msg);
+  le(msg, 20, 2);
+  msg[2] = 0x31;
+  le(msg + 4, M->entry_counter[0] << 6, 8);
+  le(msg + 12, 3, 4);
+  le(msg + 16, 100, 4);
+  tcp_frame(&f, 5000, 0x18, msg, 20, 0);
+  queue_frame(3, &f);
+  run(80);
+  while (lpt_model_next_record(now, 0x04, beats, &count, &cyc)) {
+    segs++;
+    session_bit = (int)(beats[0] >> 11 & 1);
+  }
+  EXPECT(segs == 2 && session_bit == 1 && lpt_model_session_value_of(now, 1, 0) == 5020,
+         "session 1 segment classified and committed (%d records, pointer %lld)", segs,
+         lpt_model_session_value_of(now, 1, 0));
+  EXPECT(lpt_model_next_record(now, 0x03, beats, &count, &cyc) && (beats[0] >> 20 & 1) && (beats[0] >> 16 & 0xF) == 0,
+         "fill of queue 1 applied (%llx)", (unsigned long long)beats[0]);
+  EXPECT(M->position[0] == 3 && M->open_buy[0] == 2, "position 3 after the fill on port 3");
+
+  /* a udp frame on port 3 is dropped by protocol */
+  udp_frame(&f, cash_mac, 5000, msg, 20);
+  queue_frame(3, &f);
+  run(80);
+  EXPECT(lpt_model_session_counter_of(now, 1, PORT_DROP_PROTOCOL) == 1, "udp on port 3 in DROP_PROTOCOL (%lld)",
+         lpt_model_session_counter_of(now, 1, PORT_DROP_PROTOCOL));
+
+  /* the link of port 3 goes: bad sync headers until the lock is lost */
+  for (int i = 0; i < 40; i++) {
+    stream[3][stream_len[3]].sh = 0;
+    stream[3][stream_len[3]].gap_after = 0;
+    stream[3][stream_len[3]++].payload = 0;
+  }
+  run(80);
+  d = lpt_model_down_cycle(1, 0);
+  EXPECT(d > 0 && lpt_model_fail_cause(now, 1) == FAIL_LINK && lpt_model_session_value_of(d, 1, 1) &&
+             !lpt_model_session_value_of(d - 1, 1, 1) && lpt_model_active_session(d + 1) == 0 &&
+             lpt_model_failover_counter(now, 1, 0) == 1,
+         "port 3 link loss: session 1 down in the first halt cycle %lld and session 0 takes over", (long long)d);
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+void test_feed_line_coincide(void);
+
 int main(int argc, char **argv)
 {
   if (argc == 3 && !strcmp(argv[1], "replay"))
@@ -3221,6 +4229,22 @@ int main(int argc, char **argv)
   test_fill_faults();
   test_fill_rows();
   test_fill_book();
+  test_feed_line_coincide();
+  test_fo_timeout();
+  test_fo_k_boundary();
+  test_fo_resolve();
+  test_fo_orphan();
+  test_fo_switch();
+  test_fo_same_cycle();
+  test_fo_no_standby();
+  test_fo_kill();
+  test_fo_disabled_and_reset();
+  test_fo_causes();
+  test_fo_two_applies();
+  test_fo_host_frames();
+  test_fo_host_slot();
+  test_fo_random();
+  test_port3_lane();
   failures += kal_selftest();
   if (failures) {
     printf("%d checks failed\n", failures);
@@ -3228,4 +4252,169 @@ int main(int argc, char **argv)
   }
   printf("model self-test passed\n");
   return 0;
+}
+
+/* coinciding feed line cases */
+
+/* port 2 channel 0 at expected number e after a gap with the window at 0, then the window set */
+static uint64_t coincide_start(int window)
+{
+  int side[1] = {0};
+  int32_t price[1] = {90};
+  uint32_t size[1] = {1};
+  lines_setup(0);
+  send_fut_line(6000, 1000, 1, side, price, size, 0x20, 0);
+  run(80);
+  clear_faults(2);
+  host(A(DECODER, 2, FILL_WINDOW), (uint32_t)window);
+  run(20);
+  return 1001;
+}
+
+/* the deadline passes in the cycle of a second gap, whose event is sent and the deadline's dropped and counted */
+static void test_deadline_meets_gap(void)
+{
+  enum { Window = 100 };
+  int side[1] = {1};
+  int32_t price[1] = {95};
+  uint32_t size[1] = {2};
+  decoder_event_t ev[16];
+  int n, i = 0, count;
+  long long drops;
+  uint64_t e = coincide_start(Window);
+  int64_t s1, s2, o;
+
+  decoder_events(2, ev, 16);
+  count = lpt_model_fault_count(now, 2, 0);
+  s1 = now + stream_len[2];
+  send_fut_line(6000, e + 2, 1, side, price, size, 0x20, 0);
+  o = s1 + 14;
+  while (now + stream_len[2] < s1 + Window)
+    run(1);
+  s2 = now + stream_len[2];
+  drops = lpt_model_session_counter(now, PORT_EVENT_DROPS);
+  send_fut_line(6000, e + 4, 1, side, price, size, 0x20, 0);
+  run(80);
+  n = decoder_events(2, ev, 16);
+  EXPECT(s2 == s1 + Window, "second gap placed at the deadline (%lld, %lld)", (long long)s2, (long long)s1);
+  EXPECT(n == 2 && ev[0].code == EV_RANGE_OPEN && ev[0].cycle == o && range_fault_cause(ev, n, &i) == 2 &&
+             ev[i].cycle == o + Window,
+         "range open in o and cause 2 sent in o + W");
+  EXPECT(lpt_model_session_counter(now, PORT_EVENT_DROPS) == drops + 1, "deadline event dropped and counted");
+  EXPECT(lpt_model_fault(now, 2, 0) && lpt_model_fault_count(now, 2, 0) == count + 1,
+         "one fault event in o + W");
+  EXPECT(!lpt_model_fill_state(o + Window, 2, 0, LPT_FILL_OPEN) &&
+             lpt_model_fill_state(o + Window - 1, 2, 0, LPT_FILL_OPEN),
+         "range closed in o + W");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* An opening packet found malformed in h + 1, h + 2 and h + 3, by a short message placed in each beat. Its bad
+   verdict then restores the expected number to 1. */
+static void test_malformed_opener(void)
+{
+  msg_t m[2] = {{8, 0x99, 0}, {4, 0x99, 0}};
+  decoder_event_t ev[16];
+  int n, count, opened;
+  uint64_t e = 1;
+  int64_t s, h;
+
+  lines_setup(1000);
+  decoder_events(0, ev, 16);
+
+  /* a message of 4 bytes at payload byte 10, found in h + 1: the compare finds the fault, a gap */
+  count = lpt_model_fault_count(now, 0, 0);
+  opened = (int)LC(now, 0, 2);
+  m[0].len = 4;
+  s = send_line(0, e + 5, 1, m, 1, 0);
+  h = dec_cycle(s, 9);
+  run(80);
+  n = decoder_events(0, ev, 16);
+  EXPECT(dec_cycle(s, 11) + 1 == h + 1, "first finding in h + 1");
+  EXPECT(n == 3 && ev[0].code == EV_MALFORMED && ev[0].cycle == h + 2 && ev[1].code == EV_SEQ_GAP &&
+             ev[1].cycle == h + 3 && ev[2].code == EV_BAD_VERDICT,
+         "malformed in h + 2, a gap in h + 3 and the bad verdict");
+  EXPECT(!FS(now, LPT_FILL_OPEN) && LC(now, 0, 2) == opened && lpt_model_fault_count(now, 0, 0) == count + 3,
+         "no range after a finding in h + 1");
+  clear_faults(0);
+  run(10);
+
+  /* the second message's length byte in beat h + 1, found in h + 2: no range and no open event */
+  count = lpt_model_fault_count(now, 0, 0);
+  m[0].len = 8;
+  s = send_line(0, e + 5, 2, m, 2, 0);
+  h = dec_cycle(s, 9);
+  run(80);
+  n = decoder_events(0, ev, 16);
+  EXPECT(dec_cycle(s, 19) + 1 == h + 2, "second finding in h + 2");
+  EXPECT(n == 2 && ev[0].code == EV_MALFORMED && ev[0].cycle == h + 3 && (ev[0].data >> 8 & 0xFFFF) == 1 &&
+             ev[1].code == EV_BAD_VERDICT,
+         "the malformed event in h + 3 and the bad verdict, no open event");
+  EXPECT(!FS(h + 3, LPT_FILL_OPEN) && !FS(now, LPT_FILL_OPEN) && LC(now, 0, 2) == opened &&
+             lpt_model_fault(now, 0, 0) && lpt_model_fault_count(now, 0, 0) == count + 2,
+         "range kept shut by a finding in h + 2");
+  clear_faults(0);
+  run(10);
+
+  /* one beat later, found in h + 3: the range opens in h + 3 and faults with cause 7 in h + 4 */
+  count = lpt_model_fault_count(now, 0, 0);
+  m[0].len = 16;
+  s = send_line(0, e + 5, 2, m, 2, 0);
+  h = dec_cycle(s, 9);
+  run(80);
+  n = decoder_events(0, ev, 16);
+  EXPECT(dec_cycle(s, 27) + 1 == h + 3, "third finding in h + 3");
+  EXPECT(n == 3 && ev[0].code == EV_RANGE_OPEN && ev[0].cycle == h + 3 && ev[1].code == EV_RANGE_FAULT &&
+             ev[1].cycle == h + 4 && (ev[1].data >> 8 & 0xF) == 7 && ev[2].code == EV_BAD_VERDICT,
+         "range open in h + 3, cause 7 in h + 4 and the bad verdict");
+  EXPECT(FS(h + 3, LPT_FILL_OPEN) && !FS(h + 4, LPT_FILL_OPEN) && LC(now, 0, 2) == opened + 1 &&
+             lpt_model_fault_count(now, 0, 0) == count + 2,
+         "range opened and closed by the finding");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* The held capture of the in-order packet behind the opener gets its bad verdict in the cycle of the fill packet's
+   first record. The range closes with cause 6 in the cycle after, so the second fill record is dropped. */
+static void test_held_close_in_fill(void)
+{
+  int side[4] = {0, 1, 0, 1};
+  int32_t price[4] = {91, 99, 92, 98};
+  uint32_t size[4] = {3, 4, 5, 6};
+  decoder_event_t ev[16];
+  int n, i = 0, id, base, fills = 0;
+  uint64_t e = coincide_start(1000);
+  int64_t s, x;
+
+  decoder_events(2, ev, 16);
+  send_fut_line(6000, e + 2, 1, side, price, size, 0x20, 0);
+  run(60);
+  id = M->port[2].next_id;
+  lpt_model_drop_done(2, id);
+  send_fut_line(6000, e + 3, 1, side, price, size, 0x20, 0);
+  run(60);
+  base = M->rec_log_len;
+  s = now + stream_len[2];
+  x = s + 15;
+  send_fut_line(6001, e, 4, side, price, size, 0x20, 0);
+  lpt_model_late_done(2, id, x);
+  run(100);
+  for (int k = base; k < M->rec_log_len; k++)
+    if (M->rec_log[k].fill) {
+      fills++;
+      EXPECT(M->rec_log[k].t == x && M->rec_log[k].seq == e, "the fill record of message 0 in the verdict cycle");
+    }
+  n = decoder_events(2, ev, 16);
+  EXPECT(fills == 1 && lpt_model_line_counter(now, 2, 1, 3) == 1, "one fill record leaves (%d)", fills);
+  EXPECT(n == 2 && ev[0].code == EV_RANGE_OPEN && range_fault_cause(ev, n, &i) == 6 && ev[i].cycle == x + 1,
+         "cause 6 in the cycle after the verdict, no EvRangeFilled");
+  EXPECT(!lpt_model_fill_state(x + 1, 2, 0, LPT_FILL_OPEN) && lpt_model_fill_state(x, 2, 0, LPT_FILL_OPEN),
+         "range closed in x + 1");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+void test_feed_line_coincide(void)
+{
+  test_deadline_meets_gap();
+  test_malformed_opener();
+  test_held_close_in_fill();
 }
