@@ -57,13 +57,13 @@ endef
 
 # top-level testbench with the C model, one image per part of dv/tb/tb_coverage.svh
 # the tests are inlined into one coroutine that compiles only without optimization and grows with the tests it holds
-COV_TB_PARTS := 1 2 3
+COV_TB_PARTS := 1 2 3 4
 COV_TB_IMAGES := $(foreach part,$(COV_TB_PARTS),$(COV_TB_DIR)/part$(part)/obj/Vtb)
 
-# Build two images at a time, part 3 first, and the other two one after the other beside it.
+# Build two images at a time, part 3 first, and the others one after the other beside it.
 # Part 3 needs about as much compiler memory as parts 1 and 2 together, so three at once could exceed the machine.
 COV_TB_IMAGE_JOBS ?= 2
-COV_TB_BUILD_ORDER := 3 1 2
+COV_TB_BUILD_ORDER := 3 1 2 4
 cov_tb_part_tests = $(shell awk '/^`(ifdef|elsif) TB_COVERAGE_PART_$(1)$$/ { on = 1; next } /^`/ { on = 0 } on' \
   dv/tb/tb_coverage.svh | grep -o '^ *"[a-z0-9_]*"' | tr -d ' "')
 

@@ -15,6 +15,8 @@ UNITS = {
     "feed_decoder": ["lpt_tmpl_table", "lpt_feed_framer", "lpt_feed_extract", "lpt_seq_tracker",
                      "lpt_feed_faults", "lpt_feed_regs", "lpt_feed_resp", "lpt_feed_decoder"],
     "session": ["lpt_tcp_session"],
+    "resp_decoder": ["lpt_resp_decoder", "lpt_resp_decoder_regs"],
+    "failover": ["lpt_failover"],
     "inst_lookup": ["lpt_inst_lookup"],
     "index_est": ["lpt_est_pkg", "lpt_est_mul", "lpt_est_acc", "lpt_est_fresh", "lpt_est_lane", "lpt_est_host",
                   "lpt_index_est"],

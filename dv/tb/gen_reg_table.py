@@ -6,22 +6,25 @@ import re
 import sys
 from pathlib import Path
 
+# region, instances of release 1.1, instances added with the second order port
 REGIONS = {
-    "global": (0x0, 1),
-    "time": (0x1, 1),
-    "pcs": (0x2, 3),
-    "mac": (0x3, 3),
-    "parser": (0x4, 3),
-    "decoder": (0x5, 3),
-    "lookup": (0x6, 2),
-    "estimator": (0x7, 1),
-    "book": (0x8, 1),
-    "kalman": (0x9, 1),
-    "decision": (0xA, 1),
-    "risk": (0xB, 1),
-    "order_tx": (0xC, 1),
-    "event_log": (0xD, 1),
-    "session": (0xE, 1),
+    "global": (0x0, 1, ()),
+    "time": (0x1, 1, ()),
+    "pcs": (0x2, 3, (3,)),
+    "mac": (0x3, 3, (3,)),
+    "parser": (0x4, 3, (3,)),
+    "decoder": (0x5, 3, ()),
+    "resp_decoder": (0x5, 0, (3,)),
+    "lookup": (0x6, 2, ()),
+    "estimator": (0x7, 1, ()),
+    "book": (0x8, 1, ()),
+    "kalman": (0x9, 1, ()),
+    "decision": (0xA, 1, ()),
+    "risk": (0xB, 1, ()),
+    "order_tx": (0xC, 1, (1,)),
+    "event_log": (0xD, 1, ()),
+    "session": (0xE, 1, (1,)),
+    "failover": (0xE, 0, (2,)),
 }
 
 ACCESS_KINDS = ("RO", "RW", "W1P", "W1C", "WO")
@@ -79,7 +82,8 @@ def main():
         "function automatic void load_reg_table(ref reg_entry_t entries[$]);",
     ]
     count = 0
-    for unit, (region, instances) in REGIONS.items():
+    for unit, (region, instances, added) in REGIONS.items():
+        added_mask = sum(1 << number for number in added)
         path = regs_dir / f"{unit}.csv"
         if not path.exists():
             sys.exit(f"missing register table {path}")
@@ -87,10 +91,10 @@ def main():
             lines.append(
                 "  entries.push_back('{{name: \"{}\", unit: \"{}\", region: 4'h{:X}, instances: {}, "
                 "offset: 14'h{:04X}, reset: 32'h{:08X}, ro: 32'h{:08X}, rw: 32'h{:08X}, "
-                "w1p: 32'h{:08X}, w1c: 32'h{:08X}, wo: 32'h{:08X}, contract: {}, build: 1'b{}}});".format(
+                "w1p: 32'h{:08X}, w1c: 32'h{:08X}, wo: 32'h{:08X}, contract: {}, build: 1'b{}, added: 4'h{:X}}});".format(
                     name, unit, region, instances, entry["offset"], entry["reset"],
                     entry["RO"], entry["RW"], entry["W1P"], entry["W1C"], entry["WO"],
-                    contract_of(unit, name), int(entry["build"])))
+                    contract_of(unit, name), int(entry["build"]), added_mask))
             count += 1
     lines.append("endfunction")
     lines.append("")

@@ -178,8 +178,8 @@ module lpt_tb_cover;
   poisoned_release: cover property (@(posedge clk) disable iff (!rst_n) |poisoned);
   full_rate: cover property (@(posedge clk) disable iff (!rst_n)
                              (tb.dut.mac_beat[0].valid && tb.dut.mac_beat[1].valid) [* 64]);
-  bad_fcs_with_pad: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.order_rpt.order.req.valid &&
-                  tb.dut.order_rpt.fcs_inverted && tb.dut.order_rpt.pad_beats != '0);
+  bad_fcs_with_pad: cover property (@(posedge clk) disable iff (!rst_n) tb.dut.order_rpt[0].order.req.valid &&
+                  tb.dut.order_rpt[0].fcs_inverted && tb.dut.order_rpt[0].pad_beats != '0);
 
   // feed lines and gap fill, each point over every port
   logic [NumPorts-1:0][1:0] line_record, line_fill, line_opening;
@@ -229,5 +229,67 @@ module lpt_tb_cover;
   range_fault_seq_load: cover property (@(posedge clk) disable iff (!rst_n) any_port_cause(range_fault, 5));
   range_fault_bad_verdict: cover property (@(posedge clk) disable iff (!rst_n) any_port_cause(range_fault, 6));
   range_fault_malformed: cover property (@(posedge clk) disable iff (!rst_n) any_port_cause(range_fault, 7));
+
+  // session failover, from the records on the report stream as the testbench decodes them
+  covergroup failover_down_cg @(posedge clk);
+    cause: coverpoint tb.fo_cover_cause iff (tb.fo_cover_down) {
+      bins reset = {FailReset};
+      bins close = {FailClose};
+      bins gap = {FailGap};
+      bins lost = {FailLost};
+      bins timeout = {FailTimeout};
+      bins link = {FailLink};
+    }
+    session: coverpoint tb.fo_cover_session iff (tb.fo_cover_down) {
+      bins number[] = {[0:1]};
+    }
+    cause_session: cross cause, session;
+  endgroup
+
+  covergroup failover_resolve_cg @(posedge clk);
+    resolve: coverpoint tb.fo_cover_resolve iff (tb.fo_cover_report) {
+      bins none = {ResolveNone};
+      bins purged = {ResolvePurged};
+      bins poisoned = {ResolvePoisoned};
+      bins orphaned = {ResolveOrphaned};
+    }
+    session: coverpoint tb.fo_cover_session iff (tb.fo_cover_report) {
+      bins number[] = {[0:1]};
+    }
+    resolve_session: cross resolve, session;
+  endgroup
+
+  covergroup failover_response_cg @(posedge clk);
+    outcome: coverpoint tb.fo_cover_outcome iff (tb.fo_cover_response) {
+      bins applied = {RespApplied};
+      bins unknown = {RespUnknown};
+      bins orphan = {RespOrphan};
+      bins host_fill = {RespHostFill};
+      bins host_close = {RespHostClose};
+    }
+    not_applied: coverpoint tb.fo_cover_not_applied iff (tb.fo_cover_response) {
+      bins applied = {0};
+      bins not_applied = {1};
+    }
+    session: coverpoint tb.fo_cover_session iff (tb.fo_cover_response) {
+      bins number[] = {[0:1]};
+    }
+    not_applied_session: cross not_applied, session;
+  endgroup
+
+  covergroup failover_refusal_cg @(posedge clk);
+    reason: coverpoint tb.fo_cover_refusal iff (tb.fo_cover_refused) {
+      bins not_standby = {1};
+      bins not_down = {2};
+      bins link_down = {3};
+      bins none_active = {4};
+      bins same_cycle_failure = {5};
+    }
+  endgroup
+
+  failover_down_cg failover_down = new();
+  failover_resolve_cg failover_resolve = new();
+  failover_response_cg failover_response = new();
+  failover_refusal_cg failover_refusal = new();
 
 endmodule

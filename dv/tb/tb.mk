@@ -77,8 +77,10 @@ tb-cases:
 	python3 dv/tests/gen_session.py dv/tests/cases
 
 # checksums and sequence numbers of the order port frames. The captures of TB_PCAP_TESTS must exist, because their
-# venue segments are what the acknowledgment check is there for.
-TB_PCAP_TESTS ?= session_trim_ack
+# venue segments are what the acknowledgment check is there for, and those of TB_PCAP_PORT3_TESTS must have a
+# capture of port 3 (NAME.SEED.port3.pcap) as well.
+TB_PCAP_TESTS ?= session_trim_ack fo_segments
+TB_PCAP_PORT3_TESTS ?= fo_segments
 
 tb-pcap-check:
 	@for pcap in $(wildcard $(TB_BUILD)/orders_*.pcap); do \
@@ -87,4 +89,7 @@ tb-pcap-check:
 	@for name in $(TB_PCAP_TESTS); do \
 	  ls $(TB_BUILD)/$$name.*.pcap > /dev/null 2>&1 || { echo "tb-pcap-check: no capture of $$name"; exit 1; }; \
 	  for pcap in $(TB_BUILD)/$$name.*.pcap; do python3 dv/tests/check_pcap.py $$pcap || exit 1; done; \
+	done
+	@for name in $(TB_PCAP_PORT3_TESTS); do \
+	  ls $(TB_BUILD)/$$name.*.port3.pcap > /dev/null 2>&1 || { echo "tb-pcap-check: no port 3 capture of $$name"; exit 1; }; \
 	done

@@ -68,6 +68,27 @@ task automatic run_coverage_test(input string name);
     "ab_fill_live_same_cycle": test_ab_fill_live_same_cycle();
     "ab_random": test_ab_random();
     "ab_range_faults": test_ab_range_faults();
+`elsif TB_COVERAGE_PART_4
+    // second order port and session failover
+    "fo_registers": test_fo_registers();
+    "review_fo1": test_review_fo1();
+    "review_fo2": test_review_fo2();
+    "review_fo3": test_review_fo3();
+    "review_fo4": test_review_fo4();
+    "review_fo5": test_review_fo5();
+    "review_fo6": test_review_fo6();
+    "fo_timeout": test_fo_timeout();
+    "fo_host_switch": test_fo_host_switch();
+    "fo_refused": test_fo_refused();
+    "fo_no_standby": test_fo_no_standby();
+    "fo_segments": test_fo_segments();
+    "fo_host_close": test_fo_host_close();
+    "fo_causes": test_fo_causes();
+    "fo_around": test_fo_around();
+    "fo_reset_mid": test_fo_reset_mid();
+    "fo_same_cycle": test_fo_same_cycle();
+    "fo_two_ports": test_fo_two_ports();
+    "fo_random": test_fo_random();
 `endif
     default: fail($sformatf("test %s is not in this part of the coverage build", name));
   endcase

@@ -10,7 +10,13 @@ task automatic test_reset_only();
       fail($sformatf("port %0d sent %0d remote fault and %0d idle blocks without lock", p,
                      tx_decoder[p].remote_fault_blocks, tx_decoder[p].idle_blocks));
   if (tx_decoder[FutPort].frames_seen != 0) fail("order port sent a frame after reset");
-  if (u_axis.beats_seen != 0) fail("report stream active after reset with no traffic");
+  if (tx_decoder[OrderPort1].frames_seen != 0) fail("port 3 sent a frame after reset");
+  // port 3's SerDes sends idle from reset on, so its PCS may log its lock
+  collect_records();
+  if (reports_seen != 0 || side_records_seen.size() != 0) fail("report stream active after reset with no traffic");
+  foreach (events_seen[i])
+    if (events_seen[i].source != EvSrcPcs3)
+      fail($sformatf("event %h of source %0d after reset with no traffic", events_seen[i].code, events_seen[i].source));
 endtask
 
 // an access on every channel from the first cycle after reset is released
@@ -213,11 +219,11 @@ endtask
 task automatic test_bad_address();
   start_engine();
   for (int w = 0; w < 2; w++) begin
-    expect_access(20'hE4000, 2'b11, w);
+    expect_access(20'hEC000, 2'b11, w);
     expect_access(20'hF0010, 2'b11, w);
     expect_access(20'h04000, 2'b11, w);
     expect_access(20'h14000, 2'b11, w);
-    expect_access(20'h2C000, 2'b11, w);
+    expect_access(20'hC8000, 2'b11, w);
     expect_access(20'h6C004, 2'b11, w);
     expect_access(20'h68004, 2'b11, w);
     expect_access(20'h74000, 2'b11, w);
@@ -669,6 +675,11 @@ task automatic test_event_queue_full();
   logic [31:0] value;
   lpt_tb_frame f;
   start_engine();
+  // port 3's link-up leaves before the stream is stopped, so that the queue holds the events of port 0 alone
+  wait_lock(OrderPort1);
+  repeat (100) @(posedge clk);
+  collect_records();
+  events_seen.delete();
   reg_write("event_log", "CONTROL", 0);
   load_template(0, 0, 8'h43, 0, -1, -1, -1, -1);
   reg_write("parser", "GROUP0_ADDR_LO", 32'h5e11_0000, 0);
@@ -833,6 +844,9 @@ endtask
 `include "tb_ablines.svh"
 `include "tb_ablines_tests.svh"
 `include "tb_ablines_more.svh"
+`include "tb_ablines_coincide.svh"
+`include "tb_failover.svh"
+`include "tb_failover_tests.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -981,9 +995,12 @@ task automatic run_test(input string name);
     "ab_fill_live_same_cycle": test_ab_fill_live_same_cycle();
     "ab_random": test_ab_random();
     "ab_range_faults": test_ab_range_faults();
+    "ab_malformed_opener": test_ab_malformed_opener();
+    "ab_deadline_meets_gap": test_ab_deadline_meets_gap();
     default: begin
       bit known;
       run_trading_test(name, known);
+      if (!known) run_failover_test(name, known);
       if (!known) fail($sformatf("unknown test %s", name));
     end
   endcase

@@ -57,10 +57,10 @@ module tb;
   end
 
   // dut
-  logic [NumPorts-1:0][65:0] rx_block;
-  logic [NumPorts-1:0] rx_valid;
-  logic [NumPorts-1:0] rx_slip;
-  logic [NumPorts-1:0][65:0] tx_block;
+  logic [NumLinks-1:0][65:0] rx_block;
+  logic [NumLinks-1:0] rx_valid;
+  logic [NumLinks-1:0] rx_slip;
+  logic [NumLinks-1:0][65:0] tx_block;
 
   logic awvalid, awready, wvalid, wready, bvalid, bready, arvalid, arready, rvalid, rready;
   logic [19:0] awaddr, araddr;
@@ -155,10 +155,10 @@ module tb;
   );
 
   // serdes models, driven half a cycle after the edge
-  lpt_tb_serdes serdes[NumPorts];
-  bit serdes_on[NumPorts];
-  bit slip_seen[NumPorts];
-  longint unsigned blocks_sent[NumPorts];
+  lpt_tb_serdes serdes[NumLinks];
+  bit serdes_on[NumLinks];
+  bit slip_seen[NumLinks];
+  longint unsigned blocks_sent[NumLinks];
   lpt_tb_rng serdes_noise = new(64'h0D0E);
 
   initial begin
@@ -168,7 +168,7 @@ module tb;
 
   always @(negedge clk) begin
     model_inputs_before_blocks();
-    for (int p = 0; p < NumPorts; p++) begin
+    for (int p = 0; p < NumLinks; p++) begin
       logic [65:0] value;
       bit valid;
       if (serdes_on[p] && serdes[p] != null) begin
@@ -187,11 +187,11 @@ module tb;
     end
   end
 
-  longint unsigned slips_seen[NumPorts];
+  longint unsigned slips_seen[NumLinks];
 
   // counted from the second edge, as the reset checks below
   always @(posedge clk) begin
-    for (int p = 0; p < NumPorts; p++)
+    for (int p = 0; p < NumLinks; p++)
       if (cycle > 0 && rx_slip[p] === 1'b1) begin
         slip_seen[p] = 1;
         slips_seen[p]++;
@@ -199,20 +199,37 @@ module tb;
   end
 
   // tx monitors
-  lpt_tb_tx_decoder tx_decoder[NumPorts];
+  lpt_tb_tx_decoder tx_decoder[NumLinks];
   int pcap_fd;
+  int pcap_port3_fd;
+  // set by the tests that open session 1 or send host frames on port 3
+  bit port3_used;
+  longint unsigned port3_line_compared;
+  int port3_line_errors;
 
   initial
-    for (int p = 0; p < NumPorts; p++) tx_decoder[p] = new(p);
+    for (int p = 0; p < NumLinks; p++) tx_decoder[p] = new(p);
 
   always @(posedge clk) begin
-    for (int p = 0; p < NumPorts; p++) begin
+    for (int p = 0; p < NumLinks; p++) begin
       int previous;
+      longint unsigned idles;
+      longint unsigned faults;
       previous = tx_decoder[p].frames.size();
+      idles = tx_decoder[p].idle_blocks;
+      faults = tx_decoder[p].remote_fault_blocks;
       tx_decoder[p].step(cycle, tx_block[p]);
       if (p == FutPort && tx_decoder[p].frames.size() != previous) begin
-        pcap_record(tx_decoder[p].frames[previous]);
+        pcap_record(pcap_fd, tx_decoder[p].frames[previous]);
         model_order(tx_decoder[p].frames[previous]);
+      end
+      if (p == OrderPort1) begin
+        if (tx_decoder[p].frames.size() != previous) begin
+          pcap_port3_record(tx_decoder[p].frames[previous]);
+          model_port3_frame(tx_decoder[p].frames[previous]);
+        end
+        if (tx_decoder[p].idle_blocks != idles) model_port3_line(1);
+        else if (tx_decoder[p].remote_fault_blocks != faults) model_port3_line(2);
       end
     end
   end
@@ -232,7 +249,7 @@ module tb;
       if (irq !== 1'b0) fail($sformatf("irq_o %b before ready at cycle %0d", irq, cycle));
     end
     if (!rst_ni) begin
-      for (int p = 0; p < NumPorts; p++)
+      for (int p = 0; p < NumLinks; p++)
         if (tx_block[p] !== {56'h0, BtIdle, ShCtrl})
           fail($sformatf("tx_block_o[%0d] is %h in reset, not the unscrambled idle block", p, tx_block[p]));
     end
@@ -277,6 +294,12 @@ module tb;
   import "DPI-C" function longint lpt_model_index_value(input int index, input int bank, input int word);
   import "DPI-C" function int lpt_model_errors();
   import "DPI-C" function string lpt_model_last_error();
+`ifdef TB_MODEL
+  import "DPI-C" function int lpt_model_next_tx(input longint now, input int port, output byte unsigned frame[2048],
+                                                output int length, output longint tx_cycle, output int pad_beats,
+                                                output int fcs_inverted, output int host);
+  import "DPI-C" function int lpt_model_tx_line(input longint now, input int port);
+`endif
   bit model_on = 1;
 `else
   bit model_on = 0;
@@ -337,6 +360,25 @@ module tb;
 `endif
   endfunction
 
+  function automatic void model_frame_compare(input lpt_tb_tx_frame f, input byte unsigned frame[2048],
+                                              input int length, input longint tx_cycle, input int pad,
+                                              input int inverted);
+    string where = (f.port == FutPort) ? "order" : $sformatf("port %0d frame", f.port);
+    if (tx_cycle != f.start_cycle)
+      fail($sformatf("model: %s start in cycle %0d, predicted %0d", where, f.start_cycle, tx_cycle));
+    if (length != f.data.size()) begin
+      fail($sformatf("model: %s of %0d bytes, predicted %0d (pad %0d)", where, f.data.size(), length, pad));
+      return;
+    end
+    for (int i = 0; i < length; i++)
+      if (frame[i] != f.data[i]) begin
+        fail($sformatf("model: %s byte %0d is %h, predicted %h", where, i, f.data[i], frame[i]));
+        break;
+      end
+    if ((f.fcs == FcsInverted) != (inverted != 0))
+      fail($sformatf("model: %s fcs %s, predicted inverted %0d", where, f.fcs.name(), inverted));
+  endfunction
+
   function automatic void model_order(input lpt_tb_tx_frame f);
 `ifdef TB_MODEL
     byte unsigned frame[2048];
@@ -350,19 +392,49 @@ module tb;
       return;
     end
     model_orders_compared++;
-    if (tx_cycle != f.start_cycle)
-      fail($sformatf("model: order start in cycle %0d, predicted %0d", f.start_cycle, tx_cycle));
-    if (length != f.data.size()) begin
-      fail($sformatf("model: order of %0d bytes, predicted %0d (pad %0d)", f.data.size(), length, pad));
+    model_frame_compare(f, frame, length, tx_cycle, pad, inverted);
+`endif
+  endfunction
+
+  // Port 3 sends only idle while session 1 is unused, whether or not a test compares with the model.
+  function automatic void model_port3_frame(input lpt_tb_tx_frame f);
+`ifdef TB_MODEL
+    byte unsigned frame[2048];
+    int length;
+    longint tx_cycle;
+    int pad;
+    int inverted;
+    int host;
+`endif
+    if (!port3_used) fail($sformatf("port 3 sent a frame at cycle %0d with session 1 unused", f.start_cycle));
+`ifdef TB_MODEL
+    if (!model_on || !model_compare) return;
+`ifdef TB_MODEL
+    if (lpt_model_next_tx(cycle, OrderPort1, frame, length, tx_cycle, pad, inverted, host) == 0) begin
+      fail($sformatf("model: port 3 frame at cycle %0d not predicted", f.start_cycle));
       return;
     end
-    for (int i = 0; i < length; i++)
-      if (frame[i] != f.data[i]) begin
-        fail($sformatf("model: order byte %0d is %h, predicted %h", i, f.data[i], frame[i]));
-        break;
-      end
-    if ((f.fcs == FcsInverted) != (inverted != 0))
-      fail($sformatf("model: order fcs %s, predicted inverted %0d", f.fcs.name(), inverted));
+    model_orders_compared++;
+    model_frame_compare(f, frame, length, tx_cycle, pad, inverted);
+`else
+    fail($sformatf("model: port 3 frame at cycle %0d, and this model has no port 3 prediction", f.start_cycle));
+`endif
+`endif
+  endfunction
+
+  // what port 3 sends between frames: 1 idle, 2 remote fault
+  function automatic void model_port3_line(input int kind);
+`ifdef TB_MODEL
+    int expected;
+    if (!model_on || !model_compare || model_reset_cycle >= 0 || ready_cycle < 0) return;
+    expected = lpt_model_tx_line(cycle, OrderPort1);
+    port3_line_compared++;
+    if (expected == kind) return;
+    // the first ten differences are reported and the rest only counted
+    port3_line_errors++;
+    if (port3_line_errors <= 10)
+      fail($sformatf("model: port 3 sends %s in cycle %0d, predicted %0d", (kind == 1) ? "idle" : "remote fault",
+                     cycle, expected));
 `endif
   endfunction
 
@@ -403,6 +475,15 @@ module tb;
     if (!model_on || !model_compare) return;
     while (lpt_model_next_order(cycle + 1000000, frame, length, tx_cycle, pad, inverted) != 0)
       fail($sformatf("model: predicted order at cycle %0d never sent", tx_cycle));
+`ifdef TB_MODEL
+    begin
+      int host;
+      while (lpt_model_next_tx(cycle + 1000000, OrderPort1, frame, length, tx_cycle, pad, inverted, host) != 0)
+        fail($sformatf("model: predicted port 3 frame at cycle %0d never sent", tx_cycle));
+    end
+    note($sformatf("model: port 3 line compared in %0d cycles", port3_line_compared));
+    if (port3_line_errors > 10) fail($sformatf("model: port 3 line differs in %0d cycles", port3_line_errors));
+`endif
     note($sformatf("model: %0d orders and %0d records compared", model_orders_compared, model_reports_compared));
     kalman_accuracy_note();
 `endif
@@ -423,6 +504,8 @@ module tb;
     logic [31:0] wo;
     int contract;
     bit build;
+    // instances of the second order port, walked by the failover register tests only
+    logic [3:0] added;
   } reg_entry_t;
 
   `include "lpt_tb_regs.svh"
@@ -473,7 +556,7 @@ module tb;
     @(posedge clk);
     #(ClockPeriodNs * 0.37);
     rst_ni = 0;
-    for (int p = 0; p < NumPorts; p++) tx_decoder[p].disable_check();
+    for (int p = 0; p < NumLinks; p++) tx_decoder[p].disable_check();
     ready_cycle = -1;
     repeat (cycles) @(posedge clk);
     #(ClockPeriodNs * 0.61);
@@ -494,7 +577,7 @@ module tb;
     if (polls == limit) fail("engine never became ready");
     ready_cycle = cycle;
     model_ready(cycle);
-    for (int p = 0; p < NumPorts; p++) tx_decoder[p].enable();
+    for (int p = 0; p < NumLinks; p++) tx_decoder[p].enable();
   endtask
 
   task automatic start_engine();
@@ -532,40 +615,55 @@ module tb;
     if (guard == limit) fail($sformatf("serdes %0d did not drain", port));
   endtask
 
-  // pcap of the order port
-  function automatic void pcap_open(input string path);
-    pcap_fd = $fopen(path, "wb");
-    if (pcap_fd == 0) begin
+  // pcap of each order port
+  function automatic int pcap_open(input string path);
+    int fd = $fopen(path, "wb");
+    if (fd == 0) begin
       fail($sformatf("cannot open %s", path));
-      return;
+      return 0;
     end
     // nanosecond pcap, link type ethernet
-    pcap_word(32'hA1B2_3C4D);
-    pcap_half(16'd2);
-    pcap_half(16'd4);
-    pcap_word(0);
-    pcap_word(0);
-    pcap_word(65535);
-    pcap_word(1);
+    pcap_word(fd, 32'hA1B2_3C4D);
+    pcap_half(fd, 16'd2);
+    pcap_half(fd, 16'd4);
+    pcap_word(fd, 0);
+    pcap_word(fd, 0);
+    pcap_word(fd, 65535);
+    pcap_word(fd, 1);
+    return fd;
   endfunction
 
-  function automatic void pcap_half(input logic [15:0] value);
-    $fwrite(pcap_fd, "%c%c", value[7:0], value[15:8]);
+  function automatic void pcap_half(input int fd, input logic [15:0] value);
+    $fwrite(fd, "%c%c", value[7:0], value[15:8]);
   endfunction
 
-  function automatic void pcap_word(input logic [31:0] value);
-    $fwrite(pcap_fd, "%c%c%c%c", value[7:0], value[15:8], value[23:16], value[31:24]);
+  function automatic void pcap_word(input int fd, input logic [31:0] value);
+    $fwrite(fd, "%c%c%c%c", value[7:0], value[15:8], value[23:16], value[31:24]);
   endfunction
 
-  function automatic void pcap_record(input lpt_tb_tx_frame f);
+  function automatic void pcap_record(input int fd, input lpt_tb_tx_frame f);
     longint unsigned ns;
-    if (pcap_fd == 0) return;
+    if (fd == 0) return;
     ns = longint'(real'(f.start_cycle) * ClockPeriodNs);
-    pcap_word(32'(ns / 1_000_000_000));
-    pcap_word(32'(ns % 1_000_000_000));
-    pcap_word(f.data.size());
-    pcap_word(f.data.size());
-    foreach (f.data[i]) $fwrite(pcap_fd, "%c", f.data[i]);
+    pcap_word(fd, 32'(ns / 1_000_000_000));
+    pcap_word(fd, 32'(ns % 1_000_000_000));
+    pcap_word(fd, f.data.size());
+    pcap_word(fd, f.data.size());
+    foreach (f.data[i]) $fwrite(fd, "%c", f.data[i]);
+  endfunction
+
+  // Port 3's capture is opened at its first frame, so that a test that leaves port 3 idle leaves no empty
+  // capture for the tshark check. NAME.pcap gives NAME.port3.pcap.
+  function automatic string pcap_port3_path(input string path);
+    if (path.len() > 5 && path.substr(path.len() - 5, path.len() - 1) == ".pcap")
+      return {path.substr(0, path.len() - 6), ".port3.pcap"};
+    return {path, ".port3"};
+  endfunction
+
+  function automatic void pcap_port3_record(input lpt_tb_tx_frame f);
+    string path;
+    if (pcap_port3_fd == 0 && $value$plusargs("pcap=%s", path)) pcap_port3_fd = pcap_open(pcap_port3_path(path));
+    pcap_record(pcap_port3_fd, f);
   endfunction
 
   // case files from dv/tests/gen_cases.py
@@ -688,7 +786,7 @@ module tb;
         8'h01: begin
           event_rec_t e;
           if (r.beats.size() != 3) fail($sformatf("event record of %0d beats", r.beats.size()));
-          e.input_number = int'(r.beats[0][11:8]);
+          e.input_number = int'(r.beats[0][12:8]);
           e.code = r.beats[0][23:16];
           e.source = r.beats[0][31:24];
           e.ns = r.beats[0][63:32];
@@ -731,10 +829,11 @@ module tb;
 `endif
     // the clock edges up to $finish must not reach the model, which has run ahead to the end
     model_on = 0;
-    for (int p = 0; p < NumPorts; p++)
+    for (int p = 0; p < NumLinks; p++)
       note($sformatf("port %0d: %0d blocks sent, %0d slips, %0d tx frames, %0d remote fault blocks", p,
                      blocks_sent[p], slips_seen[p], tx_decoder[p].frames_seen, tx_decoder[p].remote_fault_blocks));
     if (pcap_fd != 0) $fclose(pcap_fd);
+    if (pcap_port3_fd != 0) $fclose(pcap_port3_fd);
     if (error_count == 0) begin
       $display("TEST %s PASSED at cycle %0d", test_name, cycle);
       $display("1 passed, 0 failed");
@@ -757,9 +856,11 @@ module tb;
     void'($value$plusargs("test=%s", test_name));
     if ($value$plusargs("seed=%d", value)) seed = value;
     if ($value$plusargs("cycles=%d", value)) budget = value;
-    if ($value$plusargs("pcap=%s", pcap_path)) pcap_open(pcap_path);
+    if ($value$plusargs("pcap=%s", pcap_path)) pcap_fd = pcap_open(pcap_path);
     u_axil.seed(seed * 3 + 1);
     u_axis.seed(seed * 5 + 2);
+    // port 3's SerDes sends idle from time zero, so that port 3 locks in every test
+    serdes_start(OrderPort1);
     note($sformatf("test %s seed %0d build %0d indices %0d constituents %0d contracts", test_name, seed,
                    Cfg.NumIndices, Cfg.NumConstituents, Cfg.NumContracts));
 `ifdef TB_COVERAGE

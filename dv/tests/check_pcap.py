@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Checks checksums, TCP sequence and acknowledgment numbers of the order port capture with tshark."""
+"""Checks checksums, TCP sequence and acknowledgment numbers of an order port's capture with tshark. Each order
+port carries one session, so every segment of a capture must have the four-tuple of the first."""
 
 import argparse
 import os
@@ -7,7 +8,7 @@ import subprocess
 import sys
 
 FIELDS = ["frame.number", "eth.fcs.status", "ip.checksum.status", "tcp.checksum.status", "tcp.seq_raw", "tcp.len",
-          "tcp.ack_raw", "frame.time_epoch"]
+          "tcp.ack_raw", "frame.time_epoch", "ip.src", "ip.dst", "tcp.srcport", "tcp.dstport"]
 RX_FIELDS = ["frame.number", "eth.fcs.status", "tcp.checksum.status", "tcp.seq_raw", "tcp.len", "tcp.flags.reset",
              "tcp.flags.syn", "tcp.flags.fin", "frame.time_epoch"]
 GOOD = {"1", "Good"}
@@ -102,6 +103,7 @@ def main():
     recv_start = None
 
     expected_seq = None
+    session = None
     poisoned = 0
     acks = 0
     outside = 0
@@ -117,7 +119,12 @@ def main():
         if len(row) != len(FIELDS) or any(value == "" for value in row):
             errors.append(f"frame {row[0]}: unparsed line {','.join(row)}")
             continue
-        number, fcs, ip_status, tcp_status, seq, length, ack, epoch = row
+        number, fcs, ip_status, tcp_status, seq, length, ack, epoch = row[:8]
+        four_tuple = tuple(row[8:12])
+        if session is None:
+            session = four_tuple
+        elif four_tuple != session:
+            errors.append(f"frame {number}: four-tuple {four_tuple}, the capture's session is {session}")
         if ip_status not in GOOD:
             errors.append(f"frame {number}: IPv4 checksum status {ip_status}")
         if tcp_status not in GOOD:
