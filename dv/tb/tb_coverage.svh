@@ -89,6 +89,7 @@ task automatic run_coverage_test(input string name);
     "fo_same_cycle": test_fo_same_cycle();
     "fo_two_ports": test_fo_two_ports();
     "fo_random": test_fo_random();
+    "fo_queue_full": test_fo_queue_full();
 `endif
     default: fail($sformatf("test %s is not in this part of the coverage build", name));
   endcase

@@ -1021,6 +1021,29 @@ function automatic void fo_random_check();
   if (reports == 0) fail("random: no order");
 endfunction
 
+// one frame of 300 responses of session 1 outruns port 3's queue, and the queue-full alert names queue 1
+task automatic test_fo_queue_full();
+  logic [31:0] value;
+  int alerts = 0;
+  fo_start("fo_queue_full.txt");
+  reg_write("mac", "MAX_FRAME_LENGTH", 9000, OrderPort1);
+  fo_send("flood1", 800);
+  reg_expect("risk", "RESP_LOST", 300 - 256);
+  reg_read("risk", "STATUS", value);
+  if (value[3] !== 1'b1) fail($sformatf("risk STATUS %h after a lost response of queue 1, expected queue_full", value));
+  collect_records();
+  foreach (events_seen[i]) begin
+    if (events_seen[i].code == EvRespQueueFull && events_seen[i].source == EvSrcRisk) begin
+      alerts++;
+      if (events_seen[i].data[16] !== 1'b1) fail($sformatf("queue-full alert data %h does not name queue 1", events_seen[i].data));
+    end
+  end
+  if (alerts != 1) fail($sformatf("%0d queue-full alerts, expected one", alerts));
+  reg_write("risk", "STATUS", 32'h8);
+  reg_expect("risk", "STATUS", 0, 0, 32'h8);
+  fo_finish("queue full");
+endtask
+
 task automatic run_failover_test(input string name, output bit known);
   known = 1;
   case (name)
@@ -1043,6 +1066,7 @@ task automatic run_failover_test(input string name, output bit known);
     "fo_same_cycle": test_fo_same_cycle();
     "fo_two_ports": test_fo_two_ports();
     "fo_random": test_fo_random();
+    "fo_queue_full": test_fo_queue_full();
     default: known = 0;
   endcase
 endtask

@@ -1126,6 +1126,15 @@ def fo3_fills(path):
     w.write()
 
 
+# responses of session 1 that outrun port 3's queue in one long frame
+def fo_queue_full(path):
+    w = SessionWriter(path)
+    w.templates(port3=True)
+    payload = b"".join(response("accepted_short", order_id(0, 0)) for _ in range(300))
+    w.segment("flood1", payload, session=1)
+    w.write(both=True)
+
+
 # Both sessions in one test: session 0 has orders o0 and o1 on port 2, session 1 then has o2 on port 3.
 # Heartbeats, pure acknowledgments, a response naming the other session's entry, bursts of the shortest
 # responses on both ports at once, a gap of session 1 and a close of session 0.
@@ -1251,6 +1260,7 @@ def main():
     fo_timeout(out / "fo_timeout.txt")
     fo3_fills(out / "fo3_fills.txt")
     fo_segments(out / "fo_segments.txt")
+    fo_queue_full(out / "fo_queue_full.txt")
     fo_causes(out / "fo_causes.txt")
     fo_around(out / "fo_around.txt")
     fo2_orphan(out / "fo2_orphan.txt")
