@@ -10,11 +10,10 @@ awaits its verdict. Each is proved on one unit, with the unit's ports driven
 freely except for the assumptions listed under each unit. The last property
 is split across four units, and every assumption of one of them is an
 assertion proved on another. Two properties of feed lines A and B are
-checked in the same way: that a refused fill changes neither its price row
-nor an accumulator of the estimator, which is proved, and that the decoder
-delivers each sequence number of a channel once and keeps every open fill
-range below the channel's expected number, which is checked for a bounded
-number of cycles only. The risk gate and the order transmitter are
+proved in the same way: that a refused fill changes neither its price row
+nor an accumulator of the estimator, and that the decoder delivers each
+sequence number of a channel once and keeps every open fill range below the
+channel's expected number. The risk gate and the order transmitter are
 built with ``ReducedCfg`` (two contracts), the response queue with two or
 four entries through its parameters, and the lookup has the same size in
 every build. The risk gate has the shipped order table of 64 entries and
@@ -308,10 +307,12 @@ names and ``risk_limit`` had a four-entry task in place of
      - 41 s
      - reached at step 15
 
-The fill proofs were not part of that run. ``make formal-seq_fill`` and
-``make formal-est_fill``, each with ``SBY="sby -j 2"`` and run one after the
-other on commit 9c2ccce, passed every task with the times below (3 min 25 s
-and 17 s for the two files), beside other jobs of the machine.
+The fill proofs were not part of that run. ``make formal-est_fill`` with
+``SBY="sby -j 2"`` on commit 9c2ccce passed every task with the times below
+(17 s), and ``make formal-seq_fill`` with ``SBY="sby -j 2"`` passed both of
+its tasks in 57 s, beside other jobs of the machine. A second run on the
+sources of this document, under a heavier load, took 105 s for ``prove`` and
+95 s for ``reach``.
 
 .. list-table::
    :header-rows: 1
@@ -323,15 +324,16 @@ and 17 s for the two files), beside other jobs of the machine.
      - Kind
      - Time
      - Result
-   * - ``formal-seq_fill`` ``bounded``
+   * - ``formal-seq_fill`` ``prove``
      - ``a_one_record_per_number``, ``a_range_below_expected``,
-       ``a_range_in_order``, ``a_range_never_grows``
+       ``a_range_in_order``, ``a_range_never_grows`` and the invariants of
+       the fill range section
      - tracker and fault unit, 2 channels used, numbers below 32, counts up
        to 3, windows up to 31 cycles
      - smtbmc yices
-     - bounded, 18 steps
-     - 204 s
-     - no counterexample
+     - k-induction, depth 8
+     - 56 s
+     - proved
    * - ``formal-seq_fill`` ``reach``
      - ``c_open``, ``c_filled``, ``c_fill_record``, ``c_expire``,
        ``c_second_gap``, ``c_load_close``, ``c_restore_close``,
@@ -339,8 +341,8 @@ and 17 s for the two files), beside other jobs of the machine.
      - the same
      - smtbmc yices
      - bounded, 24 steps
-     - 15 s
-     - each reached, at steps 3 to 11
+     - 38 s
+     - each reached, at steps 3 to 10
    * - ``formal-est_fill`` ``prove``
      - ``a_refused_writes_nothing``, ``a_refused_adds_nothing``,
        ``a_fill_decided``, ``a_row_as_left``
@@ -366,10 +368,10 @@ and 17 s for the two files), beside other jobs of the machine.
      - reached at step 5
 
 An earlier form of ``wide`` with 14 steps took 8 min 12 s, so it was cut to
-10 steps. On the decoder wrapper, abc pdr ran the range assertions and the
-record assertion as two tasks for 12 minutes each without a result, and
-both were stopped (undecided, not a pass), and abc bmc3 reached 17 steps of
-the bounded task in 7.6 minutes, so the task runs smtbmc yices.
+10 steps. On the decoder wrapper without its invariants, abc pdr ran the
+range assertions and the record assertion as two tasks for 12 minutes each
+without a result, and both were stopped (undecided, not a pass). With the
+invariants, k-induction by smtbmc yices closes at depth 8.
 
 Outside that run, ``make formal-risk_limit`` took 274 s for ``induct``
 (139 s) and ``reach`` side by side, before ``induct_full_table`` was added,
@@ -1277,6 +1279,65 @@ drives the packets.
      - in consecutive cycles of an open range, the highest number stays and
        the lowest unfilled number does not fall
 
+Induction needs invariants beside these. Each but the last row is an
+assertion of the wrapper and a concurrent assertion of the same name (with
+``p_`` for ``a_``) in ``lpt_seq_range_props`` or ``lpt_seq_record_props``. The packet in hand is
+the packet from its first beat (``first_i``) to its capture, which the
+checker follows on its own.
+
+.. list-table:: Invariants of the decoder fill proof
+   :header-rows: 1
+
+   * - Assertion
+     - Holds
+   * - ``a_range_below_packet``
+     - an open range of the packet's channel that the packet did not open
+       lies below the packet's copy of the expected number
+   * - ``a_range_as_read``
+     - such a range keeps the lowest and highest number and the line that the
+       packet read at its first beat
+   * - ``a_opener_in_hand``
+     - the packet that opened a range is the packet in hand, it is not a fill
+       packet, the range is [*E*, *S* - 1] of that packet, and its end, sum
+       and capture carry *S* or more
+   * - ``a_skip_reaches_expected``
+     - after the compare, the first live message *S* + *K* is at or above the
+       packet's copy of *E*, unless *K* = *N*
+   * - ``a_fill_inside_range``
+     - the fill span of a fill packet starts at the range's lowest number read
+       at the first beat and ends at or below its highest, and a packet that
+       fills nothing has an empty span
+   * - ``a_update_inside_range``
+     - the capture of a fill packet moves the lowest number up, and keeps it
+       at or below the highest unless the range closes filled
+   * - ``a_packet_spacing``
+     - no first beat in the three cycles from a packet end to its capture
+   * - ``a_settled_below_expected``
+     - a followed number lies below the expected number of its channel from
+       its own capture on
+   * - ``a_settled_below_packet``
+     - it lies below the copy of the expected number of a packet in hand of
+       its channel
+   * - ``a_settled_outside_range``
+     - it lies outside the open range of its channel
+   * - ``a_settled_outside_span``
+     - it lies outside the range that a packet in hand of its channel read at
+       its first beat, while that packet fills or the range stays open
+   * - ``a_open_without_fault``, ``a_skip_bound``
+     - the RTL assertions of the same names (``a_skip_bound`` with
+       ``a_fill_order``), which the proof reads without assertions
+
+The wrapper adds invariants of its own packet model and of the small size
+(``a_model_*``): the checker's packet in hand matches the wrapper's framing
+and end stages, the compared number, count and channel are the packet's,
+only channels 0 and 1 leave reset, and every number stays below 64. These
+hold of the wrapper only and have no counterpart in simulation. No relation
+between the committed and the speculative copy is needed, and none holds in
+general: a good capture in the cycle in which the held capture before it is
+applied as bad (displaced) commits its value while the restore puts the older
+committed value into the speculative copy, so the committed copy can lie
+above the speculative one.
+
 The records are modelled from the tracker's decision. Message *i* of a
 packet counts as delivered when *i* is below the packet's done count and at
 or above the skip count (``skip_o``) or inside the fill span (``fill_first_o``
@@ -1293,10 +1354,11 @@ carry the numbers of this model, are not part of the proof.
 The wrapper assumes:
 
 * reset in the first cycle;
-* one packet at a time, its first beat at least four cycles after the end of
-  the packet before, so that the capture of that packet has written the
+* one packet at a time, its first beat at least three cycles after the end
+  of the packet before, so that the capture of that packet has written the
   expected number. The engine puts at least six beats of Ethernet, IPv4 and
-  UDP headers there, which is argued and not proved;
+  UDP headers there, which is argued and not proved. ``p_packet_spacing``
+  checks it in every simulation that binds the checker;
 * the header done once, at least one cycle after the first beat, and the end
   in the cycle of the header or later, or without a header. The header is
   whole at the end exactly when it was done, as the framer flags it;
@@ -1323,13 +1385,32 @@ The checkers also run in simulation. ``lpt_seq_range_props`` is bound to
 ``lpt_seq_record_props`` to ``lpt_feed_decoder``
 (``dv/formal/lpt_seq_record_bind.sv``), where it takes the records on
 ``trig_o`` and follows each one for 100,000 cycles, so that one test checks
-many numbers. Both are in the top-level and the decoder testbenches. With them
-bound, ``make test-feed-decoder FD_TESTS="fill lines fill_random"`` (12 runs)
-and ``make tb-test TB_ONLY="ab_futures ab_fill_basic
-review_ab2_refused_forward"`` passed. Other tests were not run with them. On a
-copy of the RTL in which a duplicate packet is decoded whole (``skip_d`` of
-the duplicate case set to zero), ``ab_fill_basic`` failed, with two reports of
-``p_one_record_per_number`` among the testbench's own errors.
+many numbers. The record checker reads the tracker's capture, the packet's
+copy of *E* and its range through the binding. A record reaches ``trig_o``
+before its packet's capture, so a followed number settles at the first capture
+of its channel after the record, which is its own packet's capture. Both are
+in the top-level and the decoder testbenches. The decoder testbench drives
+packets closer than the ports can (``seqclose``), so its file list defines
+``LPT_SEQ_UNSPACED``. That turns ``p_packet_spacing`` off, and the invariants
+too from the first packet that starts before the capture of the one before,
+while the four properties of the proof stay checked. With the invariants bound,
+every run of ``make test-feed-decoder`` (19 tests, two seeds, two starts)
+passed. ``make tb-test`` on the top level of commit 2e07a1a with these
+checkers ran the 217 rows of its test list: 211 passed and the six rows marked
+``known`` failed as listed in the known issues, none of them on a checker of
+this section. A copy of the
+range checker with ``p_packet_spacing`` made to fail on every first beat
+reported in the ``fill`` test of the decoder testbench, which shows that the
+bound checker runs. Earlier, on a copy of the RTL in which a duplicate packet
+is decoded whole (``skip_d`` of the duplicate case set to zero),
+``ab_fill_basic`` failed, with two reports of ``p_one_record_per_number``
+among the testbench's own errors.
+
+The deliberate test bugs ``fill_low_falls``, ``fill_past_range`` and
+``range_holds_first_live`` of ``dv/formal/planted/planted.csv`` run the
+``prove`` task as a bounded check of 18 steps and fail it, at steps 11, 9 and
+4, on ``a_update_inside_range``, ``a_fill_inside_range`` and
+``a_opener_in_hand``. Each fails an invariant before the property it breaks.
 
 Estimator fill refusal
 ----------------------
@@ -1384,6 +1465,103 @@ builds) passed. On a copy of the RTL with the test bug
 ``refused_fill_forwarded`` below, every build of that test failed, with all
 four assertions of the checker reporting.
 
+Second order port and session failover
+---------------------------------------
+
+The failover feature adds proofs in three places: the risk gate with both
+sessions, each transmitter with a failure input, and two transmitters side by
+side. The failover unit itself is checked by its unit testbench and its
+assertions in simulation only.
+
+Risk gate with both sessions
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+With two order sessions the checker takes both elements of ``release_i``,
+``sent_i`` and ``resp_rec_o``. An order on ``order_o`` also records its
+session, and ``fo_i.fail`` bit *s* in a cycle flags every entry of session *s*
+that is open in that cycle as an orphan. A record changes state when its
+outcome is 0 or 1 and ``not_applied`` is clear, or when its outcome is 7 or 8
+(host fill, host close), and both records of a cycle are applied at the same
+edge. The new assertions are ``a_routed`` (``order_o.session`` is
+``fo_i.active`` of the check cycle), ``a_records_legal`` (a record that
+changed state names an entry of its own session, an orphan for outcomes 7 and
+8 and not one for outcomes 0 and 1, and the two records of a cycle name
+different entries) and ``a_same_sessions`` (session and orphan flag of every
+open entry), and ``a_room`` now reads the room of the active port.
+
+The task ``failover`` of ``risk_limit.sby`` proves every assertion of the
+risk gate section with ``fo_i``, ``resp1_i``, ``release_i[1]`` and
+``sent_i[1]`` free, on ``SmallTableCfg`` by k-induction of depth 3 (smtbmc
+bitwuzla), while the other tasks keep them idle. ``reach_failover`` (18 steps)
+reaches a response to an orphan, a host fill, fills of both queues in one
+cycle and an order on session 1 after a response to an orphan. In
+``resp_queue.sby`` the queue properties follow the not-applied tag and the
+host slot, and the record task adds ``a_tagged_kept`` and ``a_orphan_kept``.
+
+The record task of ``resp_queue.sby`` does not see the unit's queue head: its
+cut point matches no object and its connections to the unit's nets resolve to
+constants. Its two new deliberate test bugs (a tagged response applied, a
+response to an orphan applied) therefore pass there, and they are caught by
+the ``failover`` task of ``risk_limit.sby`` instead. The same holds for the
+record task of release 1.1. Of the 16 new deliberate test bugs of the risk
+proofs, 13 fail their proof. The third that does not is a host fill applied
+to a live order, whose run was stopped at 14 steps after 1,500 s.
+
+Transmitter failure input
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``order_tx.sby`` has a task ``failover`` that checks, to 40 steps (bounded),
+that no order starts on a port whose session is down after its down cycle and
+that an order whose start block was encoded at or before the down cycle
+leaves with an inverted FCS. ``failover_reach`` reaches a poisoned and a
+purged order. The existing induction and reach tasks keep their results.
+
+Two transmitters
+^^^^^^^^^^^^^^^^
+
+``two_port.sby`` proves, on two whole transmitters of ``ReducedCfg``
+(sessions 0 and 1, queues of four), that every passed order ends exactly once
+on its own session's port or is purged, that no order starts while its
+session's ``down`` is set, and that an order whose start block is encoded in or
+before its session's down cycle, with its first FCS block encoded in that
+cycle or later, leaves with an inverted FCS and is reported poisoned. The task
+``prove`` is unbounded (abc pdr, 11 assertions). ``prove_once`` proves
+``a_one_outcome`` by k-induction of depth 3 (smtbmc yices), assuming the
+assertions that ``prove`` proves. ``reach`` covers five cases to 16 steps. The
+assumptions are reset in the first cycle, the failover unit's rules for
+``fo_state_t``, the risk gate's room and active-session rule, the register bus
+protocol and the form of the verdict broadcast. Kill, requests, verdicts,
+register writes, the template and the host buffers are free, and one chosen
+order is followed (it takes entry 32). The same properties run as concurrent
+assertions in the top-level testbench (``lpt_two_port_bind``).
+
+.. list-table:: Deliberate test bugs of the two-transmitter proof
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Fails
+   * - ``two_port_push_any_session``
+     - a transmitter takes the orders of both sessions
+     - ``a_own_port``
+   * - ``two_port_kill_repeats_report``
+     - a kill purge reports the order a second time
+     - ``a_end_placed``
+   * - ``two_port_start_while_down``
+     - an order starts while its session is down
+     - ``a_no_start_down``
+   * - ``two_port_start_cycle_not_poisoned``
+     - an order whose start block is encoded in the down cycle is not
+       poisoned (the case of the design review's FO-6)
+     - ``a_fail_fcs``
+
+Neither the failover unit nor the risk gate is in the two-transmitter proof,
+so their own keeping of the ``fo_state_t`` rules and the room rule is not
+proved there. Its FCS check is made at the transmitter's invert decision, and
+the link to ``tx_block_o`` rests on the single-transmitter line check. That
+every order eventually ends is not proved, only that it is held until it ends
+and ends at most once.
+
 Coverage
 --------
 
@@ -1414,14 +1592,12 @@ Limitations
   those bytes are the patched template.
 * The risk gate proof does not cover the token bucket, and its quantities
   are below 256.
-* The decoder fill properties are checked for 18 cycles from reset only,
-  which holds at most three captured packets, on two channels,
-  with numbers below 32, counts up to 3 and windows up to 31 cycles. Induction
-  with abc pdr on the same wrapper did not close: the task of the range
-  assertions and the task of the record assertion were each stopped
-  undecided after 12 minutes. A gap too long (cause 4) and a one-beat packet
-  are not reached, and the records are those of the tracker's decision, not
-  those of the extraction stage.
+* The decoder fill properties are proved on two channels, with numbers
+  below 32, counts up to 3 and windows up to 31 cycles. A gap too long
+  (cause 4) and a one-beat packet are not reached, and the records are those
+  of the tracker's decision, not those of the extraction stage. The proof
+  assumes the spacing of packets that ``p_packet_spacing`` checks in
+  simulation, which no proof on the MAC and parser side discharges.
 * The estimator fill proof is unbounded only with numbers below 8, load
   counts below 4 and prices below 4, on a lane of two price rows. With every
   bit free it is bounded (``wide``).
