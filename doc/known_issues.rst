@@ -6,6 +6,78 @@ weakness found by a test, a probe or by reasoning. No test of ``make ci``
 fails at present, apart from the rows that the test list marks ``known``,
 which are listed here and do not fail the run.
 
+Second order port and session failover
+---------------------------------------
+
+The second order port with session failover is specified, built and tested
+at the top level, but its verification and closure are not complete, so it
+is not part of a release. With failover disabled, session 1 unused and the
+receive timeouts at zero, every test of release 1.1 passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - State
+   * - timing, layout and equivalence
+     - ``make synth``, ``make pnr``, ``make pnr-eq``, ``make gls`` and ``make
+       gls-xstart`` were not run on the failover RTL. The risk gate alone was
+       synthesized at the slow corner with constraints of a build folder and
+       met 2.560 ns by about 55 ps, and the event log alone by about 49 ps.
+       The layout wrapper of the risk gate (``syn/pnr/blocks``) still has the
+       release ports, and the new blocks (port 3's PCS, MAC, parser and
+       response decoder, session 1, port 3's transmitter, the failover unit)
+       have no layout block yet. The failure input of the transmitters is a
+       combinational path from the session unit's register through the
+       failover unit into the FCS decision and has not been timed.
+   * - ``review_fo1``
+     - Marked ``known``. The response records of sessions 0 and 1 leave the
+       report stream interleaved in another order than the model predicts.
+       Positions and counters agree with the model.
+   * - ``review_fo2``
+     - Marked ``known``. After a segment reaches a halted session, the design
+       logs an ``EvSessionHalt`` that the model does not predict. The
+       session document does not say whether such a segment restarts the
+       receive timer.
+   * - ``fo_segments``
+     - Marked ``known``. A fill of an order orphaned by a venue close is
+       applied, and the risk gate's own assertions fire, where the model does
+       not apply it.
+   * - ``fo_around``
+     - Marked ``known``. Responses of the failing session captured before its
+       down cycle, whose verdict comes after it, name entries that became
+       orphans in the down cycle. The risk gate must apply them, as the
+       architecture's rule gives.
+   * - ``fo_random`` seed 2
+     - Marked ``known``. ``ORPHANED_1`` reads 3 at the end of the run where
+       the model gives 6. Every other check of the run agrees.
+   * - model
+     - The model keeps the latest position and open quantity, not their value
+       by cycle. The host-slot path of a host fill or close at the moment of
+       its judgment is reached by no test. A failure found after its down
+       cycle is reported as a model error. The model keeps at most 256
+       failover ``CONTROL`` writes and 256 failures per session.
+   * - proofs
+     - The failover unit is checked in simulation only (``make
+       test-failover`` and its assertions), with no proof of its own. The
+       transmitter's failure properties are bounded to 40 steps in
+       ``order_tx.sby`` and unbounded on two transmitters in
+       ``two_port.sby``, whose failover state and orders are free inputs held
+       to the documented rules. The record task of ``resp_queue.sby`` does
+       not see the unit's queue head, which release 1.1 shares, and the
+       deliberate test bug of a host fill applied to a live order was not
+       shown to fail (stopped at 14 steps after 1,500 s).
+   * - tests not written
+     - ``fo_random`` draws no venue responses and no host frames, so
+       responses around failures are tested by the directed tests only. A
+       queue-full of both response queues in one cycle is reached by no test,
+       and the design's alert names queue 0.
+   * - failover event queue
+     - The failover unit's ``EVENTS_DROPPED`` is never reached. By reasoning
+       the eight-entry queue holds at most about five events, which is not
+       proved.
+
 Targets not met
 ---------------
 
@@ -281,16 +353,15 @@ Verification not complete
        drops 10 of the reference's registers). Port 1 differs from port 0
        only in a parameter value and was not run.
    * - feed line proofs
-     - The decoder's feed line properties (no sequence number delivered twice
-       between a load and a restoring bad verdict, an open range below the
-       expected number, in order and never growing) are checked by
-       ``seq_fill.sby`` to 18 steps only, with two channels, numbers below
-       32, counts up to 3 and windows up to 31 cycles. Induction by pdr on
-       each half of the properties was stopped undecided after 12 minutes,
-       and a bounded run to more steps took longer than CI allows. The
-       proof also assumes that a port's next packet starts at least four
-       cycles after the last one ends, which the headers give but which is
-       not proved. The estimator's refused-fill properties are proved by
+     - The decoder's feed line properties are proved by k-induction of depth
+       8 (``seq_fill.sby``) with two channels, numbers below 32, counts up to
+       3 and windows up to 31 cycles. The proof assumes that a packet's first
+       beat reaches the sequence tracker no earlier than the capture of the
+       packet before, which the headers give but which no proof on the MAC
+       and parser side shows. ``p_packet_spacing`` checks it in the top-level
+       tests. The decoder testbench drives closer packets (``seqclose``), so
+       there the proof's invariants are checked only up to the first such
+       packet. The estimator's refused-fill properties are proved by
        induction only with numbers below 8, load counts below 4 and prices
        below 4, and with every bit free to 10 steps (``est_fill.sby``).
    * - feed line cases not in the top-level tests
@@ -299,18 +370,21 @@ Verification not complete
        by the decoder's unit testbench only (``fill`` and ``deadline`` of
        ``make test-feed-decoder``). That a book side emptied by a fault
        forgets its number cannot be seen at the ports and is checked by
-       ``make test-fut-book`` only.
+       ``make test-fut-book`` only. A deadline in the cycle of a link loss
+       (its ``EvRangeFault`` is sent) is reached by no test. The model counts
+       the dropped deadline event on port 2 only, so ``make model-test``
+       checks the model's count and ``ab_deadline_meets_gap`` the design's.
    * - feed line model
-     - The C model drops a fill record whose range has closed before it only
-       for a close that it knows when the record leaves its queue, which
-       covers the deadline and faults of earlier cycles. A close by the held
-       verdict of the packet before, in the middle of a fill packet, is not
-       modelled, and neither are three coinciding cases that no test reaches:
-       a deadline in the cycle of another range fault of the same port (the
-       dropped event is not counted), a fault clear still pending when a
-       packet is classified, and a malformed finding of the opening packet
-       in its compare cycle, which keeps the range shut on the design and
-       opens it in the model.
+     - The model applies a held capture's verdict as soon as it knows it,
+       which for a verdict moved on the broadcast is before its cycle, so it
+       restores the expected number too early. After a held bad verdict
+       closes a range in the middle of a fill packet, it finds a gap in the
+       next in-order packet and predicts no order, so
+       ``ab_held_close_in_fill`` fails and is marked ``known``. Its own
+       checks pass on the design (one fill record leaves, cause 6 in the
+       cycle after, no ``EvRangeFilled``). A fault clear still waiting to be
+       judged when a packet is classified is not followed by the model, and
+       no test reaches it.
 
 Weaknesses
 ----------

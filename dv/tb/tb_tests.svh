@@ -997,6 +997,7 @@ task automatic run_test(input string name);
     "ab_range_faults": test_ab_range_faults();
     "ab_malformed_opener": test_ab_malformed_opener();
     "ab_deadline_meets_gap": test_ab_deadline_meets_gap();
+    "ab_held_close_in_fill": test_ab_held_close_in_fill();
     default: begin
       bit known;
       run_trading_test(name, known);
