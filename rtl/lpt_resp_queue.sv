@@ -16,6 +16,7 @@ module lpt_resp_queue
     output resp_t              head_o,
     output logic               head_bad_o,
     output logic               head_tag_o,
+    output logic               in_flight_o,
     output logic               lost_o,
     output logic  [LevelW-1:0] level_o
 );
@@ -237,6 +238,7 @@ module lpt_resp_queue
 
   assign head_bad_o = head_bad_q;
   assign head_tag_o = head_q.tag;
+  assign in_flight_o = read_valid_q;
   assign lost_o = lost;
   assign level_o = level_q;
 

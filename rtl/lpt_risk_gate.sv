@@ -95,6 +95,7 @@ module lpt_risk_gate
   logic [NumEntries-1:0][CounterW-1:0] entry_counter_q;
   logic [NumEntries-1:0] entry_session_q;
   logic [NumEntries-1:0] orphan_q;
+  logic [NumEntries-1:0] orphan_early_q;
   logic [NumEntries-1:0] orphan_counted_q;
   logic [MaxContracts-1:0][PosW-1:0] position_q;
   logic [MaxContracts-1:0][1:0][OpenW-1:0] open_total_q;
@@ -428,6 +429,7 @@ module lpt_risk_gate
       .rst_ni          (rst_ni),
       .resp_i          (resp_i),
       .tag_i           (fo_i.fail[0] || fo_i.down[0]),
+      .fail_i          (fo_i.fail[0]),
       .vbus_i          (vbus_i),
       .vsb_i           (vsb_i),
       .host_valid_i    (host_command && !host_queue),
@@ -437,6 +439,7 @@ module lpt_risk_gate
       .host_price_i    (host_price),
       .open_i          (open_after_release),
       .orphan_i        (orphan_q),
+      .orphan_early_i  (orphan_early_q),
       .entry_session_i (entry_session_q),
       .entry_contract_i(entry_contract_q),
       .entry_sell_i    (entry_sell_q),
@@ -474,6 +477,7 @@ module lpt_risk_gate
       .rst_ni          (rst_ni),
       .resp_i          (resp1_i),
       .tag_i           (fo_i.fail[1] || fo_i.down[1]),
+      .fail_i          (fo_i.fail[1]),
       .vbus_i          (vbus1_i),
       .vsb_i           (vsb1_i),
       .host_valid_i    (host_command && host_queue),
@@ -483,6 +487,7 @@ module lpt_risk_gate
       .host_price_i    (host_price),
       .open_i          (open_after_release),
       .orphan_i        (orphan_q),
+      .orphan_early_i  (orphan_early_q),
       .entry_session_i (entry_session_q),
       .entry_contract_i(entry_contract_q),
       .entry_sell_i    (entry_sell_q),
@@ -583,15 +588,21 @@ module lpt_risk_gate
   // still in the transmitter is freed later by its release unless its frame
   // had already left good
   logic [NumEntries-1:0] orphan_mark;
+  logic [NumEntries-1:0] orphan_early;
   logic [NumEntries-1:0] orphan_live;
   logic [NumEntries-1:0] orphan_new;
   logic [NumSessions-1:0][NumEntries-1:0] orphan_count;
 
+  // an entry that is already an orphan at a new down cycle loses its early
+  // mark, so that no response captured after its session was reopened can
+  // act on it
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
       orphan_mark[e] = open_q[e] && fo_i.fail[entry_session_q[e]];
+      orphan_early[e] = fo_i.fail[entry_session_q[e]] ? (open_q[e] && !orphan_q[e])
+                      : orphan_early_q[e];
       orphan_live[e] = open_q[e] && orphan_q[e] && !in_tx_q[e];
-      orphan_new[e]  = orphan_live[e] && !orphan_counted_q[e];
+      orphan_new[e] = orphan_live[e] && !orphan_counted_q[e];
     end
   end
 
@@ -602,9 +613,11 @@ module lpt_risk_gate
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       orphan_q <= '0;
+      orphan_early_q <= '0;
       orphan_counted_q <= '0;
     end else begin
       orphan_q <= (orphan_q | orphan_mark) & ~alloc_mask;
+      orphan_early_q <= orphan_early & ~alloc_mask;
       orphan_counted_q <= (orphan_counted_q | orphan_live) & ~alloc_mask;
     end
   end
@@ -946,6 +959,9 @@ module lpt_risk_gate
   assert property (@(posedge clk) disable iff (!rst_ni)
     (orphan_mark != '0) |-> ((orphan_mark & ~open_q) == '0))
   else $error("orphan flag set on an entry that is not open");
+  a_early_orphan :
+  assert property (@(posedge clk) disable iff (!rst_ni) (orphan_early_q & ~orphan_q) == '0)
+  else $error("early mark on an entry that is no orphan");
   a_mismatch_no_change :
   assert property (@(posedge clk) disable iff (!rst_ni)
     mismatch && !host_on_tx

@@ -9,12 +9,14 @@ module lpt_risk_resp
     localparam int unsigned TableIndexW = $clog2(NumEntries),
     localparam int unsigned CounterW = OrderIdW - EntryW,
     localparam int unsigned LevelW = 9,
-    localparam int unsigned QueueLevelW = $clog2(Cfg.NumRespEntries + 1)
+    localparam int unsigned QueueLevelW = $clog2(Cfg.NumRespEntries + 1),
+    localparam int unsigned EarlyW = $clog2(Cfg.NumRespEntries + 2)
 ) (
     input  logic                                  clk,
     input  logic                                  rst_ni,
     input  resp_t                                 resp_i,
     input  logic                                  tag_i,
+    input  logic                                  fail_i,
     input  vbus_t                                 vbus_i,
     input  vsb_t                                  vsb_i,
     // host fill or close in its acknowledge cycle
@@ -26,6 +28,7 @@ module lpt_risk_resp
     // order table after this cycle's releases
     input  logic  [NumEntries-1:0]                open_i,
     input  logic  [NumEntries-1:0]                orphan_i,
+    input  logic  [NumEntries-1:0]                orphan_early_i,
     input  logic  [NumEntries-1:0]                entry_session_i,
     input  logic  [NumEntries-1:0][ContractW-1:0] entry_contract_i,
     input  logic  [NumEntries-1:0]                entry_sell_i,
@@ -107,6 +110,7 @@ module lpt_risk_resp
   resp_t queue_head;
   logic queue_head_bad;
   logic queue_head_tag;
+  logic queue_in_flight;
   logic [QueueLevelW-1:0] queue_level;
 
   lpt_resp_queue #(
@@ -114,21 +118,39 @@ module lpt_risk_resp
       .Depth         (Cfg.NumRespEntries),
       .NumFrameGroups(Cfg.NumRespGroups)
   ) u_resp_queue (
-      .clk       (clk),
-      .rst_ni    (rst_ni),
-      .resp_i    (resp_i),
-      .tag_i     (tag_i),
-      .vbus_i    (vbus_i),
-      .vsb_i     (vsb_i),
-      .hold_i    (host_slot_q),
-      .head_o    (queue_head),
-      .head_bad_o(queue_head_bad),
-      .head_tag_o(queue_head_tag),
-      .lost_o    (lost_o),
-      .level_o   (queue_level)
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .resp_i     (resp_i),
+      .tag_i      (tag_i),
+      .vbus_i     (vbus_i),
+      .vsb_i      (vsb_i),
+      .hold_i     (host_slot_q),
+      .head_o     (queue_head),
+      .head_bad_o (queue_head_bad),
+      .head_tag_o (queue_head_tag),
+      .in_flight_o(queue_in_flight),
+      .lost_o     (lost_o),
+      .level_o    (queue_level)
   );
 
   assign level_o = LevelW'(queue_level);
+
+  // responses captured before the session's latest down cycle d that are
+  // judged from d + 1 on, when the orphan flags of d are already visible
+  logic [EarlyW-1:0] early_count_q;
+  logic early;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_count_q <= '0;
+    end else if (fail_i) begin
+      early_count_q <= EarlyW'(queue_level) + EarlyW'(queue_in_flight);
+    end else if (queue_head.valid && early) begin
+      early_count_q <= early_count_q - 1'b1;
+    end
+  end
+
+  assign early = (early_count_q != '0);
 
   // the host command takes the head in its slot
   resp_t resp_head;
@@ -158,6 +180,7 @@ module lpt_risk_resp
   logic resp_open;
   logic resp_own;
   logic resp_current;
+  logic resp_orphan;
   logic [SizeW-1:0] remaining;
   logic resp_over;
   logic [SizeW-1:0] moved;
@@ -177,6 +200,8 @@ module lpt_risk_resp
   assign resp_open = resp_in_table && open_i[resp_index];
   assign resp_own = (entry_session_i[resp_index] == 1'(Session));
   assign resp_current = (entry_counter_i[resp_index] == resp_counter);
+  // an early response acts on an entry orphaned at the same down cycle
+  assign resp_orphan = orphan_i[resp_index] && !(early && orphan_early_i[resp_index]);
   assign remaining = entry_qty_i[resp_index];
   assign resp_over = (resp_head.size > remaining);
   assign moved = resp_over ? remaining : resp_head.size;
@@ -196,7 +221,7 @@ module lpt_risk_resp
       outcome = RespUnknown;
     end else if (!resp_current) begin
       outcome = RespStale;
-    end else if (orphan_i[resp_index]) begin
+    end else if (resp_orphan) begin
       outcome = RespOrphan;
     end else if ((resp_head.kind == KindFill) && resp_over) begin
       outcome = RespOverfill;
@@ -317,7 +342,11 @@ module lpt_risk_resp
   else $error("tagged response changed the order table");
   a_orphan_own_session :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    (fill_o || close_o) |-> resp_own && (host_head_q == orphan_i[resp_index]))
+    (fill_o || close_o) |-> resp_own && (host_head_q ? orphan_i[resp_index] : !resp_orphan))
   else $error("response applied to another session's entry or to an orphan");
+  a_early_bounded :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    32'(early_count_q) <= 32'(queue_level) + 32'(queue_in_flight) + 32'(queue_head.valid))
+  else $error("more early responses than responses on their way");
 
 endmodule

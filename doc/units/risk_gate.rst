@@ -22,9 +22,10 @@ record.
 
 When a session goes down, its orders that have left the transmitter with a
 good FCS become orphans. An orphan stays open, so its quantity stays reserved
-against the limits, and no response of the venue applies to it. The host
-resolves it with a host fill or a host close, which passes through the apply
-stage of the orphan's queue in order with the venue's responses.
+against the limits, and only the venue's responses captured before the failure
+still apply to it. The host resolves it with a host fill or a host close,
+which passes through the apply stage of the orphan's queue in order with the
+venue's responses.
 
 Ports
 ^^^^^
@@ -412,7 +413,8 @@ and order counter ``order_id[63:6]``. Its outcome is the first that applies:
      - the entry's stored order counter differs from ``order_id[63:6]``
    * - 6
      - orphan
-     - the entry's orphan flag is set
+     - the entry's orphan flag is set, and the response is not an early
+       response of that entry (see Failover)
    * - 1
      - overfill
      - a fill with ``size`` above the entry's remaining quantity
@@ -527,10 +529,11 @@ Failover
 Each entry of the order table holds the session of its order, which is
 ``fo_i.active`` of the order's check cycle *q* + 1, and an orphan flag, which
 is cleared when the entry is allocated. With failover disabled the failover
-unit keeps ``fo_i.fail``, ``fo_i.down`` and ``fo_i.halt`` clear, so no flag is
-ever set and no response is tagged. With ``fo_i`` zero (session 0 active),
-``resp1_i``, ``release_i[1]`` and ``sent_i[1]`` idle, every entry belongs to
-session 0 and the gate behaves as in release 1.1, cycle for cycle.
+unit keeps ``fo_i.fail``, ``fo_i.down`` and ``fo_i.halt`` clear, so no flag or
+early mark is ever set, no early count is loaded and no response is tagged.
+With ``fo_i`` zero (session 0 active), ``resp1_i``, ``release_i[1]`` and
+``sent_i[1]`` idle, every entry belongs to session 0 and the gate behaves as
+in release 1.1, cycle for cycle.
 
 When ``fo_i.fail`` bit *s* is set in cycle *d*, every entry of session *s* that
 is open in cycle *d* gets its orphan flag at the edge that ends cycle *d*,
@@ -553,9 +556,45 @@ the entry.
 An *orphan* is an entry that is open and flagged. It counts in the checks like
 any open entry, so its remaining quantity stays in the open quantity of its
 contract and side. A venue response that names it is reported with outcome 6
-and changes nothing. It is freed by ``release_i``, a ``RELEASE_HI`` command or
-a host close, and it keeps its flag after a host fill, even with nothing
-remaining.
+and changes nothing, unless it is an early response (below). It is freed by
+``release_i``, a ``RELEASE_HI`` command, a host close or an early done, cancel
+or reject, and it keeps its flag after a fill, even with nothing remaining.
+
+The responses that the venue sent before the failure are applied after their
+verdict as usual. Each queue keeps an early count, which is loaded at the edge
+that ends the down cycle *d* of its session with the number of the queue's
+responses captured before *d* and judged in cycle *d* + 1 or later. These are
+the responses held in the queue in cycle *d* (one captured in *d* is not yet
+held, and one leaving in *d* still is) and the response that left in cycle
+*d* - 1, if any. The count falls by one in every later cycle in which a venue
+response of the queue is judged while it is nonzero, and a venue response
+judged in cycle *u* is *early* when the count is nonzero in *u*. Because the
+queue keeps arrival order, the early responses are exactly those captured
+before the latest down cycle of the session and judged after it. The response
+judged in cycle *d* is not counted, because it sees no flag of *d*.
+
+At the same edge every entry of the session gets an early mark, which is set
+for the entries that become orphans at *d* and cleared for every other entry
+of the session, the orphans of an earlier failure included. Allocation clears
+the mark. An early response judges the orphan flag of an entry with the early
+mark as clear, so it takes outcome 0 or 1 and, without the not-applied tag,
+changes the entry and the totals and is counted like any other response. A
+tagged response can be early only after a second failure of its session, and
+it is still never applied.
+
+A response captured after its session was reopened that names an orphan of the
+failure before the reopening takes outcome 6. Before the next down cycle it
+cannot be early, because the count reaches zero before it is judged, and from
+that down cycle on the orphans of the earlier failure carry no early mark. The failover unit fails only a
+session that is not down, so a second down cycle of the same session always
+follows a ``STANDBY`` command. A response captured before the first down cycle
+that is still in the queue at the second one and names an orphan of the first
+therefore takes outcome 6.
+
+A host fill or close is judged in queue order with the early responses, so an
+early fill that reaches an orphan after a host fill of the same order is
+applied too. The host should resolve an orphan only after every response that
+its session's queue held in cycle *d* has given its record.
 
 ``ORPHANED_0`` and ``ORPHANED_1`` count each entry of their session once after
 each allocation, at the edge that ends cycle *n* + 1, where *n* is the first
@@ -649,8 +688,8 @@ Reset
 
 Reset clears every register to its reset value: kill and halts clear, every
 limit and size zero, the bucket empty, every order table entry free with its
-session 0 and its orphan flag clear, both response queues empty, positions,
-open quantities, the order counter and the counters zero, and no host command
-in flight. Requests and responses in flight are dropped, and
+session 0 and its orphan flag and early mark clear, both response queues
+empty and both early counts zero, positions, open quantities, the order
+counter and the counters zero, and no host command in flight. Requests and responses in flight are dropped, and
 ``resp_i`` and ``resp1_i`` are not captured while the gate is in reset. With ``MAX_SIZE`` and
 ``LIMIT`` zero every order is refused until the host sets them.

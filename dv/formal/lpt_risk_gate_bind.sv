@@ -41,6 +41,7 @@ bind lpt_risk_gate lpt_risk_gate_props #(
     .unit_open_i           (open_q),
     .unit_session_i        (entry_session_q),
     .unit_orphan_i         (orphan_q),
+    .unit_orphan_early_i   (orphan_early_q),
     .unit_in_tx_i          (in_tx_q),
     .unit_qty_i            (entry_qty_q),
     .unit_contract_i       (entry_contract_q),

@@ -62,12 +62,14 @@ module lpt_risk_gate_formal
   // The checker's inputs of the unit's state are driven by the proof script
   // after flattening, because a hierarchical name cannot cross the two reads.
   localparam int unsigned NumEntries = Cfg.NumOrderEntries;
+  localparam int unsigned TableIndexW = $clog2(NumEntries);
   localparam int unsigned NumContracts = Cfg.NumContracts;
   localparam int unsigned PosW = 48;
   localparam int unsigned OpenW = 40;
   localparam int unsigned WriteSelW = 18;
 
   logic [NumEntries-1:0] unit_open;
+  logic [NumEntries-1:0] unit_orphan;
   logic unit_host_release_ok;
   logic unit_port_release;
 
@@ -135,6 +137,7 @@ module lpt_risk_gate_formal
       .unit_open_i           (),
       .unit_session_i        (),
       .unit_orphan_i         (),
+      .unit_orphan_early_i   (),
       .unit_in_tx_i          (),
       .unit_qty_i            (),
       .unit_contract_i       (),
@@ -371,9 +374,12 @@ module lpt_risk_gate_formal
   end
 
   // reach with both sessions: a venue response refused for an orphan, an
-  // orphan resolved by a host fill, fills from both queues in one cycle, and
-  // an order passing on session 1 after a response was refused for an orphan
+  // orphan resolved by a host fill, fills from both queues in one cycle, an
+  // order passing on session 1 after a response was refused for an orphan,
+  // and a fill captured before the down cycle applied to an orphan
   logic [NumSessions-1:0] rec_fill_applied;
+  logic [NumSessions-1:0] rec_early_fill;
+  logic [NumEntries-1:0] unit_orphan_q;
   logic [NumSessions-1:0] rec_orphan;
   logic [NumSessions-1:0] rec_host_fill;
   logic orphan_seen_q;
@@ -384,13 +390,19 @@ module lpt_risk_gate_formal
                               && (resp_rec_o[k].outcome == RespApplied);
     assign rec_orphan[k] = resp_rec_o[k].valid && (resp_rec_o[k].outcome == RespOrphan);
     assign rec_host_fill[k] = resp_rec_o[k].valid && (resp_rec_o[k].outcome == RespHostFill);
+    assign rec_early_fill[k] = rec_fill_applied[k]
+                            && unit_orphan_q[resp_rec_o[k].order_id[TableIndexW-1:0]];
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       orphan_seen_q <= 1'b0;
-    end else if (rec_orphan != '0) begin
-      orphan_seen_q <= 1'b1;
+      unit_orphan_q <= '0;
+    end else begin
+      unit_orphan_q <= unit_orphan;
+      if (rec_orphan != '0) begin
+        orphan_seen_q <= 1'b1;
+      end
     end
   end
 
@@ -401,6 +413,7 @@ module lpt_risk_gate_formal
         c_host_fill : cover (rec_host_fill != '0);
         c_two_fills : cover (rec_fill_applied == '1);
         c_order_after_orphan : cover (order_o.req.valid && order_o.session && orphan_seen_q);
+        c_early_fill : cover (rec_early_fill != '0);
       end
     end
   end

@@ -49,6 +49,7 @@ module lpt_risk_gate_props
     input  logic [NumEntries-1:0]                   unit_open_i,
     input  logic [NumEntries-1:0]                   unit_session_i,
     input  logic [NumEntries-1:0]                   unit_orphan_i,
+    input  logic [NumEntries-1:0]                   unit_orphan_early_i,
     input  logic [NumEntries-1:0]                   unit_in_tx_i,
     input  logic [NumEntries-1:0][SizeW-1:0]        unit_qty_i,
     input  logic [NumEntries-1:0][ContractW-1:0]    unit_contract_i,
@@ -187,6 +188,7 @@ module lpt_risk_gate_props
   logic [NumEntries-1:0][CounterW-1:0] entry_counter_q;
   logic [NumEntries-1:0] entry_session_q;
   logic [NumEntries-1:0] orphan_q;
+  logic [NumEntries-1:0] orphan_early_q;
 
   logic [NumEntries-1:0] open;
   logic [NumEntries-1:0] in_tx;
@@ -197,6 +199,7 @@ module lpt_risk_gate_props
   logic [NumEntries-1:0][CounterW-1:0] entry_counter;
   logic [NumEntries-1:0] entry_session;
   logic [NumEntries-1:0] orphan;
+  logic [NumEntries-1:0] orphan_early;
   logic order_sell;
 
   // an entry named from outside can lie past a table of fewer than 64
@@ -260,11 +263,13 @@ module lpt_risk_gate_props
     entry_counter = entry_counter_q;
     entry_session = entry_session_q;
     orphan = orphan_q;
+    orphan_early = orphan_early_q;
     open_now = open_total_q;
     if (order_o.req.valid && order_in_table) begin
       entry_counter[order_index] = order_o.order_id[OrderIdW-1:EntryW];
       entry_session[order_index] = order_o.session;
       orphan[order_index] = 1'b0;
+      orphan_early[order_index] = 1'b0;
       open[order_index] = 1'b1;
       in_tx[order_index] = 1'b1;
       entry_qty[order_index] = order_o.req.qty;
@@ -367,12 +372,15 @@ module lpt_risk_gate_props
                    && !(port_release_q && (port_entry_q == host_entry_q))
                    && !(port1_release_q && (port1_entry_q == host_entry_q));
 
-  // every open entry of a failing session becomes an orphan
+  // every open entry of a failing session becomes an orphan, and only the
+  // new orphans of the latest down cycle carry the early mark
   logic [NumEntries-1:0] orphan_mark;
+  logic [NumEntries-1:0] orphan_early_next;
 
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
       orphan_mark[e] = open[e] && fo_i.fail[entry_session[e]];
+      orphan_early_next[e] = fo_i.fail[entry_session[e]] ? (open[e] && !orphan[e]) : orphan_early[e];
     end
   end
 
@@ -386,6 +394,7 @@ module lpt_risk_gate_props
       entry_sell_q <= '0;
       entry_session_q <= '0;
       orphan_q <= '0;
+      orphan_early_q <= '0;
       open_total_q <= '0;
     end else begin
       logic [MaxContracts-1:0][1:0][OpenW-1:0] open_next;
@@ -443,6 +452,7 @@ module lpt_risk_gate_props
       entry_sell_q <= entry_sell;
       entry_session_q <= entry_session;
       orphan_q <= orphan | orphan_mark;
+      orphan_early_q <= orphan_early_next;
       open_total_q <= open_next;
     end
   end
@@ -483,6 +493,7 @@ module lpt_risk_gate_props
   logic room_d1;
   logic active_d1;
   logic [NumEntries-1:0] orphan_d1;
+  logic [NumEntries-1:0] orphan_early_d1;
   logic [NumEntries-1:0] session_d1;
   logic [NumEntries-1:0] busy_d1;
   logic [MaxContracts-1:0][1:0][SizeW-1:0] overfill_d1;
@@ -501,6 +512,7 @@ module lpt_risk_gate_props
       room_d1 <= 1'b0;
       active_d1 <= 1'b0;
       orphan_d1 <= '0;
+      orphan_early_d1 <= '0;
       session_d1 <= '0;
       busy_d1 <= '0;
       overfill_d1 <= '0;
@@ -517,6 +529,7 @@ module lpt_risk_gate_props
       room_d1 <= order_room_i[fo_i.active] && report_room_i;
       active_d1 <= fo_i.active;
       orphan_d1 <= orphan;
+      orphan_early_d1 <= orphan_early;
       session_d1 <= entry_session;
       busy_d1 <= open | in_tx;
       overfill_d1 <= overfill_now;
@@ -560,9 +573,10 @@ module lpt_risk_gate_props
   assign order_id_counted_o = !order_o.req.valid || (order_o.order_id == {order_count_q, order_o.entry});
   assign routed_o = !order_o.req.valid || (order_o.session == active_d1);
 
-  // a record that changed state names an entry of its own session, a venue
-  // response never an orphan and a host command only an orphan, and the two
-  // records of a cycle name different entries
+  // a record that changed state names an entry of its own session, a host
+  // command only an orphan, a venue response an orphan only when the entry
+  // became one at its session's latest down cycle, and the two records of a
+  // cycle name different entries
   always_comb begin
     record_in_table_o = 1'b1;
     records_legal_o = 1'b1;
@@ -573,7 +587,8 @@ module lpt_risk_gate_props
         record_in_table_o = 1'b0;
       end
       if (rec_applied[k] && ((session_d1[rec_index[k]] != 1'(k))
-          || (orphan_d1[rec_index[k]] != rec_host[k]))) begin
+          || (rec_host[k] && !orphan_d1[rec_index[k]])
+          || (rec_venue[k] && orphan_d1[rec_index[k]] && !orphan_early_d1[rec_index[k]]))) begin
         records_legal_o = 1'b0;
       end
     end
@@ -607,7 +622,8 @@ module lpt_risk_gate_props
                          && (unit_collar_i == collar_q);
   assign same_flags_o = (unit_open_i == open) && (unit_in_tx_i == in_tx);
   assign same_sessions_o = ((unit_open_i & unit_session_i) == (open & entry_session))
-                        && ((unit_open_i & unit_orphan_i) == (open & orphan));
+                        && ((unit_open_i & unit_orphan_i) == (open & orphan))
+                        && ((unit_open_i & unit_orphan_early_i) == (open & orphan_early));
   assign same_pending_o = (unit_port_release_i == port_release_q)
                        && (!unit_port_release_i || (unit_port_entry_i == port_entry_q))
                        && (unit_sent_i == sent_q)

@@ -6,6 +6,8 @@ bind lpt_risk_resp lpt_risk_resp_props u_risk_resp_props (
     .resp_head_tag (resp_head_tag),
     .head_host     (host_head_q),
     .head_orphan   (orphan_i[resp_index]),
+    .head_early    (early),
+    .head_early_mark(orphan_early_i[resp_index]),
     .head_own      (resp_own),
     .applied_o     (applied_o),
     .fill_o        (fill_o),

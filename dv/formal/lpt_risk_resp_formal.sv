@@ -8,6 +8,7 @@ module lpt_risk_resp_formal
     input logic                                           rst_ni,
     input resp_t                                          resp_i,
     input logic                                           tag_i,
+    input logic                                           fail_i,
     input vbus_t                                          vbus_i,
     input vsb_t                                           vsb_i,
     input logic                                           host_valid_i,
@@ -17,6 +18,7 @@ module lpt_risk_resp_formal
     input logic  [        PriceW-1:0]                     host_price_i,
     input logic  [    NumEntries-1:0]                     open_i,
     input logic  [    NumEntries-1:0]                     orphan_i,
+    input logic  [    NumEntries-1:0]                     orphan_early_i,
     input logic  [    NumEntries-1:0]                     entry_session_i,
     input logic  [    NumEntries-1:0][     ContractW-1:0] entry_contract_i,
     input logic  [    NumEntries-1:0]                     entry_sell_i,
@@ -50,6 +52,7 @@ module lpt_risk_resp_formal
       .rst_ni          (rst_ni),
       .resp_i          (resp_i),
       .tag_i           (tag_i),
+      .fail_i          (fail_i),
       .vbus_i          (vbus_i),
       .vsb_i           (vsb_i),
       .host_valid_i    (host_valid_i),
@@ -59,6 +62,7 @@ module lpt_risk_resp_formal
       .host_price_i    (host_price_i),
       .open_i          (open_i),
       .orphan_i        (orphan_i),
+      .orphan_early_i  (orphan_early_i),
       .entry_session_i (entry_session_i),
       .entry_contract_i(entry_contract_i),
       .entry_sell_i    (entry_sell_i),
@@ -86,12 +90,8 @@ module lpt_risk_resp_formal
       .level_o         (level_o)
   );
 
-  // the queue's head and the host slot, connected by the proof script after
-  // the queue is cut out
-  resp_t head;
-  logic head_bad;
-  logic head_tag;
-  logic head_host;
+  // the queue's head, the host slot and the early count drive the checker's
+  // open ports, connected by the proof script after the queue is cut out
   logic applied_good;
   logic record_good;
   logic tagged_kept;
@@ -103,11 +103,13 @@ module lpt_risk_resp_formal
   lpt_risk_resp_props u_props (
       .clk           (clk),
       .rst_ni        (rst_ni),
-      .resp_head     (head),
-      .resp_head_bad (head_bad),
-      .resp_head_tag (head_tag),
-      .head_host     (head_host),
+      .resp_head     (),
+      .resp_head_bad (),
+      .resp_head_tag (),
+      .head_host     (),
       .head_orphan   (orphan_i[head_index]),
+      .head_early    (),
+      .head_early_mark(orphan_early_i[head_index]),
       .head_own      (!entry_session_i[head_index]),
       .applied_o     (applied_o),
       .fill_o        (fill_o),

@@ -8,6 +8,8 @@ module lpt_risk_resp_props
     input  logic      resp_head_tag,
     input  logic      head_host,
     input  logic      head_orphan,
+    input  logic      head_early,
+    input  logic      head_early_mark,
     input  logic      head_own,
     input  logic      applied_o,
     input  logic      fill_o,
@@ -36,11 +38,14 @@ module lpt_risk_resp_props
                       || !((resp_rec_o.outcome == RespApplied) || (resp_rec_o.outcome == RespOverfill))
                       || head_good_q;
 
-  // a tagged response changes nothing, a venue response never changes an
-  // orphan, a host command changes only an orphan, and each only its own
-  // session's entries
+  // a tagged response changes nothing, a venue response changes an orphan
+  // only when it was captured before the down cycle that orphaned the entry,
+  // a host command changes only an orphan, and each only its own session's
+  // entries
   assign tagged_kept_o = !(resp_head.valid && resp_head_tag) || (!fill_o && !close_o);
-  assign orphan_kept_o = !(fill_o || close_o) || ((head_orphan == head_host) && head_own);
+  assign orphan_kept_o = !(fill_o || close_o)
+                      || (head_own && (head_host ? head_orphan
+                      : (!head_orphan || (head_early && head_early_mark))));
 
   p_applied_good :
   assert property (@(posedge clk) disable iff (!rst_ni) applied_good_o)

@@ -31,15 +31,17 @@ queue_wide: read_slang --ignore-assertions -G Depth=4 -G NumFrameGroups=4 lpt_pk
 queue_wide: read_slang -G Depth=4 lpt_pkg.sv lpt_resp_queue_formal.sv --top lpt_resp_queue_formal
 record: read_slang --ignore-assertions lpt_pkg.sv lpt_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv lpt_resp_queue.sv lpt_risk_resp.sv lpt_risk_resp_props.sv --top lpt_risk_resp --top lpt_risk_resp_props
 record: read_slang lpt_pkg.sv lpt_risk_resp_formal.sv --top lpt_risk_resp_formal
-# the queue is proved on its own, so here its outputs are left free
+# the queue is proved on its own, so here its outputs are left free, and
+# because the reader inlines it they are cut as wires
 record: hierarchy -top lpt_risk_resp_formal
-record: cutpoint lpt_risk_resp/u_resp_queue
+record: cutpoint lpt_risk_resp/w:queue_head lpt_risk_resp/w:queue_head_bad lpt_risk_resp/w:queue_head_tag lpt_risk_resp/w:queue_in_flight lpt_risk_resp/w:queue_level lpt_risk_resp/w:lost_o
 record: flatten
 record: cd lpt_risk_resp_formal
-record: connect -set head u_dut.resp_head
-record: connect -set head_bad u_dut.resp_head_bad
-record: connect -set head_tag u_dut.resp_head_tag
-record: connect -set head_host u_dut.host_head_q
+record: connect -set u_props.resp_head u_dut.resp_head
+record: connect -set u_props.resp_head_bad u_dut.resp_head_bad
+record: connect -set u_props.resp_head_tag u_dut.resp_head_tag
+record: connect -set u_props.head_host u_dut.host_head_q
+record: connect -set u_props.head_early u_dut.early
 record: cd ..
 queue: prep -top lpt_resp_queue_formal
 queue_wide: prep -top lpt_resp_queue_formal

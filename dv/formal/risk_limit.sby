@@ -54,11 +54,13 @@ connect -set u_props.unit_write_data_i u_dut.u_regs.write_data_q
 connect -set u_props.unit_write_contract_i u_dut.u_regs.write_contract_q
 connect -set u_props.unit_position_select_i u_dut.u_regs.position_select_q
 connect -set unit_open u_dut.open_q
+connect -set unit_orphan u_dut.orphan_q
 connect -set unit_host_release_ok u_dut.host_release_ok
 connect -set unit_port_release u_dut.tx_release
 connect -set u_props.unit_open_i u_dut.open_q
 connect -set u_props.unit_session_i u_dut.entry_session_q
 connect -set u_props.unit_orphan_i u_dut.orphan_q
+connect -set u_props.unit_orphan_early_i u_dut.orphan_early_q
 connect -set u_props.unit_in_tx_i u_dut.in_tx_q
 connect -set u_props.unit_qty_i u_dut.entry_qty_q
 connect -set u_props.unit_contract_i u_dut.entry_contract_q
