@@ -47,8 +47,10 @@ receive timeouts at zero, every test of release 1.1 passes.
    * - ``fo_around``
      - Marked ``known``. Responses of the failing session captured before its
        down cycle, whose verdict comes after it, name entries that became
-       orphans in the down cycle. The risk gate must apply them, as the
-       architecture's rule gives.
+       orphans in the down cycle. The risk gate applies them, as the risk
+       gate section now gives, but the model still reports them as responses
+       to orphans and not applied (``NOT_APPLIED`` 47 on the design, 100 in
+       the model).
    * - ``fo_random`` seed 2
      - Marked ``known``. ``ORPHANED_1`` reads 3 at the end of the run where
        the model gives 6. Every other check of the run agrees.
@@ -64,10 +66,12 @@ receive timeouts at zero, every test of release 1.1 passes.
        transmitter's failure properties are bounded to 40 steps in
        ``order_tx.sby`` and unbounded on two transmitters in
        ``two_port.sby``, whose failover state and orders are free inputs held
-       to the documented rules. The record task of ``resp_queue.sby`` does
-       not see the unit's queue head, which release 1.1 shares, and the
+       to the documented rules. The
        deliberate test bug of a host fill applied to a live order was not
-       shown to fail (stopped at 14 steps after 1,500 s).
+       shown to fail (stopped at 14 steps after 1,500 s). That the risk
+       gate's count of responses captured before a down cycle equals the
+       responses then queued is checked in simulation only
+       (``a_early_bounded``).
    * - tests not written
      - ``fo_random`` draws no venue responses and no host frames, so
        responses around failures are tested by the directed tests only. A

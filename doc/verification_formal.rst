@@ -1498,14 +1498,18 @@ cycle and an order on session 1 after a response to an orphan. In
 ``resp_queue.sby`` the queue properties follow the not-applied tag and the
 host slot, and the record task adds ``a_tagged_kept`` and ``a_orphan_kept``.
 
-The record task of ``resp_queue.sby`` does not see the unit's queue head: its
-cut point matches no object and its connections to the unit's nets resolve to
-constants. Its two new deliberate test bugs (a tagged response applied, a
-response to an orphan applied) therefore pass there, and they are caught by
-the ``failover`` task of ``risk_limit.sby`` instead. The same holds for the
-record task of release 1.1. Of the 16 new deliberate test bugs of the risk
-proofs, 13 fail their proof. The third that does not is a host fill applied
-to a live order, whose run was stopped at 14 steps after 1,500 s.
+The record task of ``resp_queue.sby`` did not see the unit's queue head in
+release 1.1: its cut point matched no object and its connections to the
+unit's nets resolved to constants, so its deliberate test bugs passed there.
+Its cut point and connections are now fixed, and the task passes on the
+design. The rule that a failing session's responses captured before its down
+cycle still act on the entries it orphaned adds ``a_early_bounded`` (checked
+in simulation only) and a cover of such a fill. Of the deliberate test bugs
+added for the feature, 13 of the first 16 failed their proof in the run
+before that rule, and the 8 rows run again after it (its 3 new rows and 5
+edited or earlier rows) failed theirs. A host fill applied to a live order
+was not shown to fail (its run was stopped at 14 steps after 1,500 s), and
+the other risk rows were not run again on the final RTL.
 
 Transmitter failure input
 ^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -78,7 +78,11 @@ their rows, and a top-level test for the others. Before any run, rows m89,
 m91, m92 and m93 were given the top-level failover test that reaches their
 line (``fo_queue_full``, ``fo_host_close``, ``review_fo4`` and
 ``fo_two_ports``), because the test of their unit at the draw runs with
-session 1 unused. When edits move a drawn line, ``draw.py --follow`` points its row at the
+session 1 unused. Row m90 (``rtl/lpt_risk_gate.sv``, ``held_q[2]`` to
+``held_q[3]``) indexes past the three held releases and does not elaborate,
+so it left the table, and row m94 was drawn in its place with the same options
+and ``--add-data 1 --seed lapis2``, which read its lines from the tree of the
+commit that adds it. When edits move a drawn line, ``draw.py --follow`` points its row at the
 line that now holds the old text, and a row whose text is gone would leave the
 table. With ``--since REV``, the row's line in the table of that revision is
 carried through the diff of its file since the revision, so a text that
@@ -445,6 +449,16 @@ survived ``session_pointer_write``. Run by the runner's probe option
 (``--test "tb-test session_split"``) it is killed by ``session_split``, which
 its row now names.
 
+Rows m82 to m94 were run with ``run.py --only`` on the design of their draw
+(m83 to m88 and m94 on their unit testbench, the others on the top-level
+testbench with the C model), and m18 to m20, m48 to m51 and m91 again after
+the risk gate's last change. The baseline of each test passed. ``m87``
+changes the reset value of the response decoder's deferred table command,
+which reaches the template table only with the write strobe of an applied
+command, and every applied command loads it first. It survived, and it is
+listed as equivalent with a proof over the whole response decoder
+(``top=lpt_resp_decoder``).
+
 .. csv-table:: Results of the mutant run
    :header: Mutant, Unit, Class, Test, Outcome
 
@@ -527,6 +541,19 @@ its row now names.
    ``m79``, feed_decoder, control, ``test-feed-decoder reset``, survived (proved equivalent)
    ``m80``, feed_decoder, data, ``test-feed-decoder lines``, build error (row left the table)
    ``m81``, feed_decoder, data, ``test-feed-decoder fill``, killed
+   ``m82``, csr, data, ``tb-test reg_access``, killed
+   ``m83``, failover, control, ``test-failover``, killed
+   ``m84``, failover, data, ``test-failover``, killed
+   ``m85``, failover, control, ``test-failover``, killed
+   ``m86``, resp_decoder, control, ``test-resp-decoder``, killed
+   ``m87``, resp_decoder, control, ``test-resp-decoder``, survived (listed as equivalent)
+   ``m88``, resp_decoder, control, ``test-resp-decoder``, killed
+   ``m89``, risk_gate, data, ``tb-test fo_queue_full``, killed
+   ``m90``, risk_gate, data, ``tb-test orders_directed``, build error (row left the table)
+   ``m91``, risk_gate, data, ``tb-test fo_host_close``, killed
+   ``m92``, top, control, ``tb-test review_fo4``, killed
+   ``m93``, top, data, ``tb-test fo_two_ports``, killed
+   ``m94``, resp_decoder, data, ``test-resp-decoder``, killed
 
 Six mutants survive their test and are proved equivalent: ``m05``, ``m10``
 and ``m58`` below, and ``m60``, ``m61`` and ``m79`` above.
