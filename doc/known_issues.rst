@@ -77,6 +77,13 @@ receive timeouts at zero, every test of release 1.1 passes.
        responses around failures are tested by the directed tests only. A
        queue-full of both response queues in one cycle is reached by no test,
        and the design's alert names queue 0.
+   * - repeated logic
+     - The response decoder's register block (``lpt_resp_decoder_regs``)
+       repeats the template staging, deferred-command and readback logic of
+       the feed decoder's register block instead of sharing a unit with it,
+       and the top connects its two transmitters, two sessions and two
+       response paths one instance at a time. The model repeats several
+       accessors per session. A change to one copy must be made to the other.
    * - failover event queue
      - The failover unit's ``EVENTS_DROPPED`` is never reached. By reasoning
        the eight-entry queue holds at most about five events, which is not
