@@ -84,6 +84,13 @@ receive timeouts at zero, every test of release 1.1 passes.
        and the top connects its two transmitters, two sessions and two
        response paths one instance at a time. The model repeats several
        accessors per session. A change to one copy must be made to the other.
+   * - mutant m87
+     - The reset value of the response decoder's deferred table command
+       (``m87``) survived its test and could not be proved equivalent in the
+       time of the CI step. The register is read only while its command is
+       pending and lost its reset, so the row left the table with its line.
+       Whether a register behind a reset flag needs its own reset was decided
+       by this case, not by a review of every such register.
    * - failover event queue
      - The failover unit's ``EVENTS_DROPPED`` is never reached. By reasoning
        the eight-entry queue holds at most about five events, which is not

@@ -254,7 +254,6 @@ module lpt_resp_decoder_regs
       start_q <= '0;
       code_q <= '0;
       pending_q <= 1'b0;
-      defer_q <= '0;
       acked_q <= 1'b0;
       running_q <= 1'b0;
     end else begin
@@ -263,7 +262,6 @@ module lpt_resp_decoder_regs
 
       if (ack && write && defer && !refuse) begin
         pending_q <= 1'b1;
-        defer_q   <= defer_d;
         if (word == WordCmd && op == OpLoad) begin
           code_q <= stage_code_i;
         end
@@ -283,6 +281,13 @@ module lpt_resp_decoder_regs
         enable_q <= readback_enable_i;
         start_q  <= readback_start_i;
       end
+    end
+  end
+
+  // deferred command, read only while pending
+  always_ff @(posedge clk) begin
+    if (ack && write && defer && !refuse) begin
+      defer_q <= defer_d;
     end
   end
 
