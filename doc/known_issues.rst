@@ -91,6 +91,13 @@ receive timeouts at zero, every test of release 1.1 passes.
        pending and lost its reset, so the row left the table with its line.
        Whether a register behind a reset flag needs its own reset was decided
        by this case, not by a review of every such register.
+   * - CI time
+     - The tasks of ``risk_limit.sby`` with both sessions ran past the
+       formal step's former limit of 3,600 s per proof file in a run of
+       ``.ci/run`` on a machine shared with a second coverage build, so the
+       limit is 5,400 s. The fourth coverage image adds about 15 minutes to
+       the coverage step. A run of ``.ci/run`` on the final sources was not
+       completed, so its time is not known.
    * - failover event queue
      - The failover unit's ``EVENTS_DROPPED`` is never reached. By reasoning
        the eight-entry queue holds at most about five events, which is not

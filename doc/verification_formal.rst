@@ -115,7 +115,7 @@ Results
 ``make formal`` runs every ``.sby`` file of ``dv/formal`` with all of its
 tasks, each in its own folder under ``$(BUILD)/formal``, and fails on any
 status other than a pass, including an error, a time-out (``FORMAL_TIMEOUT``,
-3,600 s per file) or an unknown result. A bounded proof covers every trace of
+5,400 s per file) or an unknown result. A bounded proof covers every trace of
 the stated number of cycles from reset and nothing beyond it.
 
 The failing cases were run on copies of proof files in a folder of the build,

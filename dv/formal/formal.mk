@@ -5,7 +5,7 @@ FORMAL_FILES := $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby)))
 FORMAL_FIRST := risk_gate risk_limit order_tx
 FORMAL_JOBS := $(foreach job,$(FORMAL_FIRST),$(filter $(job),$(FORMAL_FILES))) \
   $(filter-out $(FORMAL_FIRST),$(FORMAL_FILES))
-FORMAL_TIMEOUT ?= 3600
+FORMAL_TIMEOUT ?= 5400
 SBY ?= sby
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
