@@ -40,18 +40,20 @@ coverage-units:
 	@$(MAKE) --no-print-directory coverage-feed-decoder coverage-index-est coverage-order-tx coverage-kalman \
 	  coverage-fut-book
 
-# $(call cov_run_list,commands file,status file): each line of the commands file is one run, COV_JOBS at a time
+# $(call cov_run_list,commands file,status file[,known file]): each line of the commands file is one run, COV_JOBS
+# at a time. A failing run named in the known file (test.seed per line) is reported and does not fail the list.
 define cov_run_list
 rm -f $(2); \
 xargs -d '\n' -P $(COV_JOBS) -n 1 bash -c < $(1); \
-passed=0; failed=0; failures=""; \
+passed=0; failed=0; known=0; failures=""; \
 while read -r status name log; do \
   other=$$(grep -E 'Assertion failed|%Error' $$log | grep -v -E 'Verilog \$$stop' || true); \
   if [ "$$status" = 0 ] && [ -z "$$other" ] && grep -q "^TEST $${name%%.*} PASSED" $$log; then passed=$$((passed + 1)); \
+  elif [ -n "$(3)" ] && grep -qx "$$name" $(3); then known=$$((known + 1)); echo "KNOWN FAIL $$name ($$log)"; \
   else failed=$$((failed + 1)); failures="$$failures $$name"; echo "FAIL $$name ($$log)"; fi; \
 done < $(2); \
-[ $$((passed + failed)) -eq $$(wc -l < $(1)) ] || { echo "coverage: a run left no status"; exit 1; }; \
-echo "$(notdir $(patsubst %/,%,$(dir $(1)))): $$passed passed, $$failed failed"; \
+[ $$((passed + failed + known)) -eq $$(wc -l < $(1)) ] || { echo "coverage: a run left no status"; exit 1; }; \
+echo "$(notdir $(patsubst %/,%,$(dir $(1)))): $$passed passed, $$failed failed, $$known known failures"; \
 [ -z "$$failures" ]
 endef
 
@@ -96,16 +98,18 @@ coverage-tb: coverage-tb-images
 coverage-tb-runs:
 	@for image in $(COV_TB_IMAGES); do [ -x $$image ] || { echo "coverage: $$image is missing"; exit 1; }; done
 	rm -f $(COV_TB_DIR)/*.dat $(COV_TB_DIR)/commands.txt
-	grep -v '^#' $(TB_TESTS) | while read -r name seed cycles start; do
+	: > $(COV_TB_DIR)/known.txt
+	grep -v '^#' $(TB_TESTS) | while read -r name seed cycles marks; do
 	  part=$$(awk -v name=$$name '$$1 == name { print $$2 }' $(COV_TB_DIR)/parts.txt)
 	  [ -n "$$part" ] || continue
 	  run=$$name.$$seed
+	  case " $$marks " in *" known "*) echo $$run >> $(COV_TB_DIR)/known.txt ;; esac
 	  echo "$(COV_TB_DIR)/part$$part/obj/Vtb +test=$$name +seed=$$seed +cycles=$$cycles +pcap=$(COV_TB_DIR)/$$run.pcap \
 	    $(call COV_RANDOM_START,$$seed) +verilator+coverage+file+$(COV_TB_DIR)/$$run.dat \
 	    > $(COV_TB_DIR)/$$run.log 2>&1; echo \$$? $$run $(COV_TB_DIR)/$$run.log >> $(COV_TB_DIR)/status.txt" \
 	    >> $(COV_TB_DIR)/commands.txt
 	done
-	$(call cov_run_list,$(COV_TB_DIR)/commands.txt,$(COV_TB_DIR)/status.txt)
+	$(call cov_run_list,$(COV_TB_DIR)/commands.txt,$(COV_TB_DIR)/status.txt,$(COV_TB_DIR)/known.txt)
 	$(VERILATOR_COVERAGE) --write $(COV_TB_DIR)/merged.dat $(COV_TB_DIR)/*.*.dat > $(COV_TB_DIR)/merge.log 2>&1
 
 # feed decoder testbench, in a folder of its own to run beside its simulator tests
