@@ -79,6 +79,9 @@ one as soon as it is free.
    * - ``lpt_order_tx_state_props``
      - ``lpt_order_tx``
      - top level
+   * - ``lpt_failover_props``
+     - ``lpt_failover``
+     - top level, failover unit
 
 The filter has no proved property, and the response stream proof of the
 feed decoder has no checker module, so their testbenches bind no checker. With the checkers bound, every test of
@@ -1470,8 +1473,7 @@ Second order port and session failover
 
 The failover feature adds proofs in three places: the risk gate with both
 sessions, each transmitter with a failure input, and two transmitters side by
-side. The failover unit itself is checked by its unit testbench and its
-assertions in simulation only.
+side, and the failover unit has a proof of its own.
 
 Risk gate with both sessions
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1566,6 +1568,179 @@ the link to ``tx_block_o`` rests on the single-transmitter line check. That
 every order eventually ends is not proved, only that it is held until it ends
 and ends at most once.
 
+Failover unit
+^^^^^^^^^^^^^
+
+``failover.sby`` proves the decisions of ``lpt_failover`` as built, with its
+eight-entry event queue. Both failure inputs (with any cause), ``link_up_i``
+and the register bus are free in every cycle, and reset is free after the
+first cycle, which is in reset. The bus needs no protocol, because the unit
+takes a write from the request of its ``ack`` cycle. The checker
+``lpt_failover_props`` builds a model of the session states, the failover
+halt, ``CONTROL.enable`` and the pending command from the unit's ports, by
+the rules of the Session failover description (its Cycles, States, Host
+commands and Events sections). It also follows one event at a time, chosen
+freely by the proof, from its decision cycle to ``event_o``. The proof script
+connects the unit's session states, halt and event queue to the checker,
+which compares them with the model.
+
+An order that passes the risk gate in cycle *p* takes ``fo_o.active`` of its
+check cycle *p* - 1 (``a_routed`` of the risk gate proof), and the checker
+takes that value as the route of the order.
+
+.. list-table:: Assertions of the failover unit proof
+   :header-rows: 1
+
+   * - Assertion
+     - Checks
+   * - ``a_one_active``
+     - at most one session is active, it is the one ``fo_o.active`` names,
+       and when no session is active the failover halt is set, so with
+       failover enabled and the halt clear exactly the named session is
+       active
+   * - ``a_active_moves``
+     - ``fo_o.active`` changes only in the cycle after a failover or a taken
+       ``SWITCH`` (which includes a failback), and then names the new session
+   * - ``a_failover``
+     - after a failover in cycle *d* the standby session is active and the
+       failed one is down from *d* + 1, with the halt unchanged
+   * - ``a_route``
+     - an order that passes in cycle *d* + 1 goes to the old session and one
+       that passes in *d* + 2 to the new one (K = 2), and the same with *m*
+       for a taken ``SWITCH``
+   * - ``a_no_standby``
+     - a failure of the active session with no standby, or of both sessions,
+       sets the halt and leaves ``fo_o.active`` unchanged
+   * - ``a_standby_fail``
+     - a failure of the standby session alone puts it down and changes
+       nothing else
+   * - ``a_fo``
+     - every field of ``fo_o`` matches the model, so ``fail[s]`` is set
+       exactly in the down cycle of a taken failure and ``down[s]`` while
+       session *s* is down with failover enabled
+   * - ``a_down``
+     - a failed session is down from *d* + 1, ``fo_o.fail[s]`` is never set
+       while session *s* is down, and a down session leaves that state only
+       by a taken ``STANDBY``
+   * - ``a_refused``
+     - a command refused for reasons 1 to 4 changes no state, the halt or
+       ``fo_o.active``
+   * - ``a_disabled``
+     - with failover disabled ``fail``, ``down`` and ``halt`` are 0, and in a
+       cycle without a command nothing changes and no event enters the queue
+   * - ``a_event``
+     - ``event_o.valid`` is set exactly in the cycles the model has an event
+       to send, with source 16, and a followed event leaves with its code and
+       data in its place in the queue
+   * - ``a_status``
+     - a read of ``STATUS`` is acknowledged in the cycle after its request
+       and returns the states, ``active``, the halt, the stored causes and
+       ``link_up`` of the request cycle
+   * - ``a_same_state``, ``a_queue``
+     - the unit's session states, halt, stored causes, queue level and
+       pointers match the model, and a followed event is stored at its place
+   * - ``a_reset``
+     - ``fo_o`` is zero and ``event_o.valid`` low in reset
+
+A refused command with reason 5 gives its event, and the failure of its cycle
+acts as without it, which ``a_same_state`` checks. Because every event of a
+decision cycle can be followed, ``a_event`` and ``a_queue`` together check that
+each event of the Events section is queued once per occurrence, in its order,
+and dropped only when the queue is full. The reach task covers a failover to
+each session, a failure with no standby, both sessions failing together, a
+second ``SWITCH``, refusals for reasons 5 and 3, a dropped event and a
+delivered ``EvFailover``.
+
+``make formal-failover`` passed both tasks, which ran side by side, in 9 s
+beside other jobs of the machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target and task
+     - Assertions
+     - Size
+     - Engine
+     - Kind
+     - Time
+     - Result
+   * - ``formal-failover`` ``prove``
+     - the assertions above
+     - the unit as built, every input free
+     - smtbmc yices
+     - k-induction, depth 3
+     - 7 s
+     - proved
+   * - ``formal-failover`` ``reach``
+     - the nine covers above
+     - the same
+     - smtbmc yices
+     - bounded, 16 steps
+     - 4 s
+     - each reached, at steps 3 to 15
+
+The same checks run as concurrent assertions wherever the unit is built
+(``lpt_failover_bind``), with the first event of each cycle followed. With the
+checker bound, the 16 runs of the ``fo_`` rows of the top-level test list
+passed, and so did the 18 tests of the failover unit testbench, whose file
+list names the checker and its binding. On a copy of the RTL with the
+test bug ``fo_route_one_cycle_early`` below, 5 of the 18 unit tests failed on
+``p_route``, ``p_fo``, ``p_active_moves``, ``p_one_active`` and
+``p_disabled``, and both top-level rows ``fo_timeout`` and ``fo_host_switch``
+failed on the first four.
+
+.. list-table:: Deliberate test bugs of the failover unit proof
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Fails
+   * - ``fo_route_one_cycle_early``
+     - ``fo_o.active`` names the new session in cycle *d*, so K = 1
+     - ``a_active_moves``, step 5
+   * - ``fo_standby_not_made_active``
+     - in a failover the standby session stays standby while ``active``
+       names it
+     - ``a_failover``, step 6
+   * - ``fo_session0_needs_port3_link``
+     - a failover to session 0 also waits for port 3's link
+     - ``a_active_moves``, step 8
+   * - ``fo_refused_switch_moves``
+     - a ``SWITCH`` refused for port 3's link still moves ``active``
+     - ``a_active_moves``, step 6
+   * - ``fo_failed_while_down``
+     - a failure of a down session is taken again
+     - ``a_down``, step 3
+   * - ``fo_failed_while_disabled``
+     - a failure is taken with failover disabled
+     - ``a_reset``, step 0
+   * - ``fo_failover_event_swapped``
+     - ``EvFailover`` gives the two sessions the other way round
+     - ``a_queue``, step 6
+   * - ``fo_event_dropped_early``
+     - the event queue drops events with one entry still free
+     - ``a_queue``, step 14
+   * - ``fo_status_cause_lost``
+     - a session that goes down does not store its cause
+     - ``a_same_state``, step 4
+
+Each row runs the ``prove`` task as a bounded check of 12 steps (20 for
+``fo_event_dropped_early``, whose first drop needs a fuller queue) through the
+script of ``make formal-planted``. The nine rows were run alone with its
+``--only`` option and each failed (71 s in all with two jobs), and the table
+gives the first assertion that failed and its step.
+
+Of the registers only ``STATUS`` is in the proof. The counters,
+``EVENTS_DROPPED``, reads of the other registers and ``err`` are left to
+the unit testbench. The failure inputs are free, so the proof
+includes failures in consecutive cycles and causes that no session unit
+gives. That a failure with failover disabled reaches only the session halt
+is a connection in ``lpt_top`` (the risk gate sees the session halts only
+while ``fo_o.enable`` is clear), which was read and not proved. With this
+proof the ``fo_state_t`` rules that the two-transmitter proof assumes hold
+for the unit, as ``a_fo``, ``a_down``, ``a_disabled`` and ``a_reset`` give
+them.
+
 Coverage
 --------
 
@@ -1605,6 +1780,10 @@ Limitations
 * The estimator fill proof is unbounded only with numbers below 8, load
   counts below 4 and prices below 4, on a lane of two price rows. With every
   bit free it is bounded (``wide``).
+* The failover unit proof leaves the registers other than ``STATUS`` to the
+  unit testbench, and
+  its route of an order is ``fo_o.active`` of the cycle before the pass,
+  which only the risk gate proof links to ``order_o.session``.
 * The response stream and session proofs hold for the units as connected in
   ``lpt_top``, which was read and not proved. They say nothing of the
   response queue, whose loss at a 33rd frame group is reached by the

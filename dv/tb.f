@@ -15,6 +15,7 @@ dv/formal/lpt_seq_range_props.sv
 dv/formal/lpt_seq_record_props.sv
 dv/formal/lpt_est_fill_props.sv
 dv/formal/lpt_two_port_props.sv
+dv/formal/lpt_failover_props.sv
 dv/formal/lpt_inst_lookup_bind.sv
 dv/formal/lpt_risk_gate_bind.sv
 dv/formal/lpt_order_tx_bind.sv
@@ -25,3 +26,4 @@ dv/formal/lpt_seq_range_bind.sv
 dv/formal/lpt_seq_record_bind.sv
 dv/formal/lpt_est_fill_bind.sv
 dv/formal/lpt_two_port_bind.sv
+dv/formal/lpt_failover_bind.sv
