@@ -2,7 +2,7 @@
 
 GLS_BUILD = $(BUILD)/gls
 GLS_NETLIST ?= $(PNR_NETLIST)
-GLS_TESTS ?= orders_directed ab_fill_basic
+GLS_TESTS ?= orders_directed ab_fill_basic review_fo6
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELL_MODELS = $(sort $(wildcard $(GLS_CELL_DIR)/*_RVT_*.v)) $(GLS_CELL_DIR)/empty.v
 
@@ -66,13 +66,22 @@ gls-files:
 	  for model in $(GLS_CELL_MODELS); do echo "-v $$model"; done
 	  for model in $(MACRO_MODELS); do echo "-v $$model"; done
 	} > $(GLS_BUILD)/netlist.f
+	# A bind into lpt_top reads nets inside the engine, which the flat netlist
+	# does not keep, so such files are left out of the testbench's list.
+	while read -r line; do
+	  if [ -f "$$line" ] && grep -q '^ *bind lpt_top ' "$$line"; then continue; fi
+	  echo "$$line"
+	done < dv/tb.f > $(GLS_BUILD)/tb.f
 
 # top-level tests of the reduced build on the netlist
 gls: gls-files
 	: > $(GLS_BUILD)/tests.txt
-	for test in $(GLS_TESTS); do grep -m 1 "^$$test " $(TB_TESTS) >> $(GLS_BUILD)/tests.txt; done
+	for test in $(GLS_TESTS); do
+	  grep -m 1 "^$$test " $(TB_TESTS) >> $(GLS_BUILD)/tests.txt || { echo "gls: $$test is not in $(TB_TESTS)"; exit 1; }
+	done
 	$(MAKE) --no-print-directory tb-test TB_TESTS=$(GLS_BUILD)/tests.txt TB_BUILD=$(GLS_BUILD) \
-	  TB_DEFINES="+define+TB_REDUCED +define+TB_NETLIST $(GLS_SIM_OPTIONS)" TB_RTL_FILES="-f $(GLS_BUILD)/netlist.f"
+	  TB_DEFINES="+define+TB_REDUCED +define+TB_NETLIST $(GLS_SIM_OPTIONS)" \
+	  TB_FILES="-f $(GLS_BUILD)/netlist.f -f $(GLS_BUILD)/tb.f $(TB_MODEL_FILES) $(if $(TB_MODEL_FILES),+define+TB_MODEL)"
 
 # every output port after reset, with the netlist started from unknown values
 gls-xstart: gls-files
