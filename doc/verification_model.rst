@@ -475,7 +475,11 @@ halt at one edge give the lowest code. The receive timer restarts in the cycle
 of a good verdict of a followed segment, of the acknowledge of a ``TIMEOUT``
 write or of a ``CONTROL`` write with ``enable`` set, and expires in
 *r* + ``TIMEOUT`` when nothing restarts it in between, so its halt reads set
-and *d* falls in *r* + ``TIMEOUT`` + 1. The model finds a release halt only
+and *d* falls in *r* + ``TIMEOUT`` + 1. The timer is held restarted in every
+cycle in which the halt reads set. It never expires while halted, and a
+segment whose verdict falls in a halted cycle adds nothing. The halt clear is
+itself a ``CONTROL`` write, so the next expiry is ``TIMEOUT`` cycles after its
+acknowledge cycle. The model finds a release halt only
 when its segment's verdict is known, so once a failover register, ``TIMEOUT``
 or session 1 has been written it looks at both sessions in every cycle before
 the back end reaches it, and a failure found after its down cycle is reported
@@ -508,12 +512,20 @@ The orphan flag of an entry is taken by the judgments from *d* + 1 on, and
 ``ORPHANED`` counts an entry two cycles after the first cycle in which it is
 open, flagged and out of the transmitter. A response of queue *s* that names
 an entry of the other session is an unknown order and one that names an
-orphan has outcome 6. Both queues are judged in every cycle, and their totals
+orphan has outcome 6, unless it is early. The model takes the latest down
+cycle *D* of the queue's session before the judgment cycle, and a response
+captured before *D* is early. Because the queue keeps arrival order, these are
+exactly the responses that the risk gate's early count covers. An early
+response reads the flag as clear when the entry was flagged at *D*, so its
+fill, done, cancel or reject is applied and counted like any other. At a
+second failure an orphan of the first keeps its flag, the cycle of the flag
+and its ``ORPHANED`` count, so it carries no early mark. Both queues are judged in every cycle, and their totals
 reach the contract at the same edge. A host fill or close acknowledged in *x*
 takes cycle *x* + 1 of its entry's queue, so a response that would leave
 there leaves one cycle later, and the command is judged in *x* + 3. The stream
 keeps one queue per session for order reports, host frame reports, response
-records and segment records and takes the two queues of a kind in turn.
+records and segment records and takes the two queues of a kind by the turn
+of the kind, so the records of both sessions are predicted in stream order.
 
 The model does not model these parts of the feature:
 
@@ -642,7 +654,9 @@ The SystemVerilog import of each function uses the types below. ``frame`` and
      - ``longint now``, ``int`` type, ``output longint beats[16]``, ``output
        int count``, ``output longint cycle``
      - returns 1 and the next host frame report (type 0x05), response record
-       (0x03) or segment record (0x04) placed in its queue, in queue order
+       (0x03) or segment record (0x04), in the order in which the records
+       start on the model's stream, and a record not started yet after those
+       in placement order
    * - ``lpt_model_record_drops``
      - ``longint now``, ``int`` type
      - host frame reports (type 0x05), response records (0x03) or segment
@@ -1067,6 +1081,12 @@ before it is trusted.
        (outcome 7, position 2, the flag kept), a host close (outcome 8, entry
        free) and a host close naming the free entry (outcome 3), with
        ``HOST_RESOLVED`` and ``HOST_UNKNOWN``
+   * - early responses
+     - a fill of 2 in the segment whose FIN puts session 0 down is judged
+       after *d* and applied (outcome 0, ``RESP_APPLIED``, the entry stays an
+       orphan), a fill after ``STANDBY`` has outcome 6, and the fill in a
+       second FIN segment is early but names an orphan of the first failure,
+       so it has outcome 6 and ``ORPHANED_0`` stays 1
    * - switch
      - with failover disabled: a switch to a down session (reason 1), a
        standby of the active session (reason 2), a standby from *m* + 1 with
@@ -1093,6 +1113,11 @@ before it is trusted.
      - a timeout with failover disabled halts trading and takes no failure, a
        heartbeat restarts the timer, ``TIMEOUT`` 0 never expires, and a reset
        after a failover returns the reset states, ``STATUS`` and counters
+   * - halted timer
+     - with ``TIMEOUT`` 100, a FIN halts the session and the timer reads 0
+       and never expires while halted, a heartbeat dropped while halted
+       changes nothing, and after a halt clear acknowledged in *c* the timeout
+       halt reads set from *c* + 101 with its event of cause 8
    * - causes
      - a venue reset, a FIN, an out-of-order segment and a message of length
        4 (lost response): *d* is the first cycle of the session halt, with the
@@ -1103,6 +1128,9 @@ before it is trusted.
        orphan on queue 1 judged in the same cycle (the cycle is taken from a
        first run without the host fill), position 7 and open quantity 3, and
        a fill on queue 0 naming the session 1 entry (outcome 3, no change)
+   * - stream turn
+     - the same venue fill and host fill judged in one cycle after a fill
+       of session 0: the host fill's record of session 1 leaves first
    * - host frames of two ports
      - with session 1 active, a host frame of port 2 started in the cycle
        after the order's request leaves the order at *t* + 29 on port 3, and

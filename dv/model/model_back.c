@@ -239,6 +239,34 @@ int back_channel_fault(int p, int c)
   return faults[p][c].fault;
 }
 
+/* The fault bit on the pins in cycle x, with the queued fault events and clears of the cycles up to x. The front
+   end calls it within the step of a cycle after that cycle's link state, and a clear acknowledged later than that
+   is taken with the link up. */
+int back_channel_fault_at(int p, int c, int64_t x)
+{
+  fault_t f = faults[p][c];
+  for (int64_t t = M->processed + 1; t <= x; t++) {
+    int clear = -1;
+    int64_t ack = 0;
+    for (int i = 0; i < M->heap_len; i++) {
+      const event_t *ev = &M->heap[i];
+      if (ev->cycle != t || ev->a != p)
+        continue;
+      if (ev->type == EVT_FAULT && (ev->b >> c & 1) && f.last_event != t) {
+        f.last_event = t;
+        f.fault = 1;
+        f.count = (f.count + 1) & 0xFF;
+      } else if (ev->type == EVT_FAULT_CLEAR && (int)(ev->d & 0xF) == c) {
+        clear = (int)(ev->d >> 8 & 0xFF);
+        ack = ev->c;
+      }
+    }
+    if (clear >= 0 && f.last_event != t && f.count == clear && (ack > M->port[p].known + 1 || front_link_up(p, ack)))
+      f.fault = 0;
+  }
+  return f.fault;
+}
+
 /* an open fill range blocks its channel like a fault, from the cycle given */
 void back_fill_block(int p, int c, int open)
 {
@@ -1345,9 +1373,11 @@ void back_session_down(int session, int64_t d)
     }
   }
 
-  /* orphan flags of the risk gate, from d + 1 */
+  /* orphan flags of the risk gate, from d + 1. An orphan of an earlier failure keeps its flag cycle and its count,
+     so entry_orphan_from == d + 1 also serves as the early mark of d. */
   for (int e = 0; e < NUM_ENTRIES; e++) {
-    if (!(M->entry_open >> e & 1) || M->entry_session[e] != session || M->entry_visible[e] > d)
+    if (!(M->entry_open >> e & 1) || M->entry_session[e] != session || M->entry_visible[e] > d ||
+        M->entry_orphan[e])
       continue;
     M->entry_orphan[e] = 1;
     M->entry_orphan_from[e] = d + 1;

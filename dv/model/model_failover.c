@@ -178,6 +178,15 @@ int64_t fo_down_cycle(int session, int nth)
   return F.downs[session & 1][nth];
 }
 
+/* the latest down cycle of the session at or before x, or -1 */
+int64_t fo_latest_down(int session, int64_t x)
+{
+  for (int i = F.downs_len[session & 1] - 1; i >= 0; i--)
+    if (F.downs[session & 1][i] <= x)
+      return F.downs[session & 1][i];
+  return -1;
+}
+
 /* the front end names every port it steps, and one that steps ports 0 to 2 only leaves port 3 unnamed */
 int front_has_port3(void)
 {

@@ -171,12 +171,17 @@ typedef struct {
   int64_t link_cycle[16];
   int link_state[16];
 
-  /* a range the packet opens unless a finding of the packet by its compare cycle h + 2 keeps it shut */
-  int open_pending;
-  int64_t open_h;
-  uint64_t open_lo;
-  uint64_t open_hi;
-  uint32_t open_window;
+  /* a gap whose outcome waits for the fault bit of its compare cycle h + 2 */
+  int gap_pending;
+  int gap_channel;
+  int gap_line;
+  int gap_long;
+  int64_t gap_h;
+  uint64_t gap_lo;
+  uint64_t gap_hi;
+  uint64_t gap_tag;
+  uint64_t gap_s;
+  uint32_t gap_window;
 
   /* capture of a fill packet, which moves lo at e + 4 */
   int fillcap_active;
@@ -215,7 +220,16 @@ static timed_t window_hist[NUM_LINKS][FILL_HISTORY];
 static int window_len[NUM_LINKS];
 static timed_t load_hist[NUM_LINKS][NUM_CHANNELS][FILL_HISTORY];
 static int load_len[NUM_LINKS][NUM_CHANNELS];
-static int64_t fault_pushed[NUM_LINKS][NUM_CHANNELS];
+
+/* speculative copy by the cycle from which each write holds */
+typedef struct {
+  int64_t from;
+  uint64_t value;
+  int restore;
+} spec_t;
+
+static spec_t spec_hist[NUM_LINKS][NUM_CHANNELS][FILL_HISTORY];
+static int spec_len[NUM_LINKS][NUM_CHANNELS];
 
 static fport_t front[NUM_LINKS];
 /* id of the next frame per port whose done the testbench removes from the broadcast, plus one */
@@ -244,9 +258,8 @@ void front_reset(void)
   memset(window_len, 0, sizeof window_len);
   memset(load_hist, 0, sizeof load_hist);
   memset(load_len, 0, sizeof load_len);
-  for (int p = 0; p < NUM_LINKS; p++)
-    for (int c = 0; c < NUM_CHANNELS; c++)
-      fault_pushed[p][c] = -1;
+  memset(spec_hist, 0, sizeof spec_hist);
+  memset(spec_len, 0, sizeof spec_len);
   memset(drop_done, 0, sizeof drop_done);
   front_change_len = 0;
   decoder_wait_len = 0;
@@ -474,10 +487,34 @@ static void dec_event_flush(int p, int64_t upto)
 
 static void fault(int p, int channel_mask, int64_t cycle)
 {
-  for (int c = 0; c < NUM_CHANNELS; c++)
-    if ((channel_mask >> c & 1) && cycle > fault_pushed[p][c])
-      fault_pushed[p][c] = cycle;
   ev_push(cycle, PRIO_FAULT, EVT_FAULT, p, channel_mask, 0, 0, NULL);
+}
+
+/* The speculative copy in cycle x. A verdict can be applied before its cycle, so its restore is placed by the cycle
+   it holds from, and a restore wins over a capture's write that holds from the same cycle. */
+static uint64_t spec_at(int p, int c, int64_t x)
+{
+  const spec_t *best = NULL;
+  for (int i = 0; i < spec_len[p][c] && i < FILL_HISTORY; i++) {
+    const spec_t *h = &spec_hist[p][c][i];
+    if (h->from > x)
+      continue;
+    if (!best || h->from > best->from || (h->from == best->from && h->restore >= best->restore))
+      best = h;
+  }
+  return best ? best->value : 0;
+}
+
+static void spec_set(int p, int c, int64_t from, uint64_t value, int restore)
+{
+  spec_t *h = &spec_hist[p][c][spec_len[p][c] % FILL_HISTORY];
+  h->from = from;
+  h->value = value;
+  h->restore = restore;
+  spec_len[p][c]++;
+  if (spec_len[p][c] >= 2 * FILL_HISTORY)
+    spec_len[p][c] -= FILL_HISTORY;
+  M->port[p].chan[c].speculative = spec_at(p, c, INT64_MAX);
 }
 
 /* value of a register history in cycle x */
@@ -513,12 +550,6 @@ static int load_count_at(int p, int c, int64_t x)
   return (int)timed_at(load_hist[p][c], load_len[p][c], x);
 }
 
-/* fault bit on the pins in cycle x, from the faults already applied and those still on their way */
-static int fault_at(int p, int c, int64_t x)
-{
-  return back_channel_fault(p, c) || (fault_pushed[p][c] > M->processed && fault_pushed[p][c] <= x);
-}
-
 /* the state of a channel's range from cycle `from` on, for the host's reads */
 static void fill_note(int p, int c, int64_t from)
 {
@@ -545,9 +576,20 @@ static const fill_t *fill_state_at(int p, int c, int64_t x)
   return best;
 }
 
+static void gap_settle(int p, int64_t n);
+
+/* a gap still waiting on the channel settles before its range is asked about */
+static void gap_due(int p, int c, int64_t x)
+{
+  const fport_t *f = &front[p];
+  if (f->gap_pending && f->gap_channel == c && x >= f->gap_h + 3)
+    gap_settle(p, INT64_MAX);
+}
+
 static int fill_open_at(int p, int c, int64_t x)
 {
   const fill_t *fl = &fills[p][c];
+  gap_due(p, c, x);
   return fl->open && fl->opened <= x && x < fl->expires;
 }
 
@@ -590,6 +632,7 @@ static void range_fault(int p, int c, int64_t x, int cause, int fid, int prio)
 static void fill_expire(int p, int c, int64_t x)
 {
   fill_t *fl = &fills[p][c];
+  gap_due(p, c, x);
   if (fl->open && fl->expires <= x)
     range_fault(p, c, fl->expires, 1, 0, 5);
 }
@@ -749,18 +792,17 @@ static void classify_packet(int p)
   if (s > e) {
     if (fill_open_at(p, c, h + 2)) {
       range_fault(p, c, h + 3, 2, f->packet_fid, 0);
-    } else if (!fault_at(p, c, h + 2) && window && s - e <= 65535) {
-      f->open_pending = 1;
-      f->open_h = h;
-      f->open_lo = (uint64_t)e;
-      f->open_hi = (uint64_t)(s - 1);
-      f->open_window = window;
-    } else if (!fault_at(p, c, h + 2) && window) {
-      fault(p, 1 << c, h + 3);
-      dec_event(p, h + 3, 0, EV_RANGE_FAULT, tag | 4u << 8 | (uint64_t)line << 12);
     } else {
-      fault(p, 1 << c, h + 3);
-      dec_event(p, h + 3, 0, EV_SEQ_GAP, tag | (f->packet_s & 0xFFFFFFFFFFull) << 8);
+      f->gap_pending = 1;
+      f->gap_channel = c;
+      f->gap_line = line;
+      f->gap_long = s - e > 65535;
+      f->gap_h = h;
+      f->gap_lo = (uint64_t)e;
+      f->gap_hi = (uint64_t)(s - 1);
+      f->gap_tag = tag;
+      f->gap_s = f->packet_s;
+      f->gap_window = window;
     }
   } else if (hist->open && hist->opened <= h + 2 && h + 2 < hist->expires && line != hist->line && s <= hist->lo &&
              hist->lo < s + n) {
@@ -785,51 +827,47 @@ static int msg_fill(const fport_t *f, uint64_t i)
   return i < f->packet_k && f->packet_f0 <= i && i < f->packet_f1;
 }
 
-/* The pending range opens once no finding of the packet can fall in h + 2 or earlier. A finding in h + 1 has set
-   the fault by the compare, which then finds a gap, and one in h + 2 keeps the range shut without an event. */
-static void open_settle(int p, int force)
+/* A gap settles in the step of cycle h + 1, by when every fault and clear that reaches the pins by its compare
+   cycle h + 2 is known. A finding of the packet in h + 1 has set the fault by then. A fault event of the channel in
+   h + 2, such as a finding of the packet in that cycle, keeps the range shut without an event of its own. */
+static void gap_settle(int p, int64_t n)
 {
   fport_t *f = &front[p];
-  int c = f->packet_channel;
-  int line = f->packet_line;
+  int c = f->gap_channel;
+  int64_t h = f->gap_h;
   fill_t *fl = &fills[p][c];
-  int64_t h = f->open_h;
-  uint64_t tag = (uint64_t)c | (uint64_t)(f->packet_fid & 0xF) << 4;
-  if (!f->open_pending)
+  int faulted;
+  if (!f->gap_pending || n < h + 1)
     return;
-  if (!force && !(f->packet_mal && f->packet_mal_cycle <= h + 2) &&
-      !(f->packet_paylen > 0 && byte_cycle(p, f->packet_paylen - 1) >= h + 2))
-    return;
-  f->open_pending = 0;
-  if (f->packet_mal && f->packet_mal_cycle <= h + 1) {
+  f->gap_pending = 0;
+  faulted = back_channel_fault_at(p, c, h + 2) || (f->packet_mal && f->packet_mal_cycle <= h + 1);
+
+  if (faulted || !f->gap_window) {
     fault(p, 1 << c, h + 3);
-    dec_event(p, h + 3, 0, EV_SEQ_GAP, tag | (f->packet_s & 0xFFFFFFFFFFull) << 8);
+    dec_event(p, h + 3, 0, EV_SEQ_GAP, f->gap_tag | (f->gap_s & 0xFFFFFFFFFFull) << 8);
     return;
   }
-  if (f->packet_mal && f->packet_mal_cycle == h + 2)
+  if (f->gap_long) {
+    fault(p, 1 << c, h + 3);
+    dec_event(p, h + 3, 0, EV_RANGE_FAULT, f->gap_tag | 4u << 8 | (uint64_t)f->gap_line << 12);
     return;
+  }
+  if ((f->packet_mal && f->packet_mal_cycle == h + 2) || back_channel_fault_at(p, c, h + 3))
+    return;
+
   fl->open = 1;
-  fl->line = line;
-  fl->lo = f->open_lo;
-  fl->hi = f->open_hi;
+  fl->line = f->gap_line;
+  fl->lo = f->gap_lo;
+  fl->hi = f->gap_hi;
   fl->opened = h + 3;
-  fl->expires = h + 3 + f->open_window;
+  fl->expires = h + 3 + f->gap_window;
   fill_note(p, c, h + 3);
   ev_push(h + 3, PRIO_FAULT, EVT_FILL_BLOCK, p, c, 1, 0, NULL);
-  fill_count(p, line * 5 + 2, h + 3);
-  dec_event(p, h + 3, 0, EV_RANGE_OPEN, tag | (f->open_hi - f->open_lo + 1) << 8 | (uint64_t)line << 24);
+  fill_count(p, f->gap_line * 5 + 2, h + 3);
+  dec_event(p, h + 3, 0, EV_RANGE_OPEN, f->gap_tag | (f->gap_hi - f->gap_lo + 1) << 8 | (uint64_t)f->gap_line << 24);
 }
-
-static void decode_step(int p);
 
 /* decoder: consume the payload bytes available so far */
-static void decode_progress(int p)
-{
-  decode_step(p);
-  if (front[p].packet_active)
-    open_settle(p, 0);
-}
-
 static void decode_step(int p)
 {
   static const int width[NUM_FIELDS] = {4, 4, 4, 1, 8, 4};
@@ -971,7 +1009,6 @@ static void packet_end(int p)
 {
   fport_t *f = &front[p];
   port_t *pt = &M->port[p];
-  channel_t *ch = &pt->chan[f->packet_channel];
   uint64_t value = f->packet_e;
   if (f->packet_hdr == 1) {
     uint64_t d = f->packet_mal ? (uint64_t)f->packet_mal_m : (uint64_t)f->packet_n;
@@ -980,7 +1017,6 @@ static void packet_end(int p)
       value = sd;
   }
   message_count_flush(p);
-  open_settle(p, 1);
   if (f->packet_mal) {
     int c = f->packet_channel;
     pt->count_malformed++;
@@ -995,7 +1031,7 @@ static void packet_end(int p)
                     (uint64_t)(f->packet_mal_cause & 0xF) << 24);
     }
   }
-  ch->speculative = value;
+  spec_set(p, f->packet_channel, f->packet_end_cycle + 5, value, 0);
 
   /* per-line packet counts, from the records that will still leave */
   if (f->packet_hdr == 1) {
@@ -1055,7 +1091,7 @@ static void bad_verdict(int p, int c, int fid, int line, int skipped, int64_t a,
     fill_count(p, line * 5 + 4, a + 1);
     return;
   }
-  pt->chan[c].speculative = pt->chan[c].committed;
+  spec_set(p, c, a + 1, pt->chan[c].committed, 1);
   pt->count_bad_verdicts++;
   port_count(p, PORT_BAD_VERDICTS, a + 1);
   fill_expire(p, c, a);
@@ -1332,18 +1368,17 @@ static void parse_progress(int p)
     return;
   }
 
-  /* packet opens with its first payload beat */
+  /* packet opens with its first payload beat, compared in the cycle after */
+  gap_settle(p, INT64_MAX);
   {
-    channel_t *ch = &pt->chan[f->packet_channel];
     f->packet_active = 1;
     f->packet_id++;
     f->packet_hdr = 0;
-    f->packet_e = ch->speculative;
+    f->packet_e = spec_at(p, f->packet_channel, pt->beat_cycle[q] + 1);
     f->packet_ended = 0;
     f->packet_mal = 0;
     f->packet_delivered = 0;
     f->packet_fill = 0;
-    f->open_pending = 0;
     f->packet_skipped = 0;
     f->packet_f0 = 0;
     f->packet_f1 = 0;
@@ -1394,7 +1429,7 @@ static void payload_beat(int p, int bi, int64_t cycle, int eof)
     }
   }
   f->last_pay_beat_cycle = cycle;
-  decode_progress(p);
+  decode_step(p);
   if (f->packet_ended) {
     /* a record still pending has its price in the ending beat */
     for (int i = 0; i < f->pending_count; i++) {
@@ -1448,7 +1483,7 @@ static void mac_beat(int p, int64_t cycle, const uint8_t *data, int keep_bytes, 
     f->packet_ended = 1;
     f->packet_end_cycle = cycle;
     f->packet_paylen = 0;
-    decode_progress(p);
+    decode_step(p);
     packet_end(p);
   }
 }
@@ -1829,6 +1864,7 @@ static void step_port(int p, int64_t n, int valid, int sh, uint64_t payload)
   f->link_was_up = link_up;
   f->link_cycle[n & 15] = n;
   f->link_state[n & 15] = link_up;
+  gap_settle(p, n);
 
   /* mac cycle n sees the word of the block presented in n - 2 */
   apply_fchanges(p, n);
@@ -1912,8 +1948,6 @@ static void step_port(int p, int64_t n, int valid, int sh, uint64_t payload)
   f->pres_deliver[idx] = pt->status_lock && !pt->status_hiber;
 
   /* records, captures, events and decoder waits settle */
-  if (f->packet_active && f->open_pending && n >= f->open_h)
-    open_settle(p, 1);
   flush_records(p, n + 3, 0);
   capture_resolve(p, n);
   fill_capture(p);
@@ -1985,7 +2019,7 @@ void front_dwait_apply(int p, decoder_wait_t *w, int64_t c)
     break;
   case DECODER_SEQ_CMD:
     pt->chan[w->index].committed = w->seq;
-    pt->chan[w->index].speculative = w->seq;
+    spec_set(p, w->index, c + 1, w->seq, 1);
     timed_set(load_hist[p][w->index], &load_len[p][w->index], c + 1,
               (load_count_at(p, w->index, c) + 1) & 0xFF);
     fill_expire(p, w->index, c);

@@ -87,6 +87,7 @@ typedef struct {
   uint32_t committed;
   uint32_t speculative;
   int halted;
+  int64_t halted_from;
   uint32_t timeout;
   int64_t restart;
   int expired;
@@ -419,6 +420,8 @@ static void halt_set(int64_t from, int cause)
 {
   if (!history_at(&S.halt_history, from - 1) && history_at(&S.enable_history, from - 1))
     fo_session_fail(cur->session, from, cause);
+  if (!S.halted)
+    S.halted_from = from;
   S.halted = 1;
   history_set(&S.halt_history, from, 1);
 }
@@ -432,11 +435,14 @@ static void timer_restart(int64_t r)
   }
 }
 
+/* the timer is held restarted while the halt reads set, and the halt clear's own CONTROL write restarts it in the
+   last halted cycle */
 static int64_t timer_expiry(void)
 {
-  if (!S.timeout || S.expired || !S.enable)
+  int64_t e = S.restart + (int64_t)S.timeout;
+  if (!S.timeout || S.expired || !S.enable || (S.halted && e >= S.halted_from))
     return -1;
-  return S.restart + (int64_t)S.timeout;
+  return e;
 }
 
 /* session 1 loses port 3's link in n when it is enabled in n, the link is down in n, and in n - 1 the link was up,
@@ -1539,6 +1545,15 @@ static int entry_orphan_at(int entry, int64_t u)
   return M->entry_orphan[entry] && M->entry_orphan_from[entry] <= u;
 }
 
+/* the early count loaded at the latest down cycle before u is nonzero exactly while the responses captured
+   before that cycle are judged, because the queue keeps arrival order, and the early mark is set for the entries
+   flagged at that cycle */
+static int early_orphan_at(int entry, int64_t c, int64_t u)
+{
+  int64_t down = fo_latest_down(cur->session, u - 1);
+  return down >= 0 && c < down && M->entry_orphan[entry] && M->entry_orphan_from[entry] == down + 1;
+}
+
 /* response record of the current queue, with its session and not-applied bits */
 static void resp_record(int64_t y, int kind, int fid, int outcome, uint32_t leaves, uint64_t order_id, int32_t price,
                         uint32_t size, int not_applied)
@@ -1571,7 +1586,7 @@ static void resp_judge(int index, int64_t u)
     outcome = 3;
   else if (M->entry_counter[entry] != counter)
     outcome = 4;
-  else if (entry_orphan_at(entry, u))
+  else if (entry_orphan_at(entry, u) && !early_orphan_at(entry, e->c, u))
     outcome = 6;
   else if (e->kind == KIND_FILL && e->size > remaining)
     outcome = 1;
@@ -2050,7 +2065,7 @@ int64_t session_timer(int session, int64_t x)
   int64_t value;
   ENTER(session);
   session_to(x);
-  value = S.enable ? x - S.restart : 0;
+  value = S.enable && !history_at(&S.halt_history, x) ? x - S.restart : 0;
   LEAVE();
   return value;
 }

@@ -19,6 +19,7 @@ typedef struct {
   int session;
   int count;
   int status;
+  int64_t start;
   uint64_t beats[16];
 } side_rec_t;
 
@@ -47,6 +48,7 @@ typedef struct {
   int record_session;
   int record_index;
   int beat;
+  int64_t starts;
   int enable;
   int64_t enable_cycle[64];
   int enable_value[64];
@@ -101,6 +103,7 @@ void stream_side_record_of(int kind, int session, int64_t cycle, const uint64_t 
   r->kind = kind;
   r->session = session & 1;
   r->count = count;
+  r->start = -1;
   for (int i = 0; i < count && i < 16; i++)
     r->beats[i] = beats[i];
 }
@@ -110,28 +113,42 @@ void stream_side_record(int kind, int64_t cycle, const uint64_t *beats, int coun
   stream_side_record_of(kind, 0, cycle, beats, count);
 }
 
-/* next record of queue `kind` and a session (NUM_SESSIONS for either) that was placed, in placement order */
+/* next record of queue `kind` and a session (NUM_SESSIONS for either) that was placed. The records of one session
+   come in placement order. Those of both come in the order in which they started on the stream, and the ones not
+   started yet follow in placement order. */
 const uint64_t *stream_next_side_of(int64_t now, int kind, int session, int *count, int64_t *cycle)
 {
   int *taken = &side_taken[kind][session];
+  int best = -1, first = -1;
   stream_to(now);
+  while (*taken < side_len) {
+    const side_rec_t *r = &side[*taken];
+    if (r->kind == kind && (session == NUM_SESSIONS || r->session == session) && r->status != 2 && r->status != 3)
+      break;
+    ++*taken;
+  }
   for (int i = *taken; i < side_len; i++) {
     side_rec_t *r = &side[i];
-    if (r->kind != kind || (session < NUM_SESSIONS && r->session != session))
+    if (r->kind != kind || (session < NUM_SESSIONS && r->session != session) || r->status == 2 || r->status == 3)
       continue;
     if (r->status == 0)
-      return NULL;
-    *taken = i + 1;
-    if (r->status == 2 || r->status == 3)
-      continue;
-    /* a record taken through one pointer is not given again through the other */
-    r->status = 3;
-    *count = r->count;
-    *cycle = r->cycle;
-    return r->beats;
+      break;
+    if (first < 0)
+      first = i;
+    if (session < NUM_SESSIONS)
+      break;
+    if (r->start >= 0 && (best < 0 || r->start < side[best].start))
+      best = i;
   }
-  *taken = side_len;
-  return NULL;
+  if (best < 0)
+    best = first;
+  if (best < 0)
+    return NULL;
+  /* a record taken through one pointer is not given again through the other */
+  side[best].status = 3;
+  *count = side[best].count;
+  *cycle = side[best].cycle;
+  return side[best].beats;
 }
 
 const uint64_t *stream_next_side(int64_t now, int kind, int *count, int64_t *cycle)
@@ -275,6 +292,8 @@ static void stream_step(int64_t n)
         S.record_session = t;
         S.record_index = S.readout[kind][t];
         S.last_session[kind] = t;
+        if (kind > 0)
+          side[S.record_index].start = S.starts++;
         S.beat = 0;
         S.tvalid = 1;
       } else {

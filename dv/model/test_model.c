@@ -3503,6 +3503,80 @@ static void test_fo_orphan(void)
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
+/* a fill in the segment whose FIN puts the session down is early and applied, a fill after the reopening is an
+   orphan's, and at a second down cycle the orphan of the first carries no early mark */
+static void test_fo_early(void)
+{
+  uint8_t msg[24];
+  int kinds[2];
+  int64_t first, d;
+  uint64_t id;
+  long long beats[16] = {0}, cyc;
+  int count;
+  uint32_t pointer;
+
+  fo_setup(1, 1);
+  host(A(DECODER, 2, TMPL_KIND), KIND_FILL);
+  host(A(DECODER, 2, TMPL_ORDER_ID), 4u | 1u << 31);
+  host(A(DECODER, 2, TMPL_SIZE), 12u | 1u << 31);
+  host(A(DECODER, 2, TMPL_PRICE), 16u | 1u << 31);
+  host(A(DECODER, 2, TMPL_CMD), 2u);
+  run(10);
+  host(A(DECODER, 2, TYPE_2), 0x31u | 1u << 8);
+  run(20);
+  fo_trigger();
+  run(150);
+  id = M->entry_counter[0] << 6;
+  EXPECT(lpt_model_entry_state(now, 0, 0) && !lpt_model_entry_state(now, 0, 2) && M->open_buy[0] == 5,
+         "the sent order is open and no orphan");
+  while (lpt_model_next_record(now, 0x03, beats, &count, &cyc))
+    ;
+
+  /* fill of 2 with FIN: captured before the down cycle, judged after it */
+  memset(msg, 0, sizeof msg);
+  le(msg, 20, 2);
+  msg[2] = 0x31;
+  le(msg + 4, id, 8);
+  le(msg + 12, 2, 4);
+  le(msg + 16, 100, 4);
+  EXPECT(session_payload(1000, 0x19, msg, 20, 0, kinds, &first) >= 1, "FIN segment");
+  run(40);
+  d = lpt_model_down_cycle(0, 0);
+  EXPECT(d > 0 && lpt_model_fail_cause(d + 1, 0) == FAIL_CLOSE, "session 0 down by the close (%lld)", (long long)d);
+  EXPECT(lpt_model_next_record(now, 0x03, beats, &count, &cyc) && (beats[0] >> 16 & 0xF) == 0 &&
+             !(beats[0] >> 21 & 1) && cyc >= d + 2,
+         "early fill applied (%llx in cycle %lld, down %lld)", (unsigned long long)beats[0], cyc, (long long)d);
+  EXPECT(M->position[0] == 2 && M->open_buy[0] == 3 && lpt_model_entry_state(now, 0, 2),
+         "early fill moves 2 and the entry stays an orphan");
+  EXPECT(lpt_model_session_counter(now, 8) == 1 && lpt_model_session_counter_of(now, 0, LPT_MODEL_FO_COUNTER + 4) == 0,
+         "counted in RESP_APPLIED, not in NOT_APPLIED_0");
+  EXPECT(lpt_model_session_counter_of(now, 0, LPT_MODEL_FO_COUNTER + 3) == 1, "ORPHANED_0 once");
+
+  /* reopened as standby: a fill of the orphan is not early */
+  pointer = (uint32_t)lpt_model_session_value_of(now, 0, 0);
+  host(A(SESSION, 0, CONTROL), 1u | 1u << 1);
+  host(FO_COMMAND, FO_STANDBY | 0u << 4);
+  run(10);
+  EXPECT(lpt_model_session_state(now, 0) == SESS_STANDBY, "session 0 standby");
+  EXPECT(session_payload(pointer, 0x18, msg, 20, 0, kinds, &first) >= 1, "fill after the reopening");
+  EXPECT(lpt_model_next_record(now, 0x03, beats, &count, &cyc) && (beats[0] >> 16 & 0xF) == 6 &&
+             !(beats[0] >> 21 & 1),
+         "fill of the orphan after the reopening: outcome 6 (%llx)", (unsigned long long)beats[0]);
+  EXPECT(M->position[0] == 2 && M->open_buy[0] == 3, "nothing applied");
+
+  /* a second close: its fill is early, but the orphan of the first failure has no early mark */
+  EXPECT(session_payload(pointer + 20, 0x19, msg, 20, 0, kinds, &first) >= 1, "second FIN segment");
+  run(40);
+  EXPECT(lpt_model_down_cycle(0, 1) > d, "second down cycle of session 0 (%lld)", lpt_model_down_cycle(0, 1));
+  EXPECT(lpt_model_next_record(now, 0x03, beats, &count, &cyc) && (beats[0] >> 16 & 0xF) == 6 &&
+             cyc >= lpt_model_down_cycle(0, 1) + 2,
+         "early fill of an earlier orphan: outcome 6 (%llx)", (unsigned long long)beats[0]);
+  EXPECT(M->position[0] == 2 && M->open_buy[0] == 3, "nothing applied");
+  EXPECT(lpt_model_session_counter_of(now, 0, LPT_MODEL_FO_COUNTER + 3) == 1,
+         "ORPHANED_0 does not count an orphan again at the second failure");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
 /* planned switch, first order on the new port, and each refusal reason that the model can reach */
 static void test_fo_switch(void)
 {
@@ -3766,6 +3840,38 @@ static void test_fo_disabled_and_reset(void)
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
+/* a halted session's timer is held restarted: no expiry while halted, a segment dropped while halted adds nothing,
+   and the timer expires T after the halt clear's acknowledge cycle */
+static void test_session_halted_timer(void)
+{
+  int kinds[2];
+  int64_t first, c, halt_at = -1, at;
+  uint64_t data;
+
+  fo_setup(0, 0);
+  host(A(SESSION, 0, TIMEOUT), 100);
+  run(20);
+  EXPECT(session_step(1000, 0x11, 0, 0, kinds, &first) >= 1, "FIN segment");
+  run(400);
+  EXPECT(lpt_model_session_value_of(now, 0, 1) && lpt_model_session_value_of(now, 0, 3) == 0,
+         "halted by the close, timer held (%lld)", lpt_model_session_value_of(now, 0, 3));
+  EXPECT(session_step(1001, 0x10, 0, 0, kinds, &first) == 1 && kinds[0] == 6, "heartbeat dropped while halted");
+  run(150);
+  EXPECT(fo_find(EV_SESSION_HALT, EV_SRC_SESSION, 0, &data, &at) && !fo_find(EV_SESSION_HALT, EV_SRC_SESSION, 1, &data, &at),
+         "no timeout while halted");
+
+  c = now + CSR_REQ + 1;
+  host(A(SESSION, 0, CONTROL), 1u | 1u << 1);
+  run(150);
+  for (int64_t x = c + 1; x <= now && halt_at < 0; x++)
+    if (lpt_model_session_value_of(x, 0, 1))
+      halt_at = x;
+  EXPECT(halt_at == c + 101, "timeout halt from c + T + 1 (%lld, c %lld)", (long long)halt_at, (long long)c);
+  EXPECT(fo_find(EV_SESSION_HALT, EV_SRC_SESSION, 1, &data, &at) && at == c + 101 && (data >> 36 & 0xF) == 8,
+         "EvSessionHalt of the timeout (%lld)", (long long)at);
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
 /* the four causes that the model can raise on session 0: d is the first cycle the session halt reads set */
 static void test_fo_causes(void)
 {
@@ -3910,6 +4016,79 @@ static void test_fo_two_applies(void)
     EXPECT(lpt_model_risk_total(now, 0, 0) == 7 && lpt_model_risk_total(now, 0, 1) == 3,
            "both fills reach position and open quantity at one edge (position %lld, open %lld)",
            lpt_model_risk_total(now, 0, 0), lpt_model_risk_total(now, 0, 1));
+  }
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* records of both response queues in one cycle leave by the turn: after a record of session 0 the host fill of
+   queue 1 goes first, whatever the order in which they were placed */
+static void test_fo_stream_turn(void)
+{
+  uint8_t msg[24];
+  int kinds[2];
+  int64_t first, d, u = -1;
+  uint64_t orphan, live;
+  long long beats[16] = {0}, cyc;
+  int count;
+
+  for (int pass = 0; pass < 2; pass++) {
+    fo_setup(1, 1);
+    host(A(DECODER, 2, TMPL_KIND), KIND_FILL);
+    host(A(DECODER, 2, TMPL_ORDER_ID), 4u | 1u << 31);
+    host(A(DECODER, 2, TMPL_SIZE), 12u | 1u << 31);
+    host(A(DECODER, 2, TMPL_PRICE), 16u | 1u << 31);
+    host(A(DECODER, 2, TMPL_CMD), 2u);
+    run(10);
+    host(A(DECODER, 2, TYPE_2), 0x31u | 1u << 8);
+    host(A(SESSION, 1, CONTROL), 1);
+    host(FO_COMMAND, FO_SWITCH | 1u << 4);
+    run(10);
+
+    /* an orphan of session 1 and a live order of session 0 */
+    fo_trigger();
+    run(150);
+    orphan = M->entry_counter[0] << 6;
+    d = now + 20;
+    timeout_at(1, d);
+    run(40);
+    fo_trigger();
+    run(150);
+    live = M->entry_counter[1] << 6 | 1u;
+
+    /* a fill of 1 of session 0 leaves the turn at session 1 */
+    memset(msg, 0, sizeof msg);
+    le(msg, 20, 2);
+    msg[2] = 0x31;
+    le(msg + 4, live, 8);
+    le(msg + 12, 1, 4);
+    le(msg + 16, 100, 4);
+    session_payload(1000, 0x18, msg, 20, 0, kinds, &first);
+    EXPECT(lpt_model_next_record(now, 0x03, beats, &count, &cyc) && !(beats[0] >> 20 & 1), "first fill on queue 0");
+    host(A(RISK, 0, HOST_ID_LO), (uint32_t)orphan);
+    host(A(RISK, 0, HOST_ID_HI), (uint32_t)(orphan >> 32));
+    host(A(RISK, 0, HOST_QTY), 4);
+    host(A(RISK, 0, HOST_PRICE), 100);
+    if (pass == 0) {
+      session_payload(1020, 0x18, msg, 20, 0, kinds, &first);
+      EXPECT(lpt_model_next_record(now, 0x03, beats, &count, &cyc), "second fill on queue 0");
+      u = cyc - 1;
+      continue;
+    }
+
+    /* the second fill again, with the host fill of queue 1 judged in its cycle u */
+    {
+      frame_t f;
+      int order[2] = {-1, -1};
+      tcp_frame(&f, 1020, 0x18, msg, 20, 0);
+      queue_frame(2, &f);
+      run((int)(u - 3 - now - 3));
+      lpt_model_host_write(now, A(RISK, 0, HOST_FILL), 0);
+      run(80);
+      for (int i = 0; i < 2 && lpt_model_next_record(now, 0x03, beats, &count, &cyc); i++)
+        order[i] = cyc == u + 1 ? (int)(beats[0] >> 20 & 1) : -1;
+      EXPECT(order[0] == 1 && order[1] == 0, "records of cycle %lld leave session 1 first (%d %d)", (long long)u + 1,
+             order[0], order[1]);
+    }
   }
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
@@ -4234,6 +4413,8 @@ int main(int argc, char **argv)
   test_fo_k_boundary();
   test_fo_resolve();
   test_fo_orphan();
+  test_fo_early();
+  test_session_halted_timer();
   test_fo_switch();
   test_fo_same_cycle();
   test_fo_no_standby();
@@ -4241,6 +4422,7 @@ int main(int argc, char **argv)
   test_fo_disabled_and_reset();
   test_fo_causes();
   test_fo_two_applies();
+  test_fo_stream_turn();
   test_fo_host_frames();
   test_fo_host_slot();
   test_fo_random();
@@ -4412,9 +4594,158 @@ static void test_held_close_in_fill(void)
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
+/* The capture of the fill packet writes the expected number it was compared with, which holds over the restore
+   of the held bad verdict applied before it. The next in-order packet is no gap. */
+static void test_held_restore_in_fill(void)
+{
+  int side[4] = {0, 1, 0, 1};
+  int32_t price[4] = {91, 99, 92, 98};
+  uint32_t size[4] = {3, 4, 5, 6};
+  decoder_event_t ev[16];
+  int n, id, base, live = 0, gaps = 0;
+  uint64_t e = coincide_start(1000);
+  int64_t s, x;
+
+  decoder_events(2, ev, 16);
+  send_fut_line(6000, e + 2, 1, side, price, size, 0x20, 0);
+  run(60);
+  id = M->port[2].next_id;
+  lpt_model_drop_done(2, id);
+  send_fut_line(6000, e + 3, 1, side, price, size, 0x20, 0);
+  run(60);
+  base = M->rec_log_len;
+  s = now + stream_len[2];
+  x = s + 15;
+  send_fut_line(6001, e, 2, side, price, size, 0x20, 0);
+  lpt_model_late_done(2, id, x);
+  run(100);
+  for (int k = base; k < M->rec_log_len; k++)
+    if (!M->rec_log[k].fill)
+      live++;
+  EXPECT(live == 0 && M->rec_log_len == base + 1, "one fill record and nothing live (%d, %d)", M->rec_log_len - base,
+         live);
+  EXPECT(M->port[2].chan[0].speculative == e + 4, "expected number e + 4 after the fill packet (%llu)",
+         (unsigned long long)(M->port[2].chan[0].speculative - e));
+  decoder_events(2, ev, 16);
+  clear_faults(2);
+  run(20);
+
+  base = M->rec_log_len;
+  send_fut_line(6000, e + 4, 1, side, price, size, 0x20, 0);
+  run(80);
+  n = decoder_events(2, ev, 16);
+  for (int i = 0; i < n; i++)
+    if (ev[i].code == EV_SEQ_GAP || ev[i].code == EV_RANGE_OPEN)
+      gaps++;
+  EXPECT(gaps == 0 && M->rec_log_len == base + 1 && M->rec_log[base].seq == e + 4 && !M->rec_log[base].fill,
+         "the next packet is in order (%d gap events, %d records)", gaps, M->rec_log_len - base);
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* gap packet of one type miss on line A, with a fault clear of the given count acknowledged in h + ack */
+static int64_t gap_with_clear(uint64_t seq, int ack, int count)
+{
+  msg_t miss = {16, 0x99, 0};
+  int64_t s = send_line(0, seq, 1, &miss, 1, 0);
+  int64_t h = dec_cycle(s, 9);
+  while (now < h + ack - CSR_REQ)
+    tick();
+  lpt_model_host_write(now, A(DECODER, 0, FAULT_CLEAR), count << 8);
+  run(80);
+  return h;
+}
+
+/* A clear acknowledged in h + 1 takes effect by the compare in h + 2 and the gap opens a range. One refused for
+   its count, and one acknowledged in h + 2, leave the packet a gap on a faulted channel. */
+static void test_clear_before_compare(void)
+{
+  msg_t m = {12, 0x10, 21};
+  decoder_event_t ev[16];
+  int n, count;
+  int64_t h;
+
+  lines_setup(1000);
+  decoder_events(0, ev, 16);
+  send_line(0, 1, 1, &m, 1, 1);
+  run(80);
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 1 && ev[0].code == EV_BAD_VERDICT && lpt_model_fault(now, 0, 0), "channel faulted, expected 1");
+
+  count = lpt_model_fault_count(now, 0, 0);
+  h = gap_with_clear(4, 1, count);
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 1 && ev[0].code == EV_RANGE_OPEN && ev[0].cycle == h + 3 && (ev[0].data >> 8 & 0xFFFF) == 3,
+         "clear in h + 1: range [1, 3] opens in h + 3 (%d events, code %02x)", n, n ? ev[0].code : 0);
+  EXPECT(!lpt_model_fault(now, 0, 0) && lpt_model_fault_count(now, 0, 0) == count && FS(h + 3, LPT_FILL_OPEN) &&
+             FS(h + 3, LPT_FILL_LOW) == 1,
+         "clear in h + 1: no fault and the range open");
+
+  send_line(0, 7, 1, &m, 1, 0);
+  run(80);
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 1 && ev[0].code == EV_RANGE_FAULT && (ev[0].data >> 8 & 0xF) == 2, "second gap closes the range");
+
+  count = lpt_model_fault_count(now, 0, 0);
+  h = gap_with_clear(10, 1, (count + 1) & 0xFF);
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 1 && ev[0].code == EV_SEQ_GAP && ev[0].cycle == h + 3 && !FS(h + 3, LPT_FILL_OPEN) &&
+             lpt_model_fault_count(now, 0, 0) == count + 1,
+         "clear in h + 1 refused for its count: a gap (%d events, code %02x)", n, n ? ev[0].code : 0);
+
+  count = lpt_model_fault_count(now, 0, 0);
+  h = gap_with_clear(13, 2, count);
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 1 && ev[0].code == EV_SEQ_GAP && ev[0].cycle == h + 3 && !FS(h + 3, LPT_FILL_OPEN) &&
+             lpt_model_fault(now, 0, 0) && lpt_model_fault_count(now, 0, 0) == count + 1,
+         "clear in h + 2: a gap, and its fault in h + 3 refuses the clear (%d events, code %02x)", n,
+         n ? ev[0].code : 0);
+  clear_faults(0);
+  run(10);
+  EXPECT(!lpt_model_fault(now, 0, 0), "cleared at the end");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* the held bad verdict of the packet before is applied in the compare cycle h + 2 of an opening packet, and its
+   fault event keeps the range shut */
+static void test_held_fault_at_compare(void)
+{
+  int side[1] = {0};
+  int32_t price[1] = {91};
+  uint32_t size[1] = {3};
+  decoder_event_t ev[16];
+  int n, id, count;
+  uint64_t e = coincide_start(1000);
+  int64_t s, h;
+
+  decoder_events(2, ev, 16);
+  count = lpt_model_fault_count(now, 2, 0);
+  id = M->port[2].next_id;
+  lpt_model_drop_done(2, id);
+  send_fut_line(6000, e, 1, side, price, size, 0x20, 0);
+  run(60);
+  s = now + stream_len[2];
+  h = dec_cycle(s, 9);
+  send_fut_line(6000, e + 3, 1, side, price, size, 0x20, 0);
+  lpt_model_late_done(2, id, h + 2);
+  run(100);
+  n = decoder_events(2, ev, 16);
+  EXPECT(n == 1 && ev[0].code == EV_BAD_VERDICT && ev[0].cycle == h + 3,
+         "the bad verdict's event in h + 3 and no range event (%d events, code %02x)", n, n ? ev[0].code : 0);
+  EXPECT(!lpt_model_fill_state(h + 3, 2, 0, LPT_FILL_OPEN) && lpt_model_line_counter(now, 2, 0, 2) == 0 &&
+             lpt_model_fault(now, 2, 0) &&
+             lpt_model_fault_count(now, 2, 0) == count + 1,
+         "no range opens and one fault event");
+  clear_faults(2);
+  run(10);
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
 void test_feed_line_coincide(void)
 {
   test_deadline_meets_gap();
   test_malformed_opener();
   test_held_close_in_fill();
+  test_held_restore_in_fill();
+  test_clear_before_compare();
+  test_held_fault_at_compare();
 }
