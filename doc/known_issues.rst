@@ -400,16 +400,11 @@ Verification not complete
        the dropped deadline event on port 2 only, so ``make model-test``
        checks the model's count and ``ab_deadline_meets_gap`` the design's.
    * - feed line model
-     - The model applies a held capture's verdict as soon as it knows it,
-       which for a verdict moved on the broadcast is before its cycle, so it
-       restores the expected number too early. After a held bad verdict
-       closes a range in the middle of a fill packet, it finds a gap in the
-       next in-order packet and predicts no order, so
-       ``ab_held_close_in_fill`` fails and is marked ``known``. Its own
-       checks pass on the design (one fill record leaves, cause 6 in the
-       cycle after, no ``EvRangeFilled``). A fault clear still waiting to be
-       judged when a packet is classified is not followed by the model, and
-       no test reaches it.
+     - A link loss in the compare cycle *h* + 2 of a packet that opens a
+       range is seen by the model only after it has sent the packet's
+       ``EvRangeOpen``, so the model opens the range and keeps it, while the
+       feed decoder document keeps it shut. No test reaches it, and the case
+       was found by reading the model, not by a run.
 
 Weaknesses
 ----------

@@ -413,14 +413,18 @@ Every other packet follows the sequence cases of the section above. The gap
 count ``CNT_GAPS`` counts the packets of the open, gap too long and second
 gap cases as well. On a channel whose fault is set no range opens, and a
 packet above *E* is a gap as above. A fault event of the channel in cycle
-*h* + 2 (link loss, or a malformed finding of the same packet) also keeps the
-range from opening: ``EvRangeOpen`` is not logged and ``CNT_OPENED`` does not
-count it, while ``CNT_GAPS`` still counts the packet. A finding of the packet
+*h* + 2 (link loss, a malformed finding of the same packet, or a bad verdict
+of an earlier packet applied in *h* + 2) also keeps the range from opening:
+``EvRangeOpen`` is not logged and ``CNT_OPENED`` does not count it, while
+``CNT_GAPS`` still counts the packet. A finding of the packet
 in cycle *h* + 1 has set the fault by cycle *h* + 2, so the packet is a gap as
 on a faulted channel. A fault clear counts by the cycle in which it takes
-effect: one that takes effect at the edge that ends cycle *h* + 1 or earlier
-lets the packet open a range, and one acknowledged in *h* + 2 or later does
-not.
+effect. One that takes effect at the edge that ends cycle *h* + 1 or earlier
+finds the channel without a fault, so the packet opens a range (or faults
+with cause 4 when the gap is too long). A clear acknowledged in *h* + 1 and
+refused by its own conditions, or one acknowledged in *h* + 2 or later,
+leaves the packet a gap on a faulted channel. The gap's fault is then set on
+the pins in *h* + 3 and refuses a clear acknowledged in *h* + 2.
 
 A fill message is framed, checked, counted and extracted like a live message,
 and a fill message of kind cash or futures produces a record with ``fill``
@@ -430,7 +434,10 @@ the cycle before. The message is still counted. This holds for every close,
 also for the bad verdict of an earlier packet of the channel applied while the
 fill packet is being decoded (a held capture, cause 6): the fill records up to
 the cycle after the verdict leave, the later ones are dropped, and the fill
-packet's capture finds the range closed and changes nothing. When a fill
+packet's capture finds the range closed and changes nothing. The verdict's
+restore comes before that capture, which still sets the speculative copy as
+above from the *E* of the fill packet's own compare, so the next in-order
+packet of the channel is not a gap. When a fill
 packet ends, its capture (cycle *e* + 4, as above) sets *lo* to the larger of
 *lo* and *S* + *D*, with *D* as for the speculative copy. When *lo* then passes *hi* the
 range closes filled: the open bit is cleared at the edge that ends cycle *e* +
@@ -1060,6 +1067,12 @@ Registers
 .. csv-table:: Feed decoder registers
    :file: ../regs/decoder.csv
    :header-rows: 1
+
+The register bus, the template words (``TMPL_*`` and the type table), the
+staging registers and the one-entry command buffer are held with the template
+table in ``lpt_tmpl_regs``, which the response decoder uses as well. The other
+words are decoded in ``lpt_feed_regs``, and a sequence load waits in the same
+buffer as the template commands.
 
 Reset
 ^^^^^

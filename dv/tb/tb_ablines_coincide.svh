@@ -185,3 +185,152 @@ task automatic test_ab_held_close_in_fill();
   ab_both(0, '{cash(CashIdA, 545)});
   ab_finish(1);
 endtask
+
+// fault clear of a decoder channel with a given count, acknowledged in cycle ack
+task automatic ab_clear_at(input int port, input int channel, input int count, input longint ack);
+  int id;
+  logic [1:0] resp;
+  if (cycle > ack - 3) fail($sformatf("fault clear aimed at cycle %0d too late", ack));
+  while (cycle < ack - 3) @(posedge clk);
+  id = u_axil.post_write(reg_addr("decoder", "FAULT_CLEAR", port),
+                         {16'h0, 8'(count), 4'h0, 4'(channel)});
+  u_axil.wait_write(id, resp);
+  if (resp !== 2'b00) fail($sformatf("fault clear of port %0d answered %b", port, resp));
+  if (u_axil.write_accept_cycle[id] + 2 != ack)
+    fail($sformatf(
+         "fault clear acknowledged in cycle %0d, aimed at %0d",
+         u_axil.write_accept_cycle[id] + 2,
+         ack
+         ));
+endtask
+
+// the range of the lost packet is open without a fault, and line B fills it
+task automatic ab_lost_fill(input ab_packet_t lost, input ab_copy_t opener, input longint faulted,
+                            inout int opened, input string what);
+  ab_copy_t fill;
+  ab_expect_open(0, 0, 1, lost.seq, what);
+  reg_expect("decoder", "FAULT", 0, 0, 32'h1);
+  ab_expect_open_event(0, opened, 1, 0, what);
+  opened++;
+  ab_expect_event_count(EvRangeOpen, 0, opened, what);
+  ab_block(faulted, ab_h(opener) + 2);
+  fill = ab_put(0, lost, 1);
+  ab_fill(fill, 0, 1, 1);
+  ab_settle(0, 100);
+  ab_expect_closed(0, 0, what);
+  ab_expect_filled_event(0, 0, 1, what);
+  ab_block(ab_open_cycle(opener), ab_filled_cycle(fill));
+endtask
+
+// A gap on a faulted channel with a fault clear acknowledged in h + 1 or h + 2, h + 2 being the packet's compare
+// cycle. The clear of h + 1 takes effect at the edge before the compare, so the packet opens a range. The clear of
+// h + 2 comes too late: the packet is a gap and its fault in h + 3 refuses the clear.
+task automatic test_ab_clear_before_compare();
+  int opened = 0;
+  longint unblocked;
+  ab_start(4000);
+  ab_both(0, '{cash(CashIdA, 540)});
+  ab_both(0, '{cash(CashIdA, 500)});
+  for (int round = 0; round < 2; round++) begin
+    ab_packet_t bad;
+    ab_packet_t gap;
+    ab_copy_t c;
+    ab_copy_t opener;
+    event_rec_t found[$];
+    logic [31:0] counts;
+    longint faulted;
+    int gaps;
+    string what = (round == 0) ? "clear in h + 1" : "clear in h + 2";
+
+    // the bad verdict of an in-order packet faults the channel and returns E to its number
+    bad = ab_packet(0, '{cash(CashIdOther, 10 + round)});
+    c   = ab_put(0, bad, 0, 1);
+    ab_settle(0, 100);
+    faulted = ab_e(c) + 5;
+    reg_expect("decoder", "FAULT", 1, 0, 32'h1);
+    reg_read("decoder", "FAULT_COUNT_0", counts, 0);
+    gaps = ab_events(EvSeqGap, 0, found);
+
+    gap = ab_packet(0, '{cash(CashIdOther, 20 + round)});
+    opener = ab_put(0, gap, 0);
+    while (opener.frame.byte_cycle(AbHeader + 9) < 0) @(posedge clk);
+    ab_clear_at(0, 0, int'(counts[7:0]), ab_h(opener) + 1 + round);
+    ab_settle(0, 100);
+
+    if (round == 0) begin
+      ab_lost_fill(bad, opener, faulted, opened, what);
+    end else begin
+      ab_expect_closed(0, 1, what);
+      ab_expect_event_count(EvSeqGap, 0, gaps + 1, what);
+      ab_expect_event_count(EvRangeOpen, 0, opened, what);
+      reg_expect("decoder", "FAULT_COUNT_0", 32'(counts[7:0] + 8'd1), 0, 32'hFF);
+      ab_clear(0, 0, unblocked);
+      ab_block(faulted, unblocked);
+    end
+  end
+  ab_expect_event_count(EvRangeFault, 0, 0, "clear before the compare");
+  ab_both(0, '{cash(CashIdA, 500)});
+  ab_both(0, '{cash(CashIdA, 546)});
+  ab_finish(1);
+  ab_expect_line_counters(0, "clear before the compare");
+endtask
+
+// The done of an in-order packet is taken off the port 2 broadcast, so its capture is held, and a bad done is
+// forced for it in the compare cycle h + 2 of the next packet, which leaves a gap. This uses a forced verdict
+// because no port traffic gives a verdict that late. The fault event of h + 2 keeps the range shut.
+task automatic test_ab_held_fault_at_compare();
+  ab_packet_t held;
+  ab_packet_t lost;
+  ab_packet_t next;
+  ab_copy_t opener;
+  ab_copy_t c;
+  event_rec_t found[$];
+  logic [31:0] gaps;
+  longint at;
+  longint unblocked;
+  int verdicts;
+  int id;
+  string what = "held fault at the compare";
+  session_start("session_segments.txt");
+  ab_setup_lines(4000, 3);
+  ab_feed[FutPort].next_seq = feed_seq[FutPort];
+  session_send("s1");
+  verdicts = ab_events(EvBadVerdict, FutPort, found);
+  reg_read("decoder", "CNT_GAPS", gaps, FutPort);
+
+  held = ab_packet(FutPort, '{futures(0, 1001, 45)});
+  lost = ab_packet(FutPort, '{futures(1, 1012, 35)});
+  next = ab_packet(FutPort, '{futures(1, 1014, 20)});
+  trim_drop_next_done(id);
+  c = ab_put(FutPort, held, 0);
+  ab_settle(FutPort, 60);
+  trim_check_dropped(id, what);
+
+  opener = ab_put(FutPort, next, 0);
+  while (opener.frame.block_cycle[1] < 0) @(posedge clk);
+  at = opener.frame.block_cycle[1] + longint'((AbHeader + 9) / 8) + longint'(OffPriceBeat) + 2;
+  held_force(id, at);
+  held_force_wait(what);
+  ab_settle(FutPort, 100);
+  if (ab_h(opener) + 2 != at)
+    fail($sformatf("%s: verdict forced in %0d, compare in %0d", what, at, ab_h(opener) + 2));
+  ab_expect_closed(FutPort, 1, what);
+  ab_expect_event_count(EvRangeOpen, FutPort, 0, what);
+  ab_expect_event_count(EvRangeFault, FutPort, 0, what);
+  ab_expect_event_count(EvBadVerdict, FutPort, verdicts + 1, what);
+  reg_expect("decoder", "CNT_OPENED_A", 0, FutPort);
+  reg_expect("decoder", "CNT_GAPS", gaps + 1, FutPort);
+  ab_clear(FutPort, 0, unblocked);
+  ab_block(ab_h(opener) + 3, unblocked);
+
+  // the book emptied by the fault is written again before the trigger
+  ab_both(FutPort, '{futures(0, 1001, 45), futures(1, 1012, 35)});
+  begin
+    logic [31:0] value;
+    reg_read("session", "RCV_PTR", value);
+    recv_ptr = value;
+  end
+  ab_both(0, '{cash(CashIdA, 500)});
+  ab_both(0, '{cash(CashIdA, 545)});
+  ab_finish(1);
+endtask

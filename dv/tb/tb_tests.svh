@@ -998,6 +998,8 @@ task automatic run_test(input string name);
     "ab_malformed_opener": test_ab_malformed_opener();
     "ab_deadline_meets_gap": test_ab_deadline_meets_gap();
     "ab_held_close_in_fill": test_ab_held_close_in_fill();
+    "ab_clear_before_compare": test_ab_clear_before_compare();
+    "ab_held_fault_at_compare": test_ab_held_fault_at_compare();
     default: begin
       bit known;
       run_trading_test(name, known);
