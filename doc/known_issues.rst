@@ -31,38 +31,27 @@ receive timeouts at zero, every test of release 1.1 passes.
        have no layout block yet. The failure input of the transmitters is a
        combinational path from the session unit's register through the
        failover unit into the FCS decision and has not been timed.
-   * - ``review_fo1``
-     - Marked ``known``. The response records of sessions 0 and 1 leave the
-       report stream interleaved in another order than the model predicts.
-       Positions and counters agree with the model.
-   * - ``review_fo2``
-     - Marked ``known``. After a segment reaches a halted session, the design
-       logs an ``EvSessionHalt`` that the model does not predict. The
-       session document does not say whether such a segment restarts the
-       receive timer.
-   * - ``fo_segments``
-     - Marked ``known``. A fill of an order orphaned by a venue close is
-       applied, and the risk gate's own assertions fire, where the model does
-       not apply it.
-   * - ``fo_around``
-     - Marked ``known``. Responses of the failing session captured before its
-       down cycle, whose verdict comes after it, name entries that became
-       orphans in the down cycle. The risk gate applies them, as the risk
-       gate section now gives, but the model still reports them as responses
-       to orphans and not applied (``NOT_APPLIED`` 47 on the design, 100 in
-       the model).
-   * - ``fo_random`` seed 2
-     - Marked ``known``. ``ORPHANED_1`` reads 3 at the end of the run where
-       the model gives 6. Every other check of the run agrees.
    * - model
      - The model keeps the latest position and open quantity, not their value
        by cycle. The host-slot path of a host fill or close at the moment of
        its judgment is reached by no test. A failure found after its down
        cycle is reported as a model error. The model keeps at most 256
-       failover ``CONTROL`` writes and 256 failures per session.
+       failover ``CONTROL`` writes and 256 failures per session. It
+       decides an early response from its capture cycle and the latest down
+       cycle of its session, not by a count, which equals the design's early
+       count only while every venue response judged is counted. Order reports
+       (type 0x02) of both sessions are predicted in placement order, not by
+       the stream's turn, and no test presents reports of both queues close
+       enough together for the two orders to differ. A failure while failover
+       is disabled between a down cycle and a judgment, and a tagged early
+       response after a second failure, are reached by no test.
    * - proofs
-     - The failover unit is checked in simulation only (``make
-       test-failover`` and its assertions), with no proof of its own. The
+     - The failover unit's own proof (``failover.sby``) covers its states,
+       halt, causes, route and events and of its registers only ``STATUS``.
+       Its link to the risk gate's routing (``order_o.session``) rests on the
+       two proofs meeting at ``fo_o.active``, and that with failover disabled
+       a failure reaches only the session halt rests on one connection in
+       ``lpt_top``, which was read, not proved. The
        transmitter's failure properties are bounded to 40 steps in
        ``order_tx.sby`` and unbounded on two transmitters in
        ``two_port.sby``, whose failover state and orders are free inputs held
@@ -72,11 +61,16 @@ receive timeouts at zero, every test of release 1.1 passes.
        gate's count of responses captured before a down cycle equals the
        responses then queued is checked in simulation only
        (``a_early_bounded``).
-   * - tests not written
-     - ``fo_random`` draws no venue responses and no host frames, so
-       responses around failures are tested by the directed tests only. A
-       queue-full of both response queues in one cycle is reached by no test,
-       and the design's alert names queue 0.
+   * - tests at the top level
+     - ``fo_random_traffic`` draws venue responses on both ports, host fills
+       and closes and every failure cause, and ``fo_queue_full_both`` fills
+       both response queues in one window, in which the alert names queue 0,
+       as the risk gate section gives. Whether the first lost responses of
+       both queues fall in one cycle is not seen at the top level, because
+       only the start cycles of the two frames are. The random test follows
+       the orders through the records on the stream and fails when a record
+       is dropped, and its check of early responses covers only accepted
+       responses that name a live order.
    * - repeated logic
      - The response decoder's register block (``lpt_resp_decoder_regs``)
        repeats the template staging, deferred-command and readback logic of

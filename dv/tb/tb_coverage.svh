@@ -90,6 +90,8 @@ task automatic run_coverage_test(input string name);
     "fo_two_ports": test_fo_two_ports();
     "fo_random": test_fo_random();
     "fo_queue_full": test_fo_queue_full();
+    "fo_random_traffic": test_fo_random_traffic();
+    "fo_queue_full_both": test_fo_queue_full_both();
 `endif
     default: fail($sformatf("test %s is not in this part of the coverage build", name));
   endcase

@@ -1067,6 +1067,8 @@ task automatic run_failover_test(input string name, output bit known);
     "fo_two_ports": test_fo_two_ports();
     "fo_random": test_fo_random();
     "fo_queue_full": test_fo_queue_full();
+    "fo_random_traffic": test_fo_random_traffic();
+    "fo_queue_full_both": test_fo_queue_full_both();
     default: known = 0;
   endcase
 endtask

@@ -847,6 +847,7 @@ endtask
 `include "tb_ablines_coincide.svh"
 `include "tb_failover.svh"
 `include "tb_failover_tests.svh"
+`include "tb_failover_more.svh"
 
 task automatic run_test(input string name);
   case (name)

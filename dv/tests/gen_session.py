@@ -1209,6 +1209,26 @@ def fo2_orphan(path):
     w.write(both=True)
 
 
+# templates only: the random failover test builds its venue segments from the orders it sees on the wire
+def fo_random_traffic(path):
+    w = SessionWriter(path)
+    w.templates(port3=True)
+    w.write(both=True)
+
+
+# one frame of 300 shortest responses on each port at once, so that both queues overflow in one window
+FO_FLOOD_RESPONSES = 300
+
+
+def fo_queue_full_both(path):
+    w = SessionWriter(path)
+    w.templates(port3=True)
+    o0, o1 = order_id(0, 0), order_id(1, 1)
+    w.segment("flood0", b"".join(response("accepted_short", o0) for _ in range(FO_FLOOD_RESPONSES)))
+    w.segment("flood1", b"".join(response("accepted_short", o1) for _ in range(FO_FLOOD_RESPONSES)), session=1)
+    w.write(both=True)
+
+
 def main():
     out = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(__file__).parent / "cases"
     out.mkdir(parents=True, exist_ok=True)
@@ -1264,6 +1284,8 @@ def main():
     fo_causes(out / "fo_causes.txt")
     fo_around(out / "fo_around.txt")
     fo2_orphan(out / "fo2_orphan.txt")
+    fo_random_traffic(out / "fo_random_traffic.txt")
+    fo_queue_full_both(out / "fo_queue_full_both.txt")
 
 
 if __name__ == "__main__":
