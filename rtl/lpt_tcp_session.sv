@@ -267,7 +267,7 @@ module lpt_tcp_session
     end
   end
 
-  // receive timer, restarted by good segments and the host, off at zero
+  // receive timer, restarted by good segments, the host and the halt, off at zero
   logic [31:0] timeout_q;
   logic [31:0] timeout_written;
   logic [31:0] timeout_next;
@@ -280,7 +280,8 @@ module lpt_tcp_session
   assign enable_write = write && (addr == AddrControl) && reg_req_i.wstrb[0] && reg_req_i.wdata[0];
   assign timeout_written = strobe_merge(timeout_q, reg_req_i.wdata, reg_req_i.wstrb);
   assign timeout_next = timeout_write ? timeout_written : timeout_q;
-  assign restart = !enable_q || (verdict && verdict_good) || timeout_write || enable_write;
+  assign restart = !enable_q || halt_q || (verdict && verdict_good)
+                || timeout_write || enable_write;
   assign expire = !restart && (left_q == 32'd1);
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -528,6 +529,10 @@ module lpt_tcp_session
   a_timer_enabled :
   assert property (@(posedge clk) disable iff (!rst_ni) expire |-> enable_q && timeout_q != '0)
   else $error("receive timer expired while off or disabled");
+
+  a_timer_halted :
+  assert property (@(posedge clk) disable iff (!rst_ni) halt_q |=> left_q == timeout_q)
+  else $error("receive timer running while halted");
 
   a_fail_halts :
   assert property (@(posedge clk) disable iff (!rst_ni)

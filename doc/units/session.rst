@@ -255,18 +255,23 @@ of ``TIMEOUT``. The timer restarts in cycle *r* when any of these holds in
   (a heartbeat, a pure acknowledgment and a duplicate all count);
 - a write to ``TIMEOUT`` is acknowledged;
 - a write to ``CONTROL`` with ``enable`` 1 is acknowledged;
-- ``CONTROL.enable`` is clear.
+- ``CONTROL.enable`` is clear;
+- the halt is set (``halt_o`` high, ``STATUS.halted`` reads 1).
 
 A segment dropped by a ``RCV_PTR`` write has no verdict and does not restart
 the timer. With *T* above 0, the timer expires in cycle *e* = *r* + *T*, *r*
 being the last restart, if no restart falls in cycles *r* + 1 to *e*. A restart
 in *e* wins over the expiry. The value of *T* is the one in force after the
 edge that ends *r*, so a write of ``TIMEOUT`` counts its new value from its
-own acknowledge cycle. The timer expires once and then waits for the next
-restart. Because ``enable`` and ``halt_clear`` share ``CONTROL``, a halt clear
-that keeps the session enabled (a write of 0x3) restarts the timer too. With
-*T* equal to 0 it never expires. An expiry sets the halt at the
-edge that ends *e*, so ``halt_o`` reads set from cycle *r* + *T* + 1.
+own acknowledge cycle. With *T* equal to 0 it never expires. An expiry sets
+the halt at the edge that ends *e*, so ``halt_o`` reads set from cycle *r* +
+*T* + 1.
+
+The timer is held restarted while the session is halted, whatever the cause
+of the halt, and never expires while halted. A halt clear takes effect at the
+edge that ends its acknowledge cycle *c*, which is the last cycle in which
+``STATUS.halted`` is set. Without a later restart the timer then expires in
+cycle *c* + *T*.
 
 Link of port 3
 ^^^^^^^^^^^^^^

@@ -274,7 +274,7 @@ module tb_session_fail;
     end
     repeat (100) @(negedge clk);
 
-    // a halt that is already set reports no second failure
+    // the timer is held while halted, so a good segment in the halt starts no second expiry
     reg_write(2'b11, RegTimeout, 32'd6, ack);
     for (int index = 0; index < 2; index++) begin
       fail_cycle[index] = ack + 7;
@@ -283,8 +283,19 @@ module tb_session_fail;
     repeat (10) @(negedge clk);
     for (int index = 0; index < 2; index++) fail_cycle[index] = -1;
     send_segment(8'h10, 1'b1, 1'b1, FailNone, verdict);
-    repeat (12) @(negedge clk);
-    check(halt_events[0] == 4, "an expiry while halted logs a halt event again");
+    repeat (40) @(negedge clk);
+    check(halt_events[0] == 3 && halt_events[1] == 3, "no expiry while halted");
+
+    // after a clear the timer expires T cycles after the clear's acknowledge
+    for (int index = 0; index < 2; index++) halt_cycle[index] = -1;
+    reg_write(2'b11, RegControl, 32'h3, ack);
+    for (int index = 0; index < 2; index++) begin
+      fail_cycle[index] = ack + 7;
+      halt_cycle[index] = ack + 7;
+    end
+    repeat (40) @(negedge clk);
+    check(halt_events[0] == 4 && halt_events[1] == 4, "one expiry after the clear");
+    for (int index = 0; index < 2; index++) fail_cycle[index] = -1;
 
     // release causes keep their halt cycle v + 1 and name their cause
     reg_write(2'b11, RegTimeout, 32'd0, ack);
@@ -297,7 +308,7 @@ module tb_session_fail;
       else if (cause == FailClose) send_segment(FlagFin, 1'b1, 1'b1, cause, verdict);
       else send_segment(8'h10, 1'b0, 1'b1, cause, verdict);
       repeat (4) @(negedge clk);
-      check(failures_seen[0] == 3 + code, "release cause failed at v + 1");
+      check(failures_seen[0] == 4 + code, "release cause failed at v + 1");
       reg_write(2'b11, RegRcvPtr, 32'h1000, ack);
       clear_halt(2'b11, 1'b1);
       for (int index = 0; index < 2; index++) fail_cycle[index] = -1;
@@ -389,8 +400,8 @@ module tb_session_fail;
     check(rdata == '0, "reset disables the session");
     repeat (60) @(negedge clk);
 
-    check(failures_seen[0] == 7, $sformatf("session 0 failures %0d", failures_seen[0]));
-    check(failures_seen[1] == 11, $sformatf("session 1 failures %0d", failures_seen[1]));
+    check(failures_seen[0] == 8, $sformatf("session 0 failures %0d", failures_seen[0]));
+    check(failures_seen[1] == 12, $sformatf("session 1 failures %0d", failures_seen[1]));
     $display("session_fail: %0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("TEST session_fail PASSED");
     else $display("TEST session_fail FAILED");
