@@ -32,7 +32,8 @@ the same kind in one cycle:
      - the event is dropped and counted
 
 Between records the stream takes the kinds in the order of the table, order
-reports first and events last, and the two queues of one kind in turn. Every
+reports first and events last, and the two queues of one kind in turn (see
+stream timing). Every
 record is a whole number of 64-bit beats,
 ``tkeep`` is always 8'hFF and ``tlast`` marks the last beat of a record.
 
@@ -478,15 +479,29 @@ needs no read.
 
 When no record is in progress in cycle *n*, ``CONTROL.stream_enable`` is set
 and the output register can load, a record starts in cycle *n* by loading its
-beat 0. The kind is the first with a non-empty queue in the order order
-reports, host frame reports, response records, segment records, events. Of
-the two queues of that kind, the one of the session that did not send the
-last record of the kind is taken when it is not empty, and otherwise the
-other. After reset session 0 is first. The oldest record of the queue starts
-if its head has been read, and otherwise no record starts in cycle *n*. The
-two queues of a kind therefore share the stream fairly, and records of one
-session keep their order. The order between records of different sessions is
-not kept, and each record names its session.
+beat 0. A queue is empty in cycle *n* when its level in cycle *n* is 0, so a
+record placed at the edge that ends cycle *n* counts from cycle *n* + 1. The
+kind is the first of order reports, host frame reports, response records,
+segment records and events that has a queue that is not empty.
+
+Each kind of record except events has a turn bit, which names one of its two
+queues and is 0 (session 0) after reset. In cycle *n* the queue that the turn
+names is taken when it is not empty, and the other queue otherwise. The
+oldest record of the taken queue starts if its head has been read, and
+otherwise no record starts in cycle *n*, even when the head of the other
+queue has been read. At the edge that ends the cycle in which the last beat
+of a record of session *s* is loaded, the turn of its kind is set to 1 - *s*,
+whether the queue of session 1 - *s* is empty or not. Nothing else changes a turn, so a record
+of another kind, an event or a cycle in which no record starts leaves it as
+it is.
+
+The turn therefore names the session that did not send the last record of
+the kind. For example, when both queues of a kind are empty and both sessions
+present a record in one cycle, the record of the session that the turn names
+leaves first, which is session 1 when the last record of the kind was of
+session 0. The two queues of a kind share the stream fairly, and records of
+one session keep their order. Records of different sessions do not keep the
+order in which they were presented, and each record names its session.
 
 The following beats of the record are loaded one per cycle in which the
 output register can load. A record leaves its queue at the edge that ends the
