@@ -72,19 +72,27 @@ receive timeouts at zero, every test of release 1.1 passes.
        is dropped, and its check of early responses covers only accepted
        responses that name a live order.
    * - repeated logic
-     - The response decoder's register block (``lpt_resp_decoder_regs``)
-       repeats the template staging, deferred-command and readback logic of
-       the feed decoder's register block instead of sharing a unit with it,
-       and the top connects its two transmitters, two sessions and two
-       response paths one instance at a time. The model repeats several
-       accessors per session. A change to one copy must be made to the other.
-   * - mutant m87
-     - The reset value of the response decoder's deferred table command
-       (``m87``) survived its test and could not be proved equivalent in the
-       time of the CI step. The register is read only while its command is
-       pending and lost its reset, so the row left the table with its line.
-       Whether a register behind a reset flag needs its own reset was decided
-       by this case, not by a review of every such register.
+     - The template words, staging registers, deferred command and template
+       table of both decoders are one module (``lpt_tmpl_regs``), but the two
+       decoders still connect it and the response stream (``lpt_feed_resp``)
+       with port lists of the same shape, and the top connects its two
+       transmitters, two sessions and two response paths one instance at a
+       time. The model repeats several accessors per session. A change to one
+       copy must be made to the other.
+   * - reset of data registers
+     - The response decoder's deferred table command, whose missing reset
+       let mutant row ``m87`` survive, is now the command buffer of
+       ``lpt_tmpl_regs`` and is reset, as the feed decoder's was. Whether a
+       register read only behind a reset flag needs a reset of its own was
+       decided by this case, not by a review of every such register.
+   * - equivalence of the response decoder
+     - ``make eq-rtl EQ_TOP=lpt_resp_decoder`` cannot run against the
+       revision before ``lpt_tmpl_regs``, because that revision's reference
+       holds an unknown value from a staging-field read that is never
+       reached. The decoder was proved equal to that revision with the read
+       written as a loop and its deferred command given a reset, and without
+       the reset the check gave no answer. The feed decoder was proved equal
+       to the revision before for ports 0 and 2.
    * - CI time
      - The tasks of ``risk_limit.sby`` with both sessions ran past the
        formal step's former limit of 3,600 s per proof file in a run of

@@ -468,6 +468,18 @@ which reaches the template table only with the write strobe of an applied
 command, and every applied command loads it first. It survived, and its row
 left the table as the section on changes to the table gives.
 
+The template words, staging registers, deferred command and template table of
+both decoders later moved into one module, ``lpt_tmpl_regs``, and the
+deferred command has a reset there, as the feed decoder's always had. Rows
+m34, m35, m86, m88 and m94 now stand on its lines, and m73 and m74 on the
+moved lines of ``lpt_feed_regs``. Because the statements were rewritten, the
+old texts of m34, m35, m86 and m94 no longer exist, and each of these rows
+was given the statement of the new module that does the same work with the
+same operator (m86, formerly the refusal of a command while one is pending,
+is now the acceptance of a command, as the refusal is m35's line). The seven
+rows were run with ``run.py --only`` on the new design, and each was killed
+by the test of its row, with passing baselines.
+
 .. csv-table:: Results of the mutant run
    :header: Mutant, Unit, Class, Test, Outcome
 

@@ -12,7 +12,7 @@ UNITS = {
     "tx_idle": ["lpt_tx_idle"],
     "hdr_parser": ["lpt_hdr_pkg", "lpt_hdr_groups", "lpt_hdr_tcp", "lpt_hdr_walk", "lpt_hdr_regs",
                    "lpt_hdr_parser"],
-    "feed_decoder": ["lpt_tmpl_table", "lpt_feed_framer", "lpt_feed_extract", "lpt_seq_tracker",
+    "feed_decoder": ["lpt_tmpl_table", "lpt_tmpl_regs", "lpt_feed_framer", "lpt_feed_extract", "lpt_seq_tracker",
                      "lpt_feed_faults", "lpt_feed_regs", "lpt_feed_resp", "lpt_feed_decoder"],
     "session": ["lpt_tcp_session"],
     "resp_decoder": ["lpt_resp_decoder", "lpt_resp_decoder_regs"],

@@ -20,6 +20,7 @@ rtl/lpt_hdr_walk.sv
 rtl/lpt_hdr_regs.sv
 rtl/lpt_hdr_parser.sv
 rtl/lpt_tmpl_table.sv
+rtl/lpt_tmpl_regs.sv
 rtl/lpt_feed_framer.sv
 rtl/lpt_feed_extract.sv
 rtl/lpt_seq_tracker.sv

@@ -2,54 +2,21 @@ module lpt_feed_regs
   import lpt_pkg::*;
 #(
     parameter type req_t = lpt_pkg::reg_req_t,
-    parameter type rsp_t = lpt_pkg::reg_rsp_t,
-    localparam int unsigned NumFields = 6,
-    localparam int unsigned NumKeys = 4,
-    localparam int unsigned OffW = 16,
-    localparam int unsigned IdxW = $clog2(NumTemplates),
     localparam int unsigned MaskW = 8,
     localparam int unsigned FaultCountW = 8
 ) (
-    input  logic clk,
-    input  logic rst_ni,
-    input  req_t reg_req_i,
-    output rsp_t reg_rsp_o,
-    input  logic idle_i,
+    input logic clk,
+    input logic rst_ni,
+    input req_t reg_req_i,
+    input logic ack_i,
 
-    // templates and type table
-    output logic [          2:0]           stage_kind_o,
-    output logic [NumFields-1:0]           stage_enable_o,
-    output logic [NumFields-1:0][OffW-1:0] stage_start_o,
-    input  logic [          2:0]           stage_code_i,
-    input  logic [     OffW-1:0]           stage_extent_i,
-    input  logic [  NumKeys-1:0][OffW-1:0] stage_last_i,
-
-    // deferred commands, applied while idle
-    output logic                              load_o,
-    output logic                              load_ok_o,
-    output logic [             2:0]           load_kind_o,
-    output logic [   NumFields-1:0]           load_enable_o,
-    output logic [   NumFields-1:0][OffW-1:0] load_start_o,
-    output logic [     NumKeys-1:0][OffW-1:0] load_last_o,
-    output logic [        OffW-1:0]           load_extent_o,
-    output logic                              invalidate_o,
-    output logic [        IdxW-1:0]           cmd_index_o,
-    output logic                              type_write_o,
-    output logic [        IdxW-1:0]           type_index_o,
-    output logic [             7:0]           type_value_o,
-    output logic                              type_valid_o,
-    input  logic [NumTemplates-1:0]           tmpl_valid_i,
-    input  logic [NumTemplates-1:0][     7:0] type_value_i,
-    input  logic [NumTemplates-1:0]           type_valid_i,
-    output logic [        IdxW-1:0]           readback_index_o,
-    input  logic [             2:0]           readback_kind_i,
-    input  logic [   NumFields-1:0]           readback_enable_i,
-    input  logic [   NumFields-1:0][OffW-1:0] readback_start_i,
+    // words of this block, answered by the template registers
+    output logic            hit_o,
+    output logic [    31:0] rdata_o,
+    output logic            defer_o,
+    output logic [SeqW-1:0] seq_stage_o,
 
     // sequence numbers
-    output logic             seq_load_o,
-    output logic [ChanW-1:0] seq_load_channel_o,
-    output logic [ SeqW-1:0] seq_load_value_o,
     output logic [ChanW-1:0] seq_read_channel_o,
     input  logic [ SeqW-1:0] seq_committed_i,
     input  logic [ SeqW-1:0] seq_spec_i,
@@ -103,16 +70,6 @@ module lpt_feed_regs
   localparam int unsigned WordW = 12;
 
   // word addresses
-  localparam logic [WordW-1:0] WordKind = WordW'('h000 >> 2);
-  localparam logic [WordW-1:0] WordFieldFirst = WordW'('h004 >> 2);
-  localparam logic [WordW-1:0] WordFieldLast = WordW'('h014 >> 2);
-  localparam logic [WordW-1:0] WordCmd = WordW'('h018 >> 2);
-  localparam logic [WordW-1:0] WordStatus = WordW'('h01C >> 2);
-  localparam logic [WordW-1:0] WordExtent = WordW'('h020 >> 2);
-  localparam logic [WordW-1:0] WordValid = WordW'('h024 >> 2);
-  localparam logic [WordW-1:0] WordLeaves = WordW'('h028 >> 2);
-  localparam logic [WordW-1:0] WordTypeFirst = WordW'('h040 >> 2);
-  localparam logic [WordW-1:0] WordTypeLast = WordW'('h07C >> 2);
   localparam logic [WordW-1:0] WordSeqLow = WordW'('h080 >> 2);
   localparam logic [WordW-1:0] WordSeqHigh = WordW'('h084 >> 2);
   localparam logic [WordW-1:0] WordSeqCmd = WordW'('h088 >> 2);
@@ -140,42 +97,9 @@ module lpt_feed_regs
   localparam logic [WordW-1:0] WordBlocked = WordW'('h0BC >> 2);
   localparam logic [WordW-1:0] WordLineFirst = WordW'('h260 >> 2);
   localparam logic [WordW-1:0] WordLineLast = WordW'('h284 >> 2);
-  localparam int unsigned FieldLeaves = 5;
-  localparam int unsigned PendingBit = 8;
 
-  typedef enum logic [1:0] {
-    CmdLoad,
-    CmdInvalidate,
-    CmdType,
-    CmdSeq
-  } cmd_e;
-
-  // one deferred command, with the contents it took at its acknowledge
-  typedef struct packed {
-    cmd_e op;
-    logic [IdxW-1:0] index;
-    logic load_ok;
-    logic [2:0] kind;
-    logic [NumFields-1:0] enable;
-    logic [NumFields-1:0][OffW-1:0] start;
-    logic [NumKeys-1:0][OffW-1:0] last;
-    logic [OffW-1:0] extent;
-    logic [7:0] type_value;
-    logic type_valid;
-    logic [SeqW-1:0] seq;
-  } cmd_t;
-
-  localparam logic [1:0] OpLoad = 2'd0;
-  localparam logic [1:0] OpReadBack = 2'd1;
-  localparam logic [1:0] OpInvalidate = 2'd2;
-
-  logic [2:0] kind_q;
-  logic [NumFields-1:0] enable_q;
-  logic [NumFields-1:0][OffW-1:0] start_q;
   logic [SeqW-1:0] seq_stage_q;
   logic [31:0] shadow_q;
-  logic acked_q;
-  logic running_q;
   logic [NumCounters-1:0][31:0] counter_q;
   logic [NumCounters-1:0][StepW-1:0] counter_step;
   logic [NumLineCounters-1:0][31:0] line_counter_q;
@@ -184,39 +108,22 @@ module lpt_feed_regs
   logic [ChanW-1:0] select_q;
   logic [31:0] fill_shadow_q;
   logic fill_shadow_load;
-  logic [2:0] status_q;
-  logic pending_q;
-  cmd_t cmd_q;
-  cmd_t cmd_d;
-  logic defer;
-  logic refuse;
-  logic apply;
 
   logic [WordW-1:0] word;
-  logic [2:0] field;
-  logic unused_strobe;
-  logic request;
   logic write;
-  logic mapped;
-  logic ack;
-  logic err;
+  logic hit;
+  logic command;
   logic [31:0] rdata;
-  logic [1:0] op;
   logic shadow_load;
   logic [31:0] shadow_d;
 
   assign word = reg_req_i.addr[13:2];
-  assign field = (word == WordLeaves) ? 3'(FieldLeaves) : 3'(word - WordFieldFirst);
-  assign unused_strobe = ^reg_req_i.wstrb;
-  assign request = reg_req_i.valid && !acked_q && running_q;
   assign write = reg_req_i.write;
-  assign op = reg_req_i.wdata[9:8];
+  assign command = ack_i && write && hit;
 
   // decode and read data
   always_comb begin
-    mapped = 1'b1;
-    defer = 1'b0;
-    err = 1'b0;
+    hit = 1'b1;
     rdata = '0;
     shadow_load = 1'b0;
     fill_shadow_load = 1'b0;
@@ -224,36 +131,13 @@ module lpt_feed_regs
     seq_read_channel_o = word[5:2];
 
     if (reg_req_i.addr[1:0] != 2'b00) begin
-      mapped = 1'b0;
-    end else if (word == WordKind) begin
-      rdata = 32'(kind_q);
-    end else if ((word >= WordFieldFirst && word <= WordFieldLast) || word == WordLeaves) begin
-      for (int index = 0; index < NumFields; index++) begin
-        if (field == 3'(index)) begin
-          rdata = {enable_q[index], 15'd0, start_q[index]};
-        end
-      end
-    end else if (word == WordCmd) begin
-      if (write) begin
-        defer = (op == OpLoad) || (op == OpInvalidate);
-        err   = (op == 2'd3) || (op == OpLoad && stage_code_i != 3'd0);
-      end
-    end else if (word == WordStatus) begin
-      rdata = 32'(status_q);
-      rdata[PendingBit] = pending_q;
-    end else if (word == WordExtent) begin
-      rdata = 32'(stage_extent_i);
-    end else if (word == WordValid) begin
-      rdata = 32'(tmpl_valid_i);
-    end else if (word >= WordTypeFirst && word <= WordTypeLast) begin
-      rdata = {23'd0, type_valid_i[word[3:0]], type_value_i[word[3:0]]};
-      defer = write;
+      hit = 1'b0;
     end else if (word == WordSeqLow) begin
       rdata = seq_stage_q[31:0];
     end else if (word == WordSeqHigh) begin
       rdata = seq_stage_q[63:32];
     end else if (word == WordSeqCmd) begin
-      defer = write;
+      rdata = '0;
     end else if (word == WordFault) begin
       rdata = 32'(fault_i);
     end else if (word == WordClear) begin
@@ -312,80 +196,23 @@ module lpt_feed_regs
     end else if (word == WordRespState) begin
       rdata = 32'(resp_state_i);
     end else begin
-      mapped = 1'b0;
-    end
-
-    if (!mapped) begin
-      err   = 1'b1;
-      defer = 1'b0;
-    end
-    refuse = defer && pending_q;
-    if (refuse) begin
-      err = 1'b1;
-    end
-    if (write) begin
-      rdata = '0;
-    end
-
-    // the load checks lag the staging registers by one cycle, which the bus
-    // never fills because no request is taken in the cycle after an acknowledge
-    ack = request;
-  end
-
-  // deferred command, taken at its acknowledge
-  always_comb begin
-    cmd_d = cmd_q;
-    cmd_d.index = reg_req_i.wdata[IdxW-1:0];
-    cmd_d.load_ok = stage_code_i == 3'd0;
-    cmd_d.kind = kind_q;
-    cmd_d.enable = enable_q;
-    cmd_d.start = start_q;
-    cmd_d.last = stage_last_i;
-    cmd_d.extent = stage_extent_i;
-    cmd_d.type_value = reg_req_i.wdata[7:0];
-    cmd_d.type_valid = reg_req_i.wdata[8];
-    cmd_d.seq = seq_stage_q;
-    if (word == WordCmd) begin
-      cmd_d.op = (op == OpLoad) ? CmdLoad : CmdInvalidate;
-    end else if (word == WordSeqCmd) begin
-      cmd_d.op = CmdSeq;
-    end else begin
-      cmd_d.op = CmdType;
-      cmd_d.index = word[IdxW-1:0];
+      hit = 1'b0;
     end
   end
 
-  assign apply = pending_q && idle_i;
+  assign hit_o = hit;
+  assign rdata_o = rdata;
+  assign defer_o = hit && write && word == WordSeqCmd;
+  assign seq_stage_o = seq_stage_q;
 
   // commands
-  always_comb begin
-    logic command;
-    command = ack && write && mapped;
-    load_o = apply && cmd_q.op == CmdLoad;
-    load_ok_o = cmd_q.load_ok;
-    load_kind_o = cmd_q.kind;
-    load_enable_o = cmd_q.enable;
-    load_start_o = cmd_q.start;
-    load_last_o = cmd_q.last;
-    load_extent_o = cmd_q.extent;
-    invalidate_o = apply && cmd_q.op == CmdInvalidate;
-    cmd_index_o = cmd_q.index;
-    readback_index_o = reg_req_i.wdata[IdxW-1:0];
-    type_write_o = apply && cmd_q.op == CmdType;
-    type_index_o = cmd_q.index;
-    type_value_o = cmd_q.type_value;
-    type_valid_o = cmd_q.type_valid;
-    seq_load_o = apply && cmd_q.op == CmdSeq;
-    seq_load_channel_o = cmd_q.index;
-    seq_load_value_o = cmd_q.seq;
-    resp_reset_o = command && word == WordRespReset;
-    clear_o = command && word == WordClear;
-    clear_channel_o = reg_req_i.wdata[ChanW-1:0];
-    clear_count_o = reg_req_i.wdata[15:8];
-    mask_write_o = command && word >= WordMaskFirst && word <= WordMaskLast;
-    mask_word_o = word[1:0];
-    mask_data_o = reg_req_i.wdata;
-  end
+  assign resp_reset_o = command && word == WordRespReset;
+  assign clear_o = command && word == WordClear;
+  assign clear_channel_o = reg_req_i.wdata[ChanW-1:0];
+  assign clear_count_o = reg_req_i.wdata[15:8];
+  assign mask_write_o = command && word >= WordMaskFirst && word <= WordMaskLast;
+  assign mask_word_o = word[1:0];
+  assign mask_data_o = reg_req_i.wdata;
 
   // staging registers and counters
   always_comb begin
@@ -409,56 +236,21 @@ module lpt_feed_regs
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      kind_q <= '0;
-      enable_q <= '0;
-      start_q <= '0;
       seq_stage_q <= '0;
       shadow_q <= '0;
-      acked_q <= 1'b0;
-      running_q <= 1'b0;
       counter_q <= '0;
       line_counter_q <= '0;
       window_q <= '0;
       select_q <= '0;
       fill_shadow_q <= '0;
-      status_q <= '0;
-      pending_q <= 1'b0;
-      cmd_q <= '0;
     end else begin
-      acked_q <= ack;
-      if (ack && write && defer && !refuse) begin
-        pending_q <= 1'b1;
-        cmd_q <= cmd_d;
-        if (word == WordCmd && op == OpLoad) begin
-          status_q <= stage_code_i;
-        end
-      end else if (apply) begin
-        pending_q <= 1'b0;
-      end
-      running_q <= 1'b1;
-      if (ack && !write && shadow_load) begin
+      if (ack_i && !write && shadow_load) begin
         shadow_q <= shadow_d;
       end
-      if (ack && fill_shadow_load) begin
+      if (ack_i && fill_shadow_load) begin
         fill_shadow_q <= fill_low_i[select_q][63:32];
       end
-      if (ack && write && mapped) begin
-        if (word == WordKind) begin
-          kind_q <= reg_req_i.wdata[2:0];
-        end
-        if ((word >= WordFieldFirst && word <= WordFieldLast) || word == WordLeaves) begin
-          for (int index = 0; index < NumFields; index++) begin
-            if (field == 3'(index)) begin
-              enable_q[index] <= reg_req_i.wdata[31];
-              start_q[index]  <= reg_req_i.wdata[OffW-1:0];
-            end
-          end
-        end
-        if (word == WordCmd && op == OpReadBack) begin
-          kind_q   <= readback_kind_i;
-          enable_q <= readback_enable_i;
-          start_q  <= readback_start_i;
-        end
+      if (command) begin
         if (word == WordSeqLow) begin
           seq_stage_q[31:0] <= reg_req_i.wdata;
         end
@@ -482,33 +274,13 @@ module lpt_feed_regs
   end
 
   assign window_o = window_q;
-  assign stage_kind_o = kind_q;
-  assign stage_enable_o = enable_q;
-  assign stage_start_o = start_q;
 
-  always_comb begin
-    reg_rsp_o = '0;
-    reg_rsp_o.ack = ack;
-    reg_rsp_o.err = ack && err;
-    reg_rsp_o.rdata = ack ? rdata : '0;
-  end
+  // the request's valid and strobes are the template registers' part
+  logic unused_request;
+  assign unused_request = reg_req_i.valid ^ (^reg_req_i.wstrb);
 
-  a_one_ack :
-  assert property (@(posedge clk) disable iff (!rst_ni) reg_rsp_o.ack |=> !reg_rsp_o.ack)
-  else $error("register request acknowledged twice");
-  a_ack_needs_request :
-  assert property (@(posedge clk) disable iff (!rst_ni) reg_rsp_o.ack |-> reg_req_i.valid)
-  else $error("acknowledge without a request");
-  a_commands_idle :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-    load_o || invalidate_o || type_write_o || seq_load_o |-> idle_i)
-  else $error("table command while a packet is open");
-  a_no_overwrite :
-  assert property (@(posedge clk) disable iff (!rst_ni) ack && write && defer && pending_q |-> err)
-  else $error("deferred command overwrote a waiting one");
-  a_ack_bound :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-    reg_req_i.valid && !acked_q && running_q |-> ack)
-  else $error("register access not answered at once");
+  a_defer_write :
+  assert property (@(posedge clk) disable iff (!rst_ni) defer_o |-> hit_o && write)
+  else $error("sequence command deferred on a read");
 
 endmodule

@@ -30,32 +30,6 @@ module lpt_resp_decoder
   localparam int unsigned OffW = 16;
 
   // template table
-  logic [2:0] stage_kind;
-  logic [NumFields-1:0] stage_enable;
-  logic [NumFields-1:0][OffW-1:0] stage_start;
-  logic [2:0] stage_code;
-  logic [OffW-1:0] stage_extent;
-  logic [NumKeys-1:0][OffW-1:0] stage_last;
-  logic tmpl_load;
-  logic load_ok;
-  logic [2:0] load_kind;
-  logic [NumFields-1:0] load_enable;
-  logic [NumFields-1:0][OffW-1:0] load_start;
-  logic [NumKeys-1:0][OffW-1:0] load_last;
-  logic [OffW-1:0] load_extent;
-  logic tmpl_invalidate;
-  logic [IdxW-1:0] cmd_index;
-  logic type_write;
-  logic [IdxW-1:0] type_index;
-  logic [7:0] type_value;
-  logic type_valid;
-  logic [NumTemplates-1:0] tmpl_valid;
-  logic [NumTemplates-1:0][7:0] type_values;
-  logic [NumTemplates-1:0] type_valids;
-  logic [IdxW-1:0] readback_index;
-  logic [2:0] readback_kind;
-  logic [NumFields-1:0] readback_enable;
-  logic [NumFields-1:0][OffW-1:0] readback_start;
   logic [NumLanes-1:0][7:0] lane_byte;
   logic [NumLanes-1:0] lane_hit;
   logic [NumLanes-1:0][IdxW-1:0] lane_tmpl;
@@ -68,6 +42,14 @@ module lpt_resp_decoder
   msg_kind_e resp_kind;
   logic [NumFields-1:0] resp_enable;
   logic [NumFields-1:0][OffW-1:0] resp_start;
+
+  // registers
+  logic ack;
+  logic local_hit;
+  logic [31:0] local_rdata;
+  logic local_apply;
+  logic [IdxW-1:0] local_index;
+  logic local_value;
 
   // response stream
   logic resp_reset;
@@ -83,53 +65,61 @@ module lpt_resp_decoder
     assign lane_byte[lane] = pbeat_i.data[8*lane+:8];
   end
 
-  lpt_tmpl_table u_tmpl_table (
-      .clk              (clk),
-      .rst_ni           (rst_ni),
-      .stage_kind_i     (stage_kind),
-      .stage_enable_i   (stage_enable),
-      .stage_start_i    (stage_start),
-      .stage_code_o     (stage_code),
-      .stage_extent_o   (stage_extent),
-      .stage_last_o     (stage_last),
-      .load_i           (tmpl_load),
-      .load_ok_i        (load_ok),
-      .load_kind_i      (load_kind),
-      .load_enable_i    (load_enable),
-      .load_start_i     (load_start),
-      .load_last_i      (load_last),
-      .load_extent_i    (load_extent),
-      .invalidate_i     (tmpl_invalidate),
-      .cmd_index_i      (cmd_index),
-      .type_write_i     (type_write),
-      .type_index_i     (type_index),
-      .type_value_i     (type_value),
-      .type_valid_i     (type_valid),
-      .tmpl_valid_o     (tmpl_valid),
-      .type_value_o     (type_values),
-      .type_valid_o     (type_valids),
-      .readback_index_i (readback_index),
-      .readback_kind_o  (readback_kind),
-      .readback_enable_o(readback_enable),
-      .readback_start_o (readback_start),
-      .lane_byte_i      (lane_byte),
-      .lane_hit_o       (lane_hit),
-      .lane_tmpl_o      (lane_tmpl),
-      .lane_extent_o    (lane_extent),
-      .read_index_i     ('0),
-      .read_kind_o      (record_kind),
-      .read_enable_o    (record_enable),
-      .read_end_o       (record_end),
-      .read_extent_o    (record_extent),
-      .resp_index_i     (resp_index),
-      .resp_kind_o      (resp_kind),
-      .resp_enable_o    (resp_enable),
-      .resp_start_o     (resp_start)
+  // table commands wait for a cycle without a response beat
+  assign tcp_beat = pbeat_i.valid && pbeat_i.pay && pbeat_i.kind == PayTcp;
+  assign idle = !tcp_beat;
+
+  lpt_tmpl_regs #(
+      .req_t(req_t),
+      .rsp_t(rsp_t)
+  ) u_templates (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .reg_req_i    (reg_req_i),
+      .reg_rsp_o    (reg_rsp_o),
+      .idle_i       (idle),
+      .ack_o        (ack),
+      .local_hit_i  (local_hit),
+      .local_rdata_i(local_rdata),
+      .local_defer_i(1'b0),
+      .local_value_i(1'b0),
+      .local_apply_o(local_apply),
+      .local_index_o(local_index),
+      .local_value_o(local_value),
+      .lane_byte_i  (lane_byte),
+      .lane_hit_o   (lane_hit),
+      .lane_tmpl_o  (lane_tmpl),
+      .lane_extent_o(lane_extent),
+      .read_index_i ('0),
+      .read_kind_o  (record_kind),
+      .read_enable_o(record_enable),
+      .read_end_o   (record_end),
+      .read_extent_o(record_extent),
+      .resp_index_i (resp_index),
+      .resp_kind_o  (resp_kind),
+      .resp_enable_o(resp_enable),
+      .resp_start_o (resp_start)
   );
 
-  // port 3 has no records, so the extraction read of the table stays idle
+  // port 3 has no records and no command of its own, so these stay idle
   logic unused_record;
-  assign unused_record = (|record_kind) ^ (|record_enable) ^ (|record_end) ^ (|record_extent);
+  assign unused_record = (|record_kind) ^ (|record_enable) ^ (|record_end) ^ (|record_extent)
+                       ^ local_apply ^ (|local_index) ^ local_value;
+
+  lpt_resp_decoder_regs #(
+      .req_t(req_t)
+  ) u_regs (
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .reg_req_i        (reg_req_i),
+      .ack_i            (ack),
+      .hit_o            (local_hit),
+      .rdata_o          (local_rdata),
+      .resp_reset_o     (resp_reset),
+      .resp_state_i     (resp_state),
+      .count_malformed_i(malformed),
+      .count_response_i (resp_o.valid)
+  );
 
   lpt_feed_resp #(
       .pbeat_t  (pbeat_t),
@@ -159,51 +149,6 @@ module lpt_resp_decoder
       .malformed_cause_o  (malformed_cause),
       .lost_o             (lost_o),
       .lost_cause_o       (lost_cause_o)
-  );
-
-  // table commands wait for a cycle without a response beat
-  assign tcp_beat = pbeat_i.valid && pbeat_i.pay && pbeat_i.kind == PayTcp;
-  assign idle = !tcp_beat;
-
-  lpt_resp_decoder_regs #(
-      .req_t(req_t),
-      .rsp_t(rsp_t)
-  ) u_regs (
-      .clk              (clk),
-      .rst_ni           (rst_ni),
-      .reg_req_i        (reg_req_i),
-      .reg_rsp_o        (reg_rsp_o),
-      .idle_i           (idle),
-      .stage_kind_o     (stage_kind),
-      .stage_enable_o   (stage_enable),
-      .stage_start_o    (stage_start),
-      .stage_code_i     (stage_code),
-      .stage_extent_i   (stage_extent),
-      .stage_last_i     (stage_last),
-      .load_o           (tmpl_load),
-      .load_ok_o        (load_ok),
-      .load_kind_o      (load_kind),
-      .load_enable_o    (load_enable),
-      .load_start_o     (load_start),
-      .load_last_o      (load_last),
-      .load_extent_o    (load_extent),
-      .invalidate_o     (tmpl_invalidate),
-      .cmd_index_o      (cmd_index),
-      .type_write_o     (type_write),
-      .type_index_o     (type_index),
-      .type_value_o     (type_value),
-      .type_valid_o     (type_valid),
-      .tmpl_valid_i     (tmpl_valid),
-      .type_value_i     (type_values),
-      .type_valid_i     (type_valids),
-      .readback_index_o (readback_index),
-      .readback_kind_i  (readback_kind),
-      .readback_enable_i(readback_enable),
-      .readback_start_i (readback_start),
-      .resp_reset_o     (resp_reset),
-      .resp_state_i     (resp_state),
-      .count_malformed_i(malformed),
-      .count_response_i (resp_o.valid)
   );
 
   // malformed stream, to the verdict flags and the event log one cycle later

@@ -4,8 +4,9 @@ Response decoder
 ``lpt_resp_decoder`` decodes the order responses of session 1, which arrive
 as the TCP payload of the segments that port 3's header parser admits. It is
 the response stream of the port 2 feed decoder standing on its own: the same
-response logic (``lpt_feed_resp``) behind its own template table
-(``lpt_tmpl_table``) and a small register block. Port 3 carries no market
+response logic (``lpt_feed_resp``) behind its own template table and template
+registers (``lpt_tmpl_regs``), both built from the same modules as in the feed
+decoders, and a small register block. Port 3 carries no market
 data, so the decoder has no packet framing, sequence tracking, channel faults
 or trigger records. There is one instance, for port 3.
 
@@ -152,12 +153,14 @@ Submodules
      - the connections, ``bad_o`` and ``event_o``
    * - ``lpt_feed_resp``
      - the response stream, shared with the port 2 feed decoder
+   * - ``lpt_tmpl_regs``
+     - register bus, template words, staging registers, the deferred command
+       and the template table, shared with the feed decoders
    * - ``lpt_tmpl_table``
-     - templates, type table and the type lookup of every lane, shared with
-       the feed decoders
+     - templates, type table and the type lookup of every lane, within
+       ``lpt_tmpl_regs``
    * - ``lpt_resp_decoder_regs``
-     - register decode, staging registers, the deferred command and the
-       counters
+     - the counters, ``RESP_RESET`` and ``RESP_STATE``
 
 Reset
 ^^^^^

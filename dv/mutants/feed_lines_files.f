@@ -1,4 +1,5 @@
 rtl/lpt_tmpl_table.sv
+rtl/lpt_tmpl_regs.sv
 rtl/lpt_feed_framer.sv
 rtl/lpt_feed_extract.sv
 rtl/lpt_seq_tracker.sv
