@@ -57,10 +57,10 @@ receive timeouts at zero, every test of release 1.1 passes.
        ``two_port.sby``, whose failover state and orders are free inputs held
        to the documented rules. The
        deliberate test bug of a host fill applied to a live order was not
-       shown to fail (stopped at 14 steps after 1,500 s). That the risk
-       gate's count of responses captured before a down cycle equals the
-       responses then queued is checked in simulation only
-       (``a_early_bounded``).
+       shown to fail (stopped at 14 steps after 1,500 s). The risk gate's
+       count of early responses is proved against a count kept from the
+       ports, which takes lost responses from the queue, whose capture rule
+       is proved with the queue.
    * - tests at the top level
      - ``fo_random_traffic`` draws venue responses on both ports, host fills
        and closes and every failure cause, and ``fo_queue_full_both`` fills

@@ -1505,8 +1505,16 @@ release 1.1: its cut point matched no object and its connections to the
 unit's nets resolved to constants, so its deliberate test bugs passed there.
 Its cut point and connections are now fixed, and the task passes on the
 design. The rule that a failing session's responses captured before its down
-cycle still act on the entries it orphaned adds ``a_early_bounded`` (checked
-in simulation only) and a cover of such a fill. Of the deliberate test bugs
+cycle still act on the entries it orphaned adds ``a_early_bounded`` and a
+cover of such a fill. The checker keeps each queue's early count from the
+ports and proves it equal to the gate's in the failover task of
+``risk_limit.sby`` (``a_same_early``), and ``a_records_legal`` lets a venue
+response change an orphan only when the response is early and the entry
+carries its early mark. The checker takes whether a response was lost at
+capture from the queue itself, whose capture rule ``resp_queue.sby`` proves.
+The three deliberate test bugs of the early count (ignored, short and frozen)
+fail their proof, ignoring it at step 14 and the other two at steps 4 and 5,
+and the earlier early-mark rows still fail theirs. Of the deliberate test bugs
 added for the feature, 13 of the first 16 failed their proof in the run
 before that rule, and the 8 rows run again after it (its 3 new rows and 5
 edited or earlier rows) failed theirs. A host fill applied to a live order

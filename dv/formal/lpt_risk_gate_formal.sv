@@ -94,6 +94,7 @@ module lpt_risk_gate_formal
   logic same_response;
   logic same_write;
   logic same_position_select;
+  logic same_early;
   logic [NumEntries-1:0] same_entry;
   logic unused_clear;
 
@@ -103,6 +104,7 @@ module lpt_risk_gate_formal
       .release_i             (release_i),
       .sent_i                (sent_i),
       .fo_i                  (fo_i),
+      .resp_valid_i          ({resp1_i.valid, resp_i.valid}),
       .order_room_i          (order_room_i),
       .report_room_i         (report_room_i),
       .order_o               (order_o),
@@ -169,6 +171,15 @@ module lpt_risk_gate_formal
       .unit_total1_sell_i    (),
       .unit_total1_open_i    (),
       .unit_total1_size_i    (),
+      .unit_lost_i           (),
+      .unit_level_i          (),
+      .unit_in_flight_i      (),
+      .unit_head_valid_i     (),
+      .unit_host_slot_i      (),
+      .unit_host_read_i      (),
+      .unit_host_head_i      (),
+      .unit_early_count_i    (),
+      .unit_host_id_entry_i  (),
       .same_totals_o         (same_totals),
       .same_registers_o      (same_registers),
       .same_flags_o          (same_flags),
@@ -178,6 +189,7 @@ module lpt_risk_gate_formal
       .same_response_o       (same_response),
       .same_write_o          (same_write),
       .same_position_select_o(same_position_select),
+      .same_early_o          (same_early),
       .same_entry_o          (same_entry),
       .unused_clear_o        (unused_clear)
   );
@@ -267,6 +279,7 @@ module lpt_risk_gate_formal
       a_same_response : assert (same_response);
       a_same_write : assert (same_write);
       a_same_position_select : assert (same_position_select);
+      a_same_early : assert (same_early);
       a_unused_contract : assert (unused_clear);
     end
   end

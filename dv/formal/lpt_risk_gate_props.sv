@@ -6,13 +6,17 @@ module lpt_risk_gate_props
     localparam int unsigned CounterW = OrderIdW - EntryW,
     localparam int unsigned PosW = 48,
     localparam int unsigned OpenW = 40,
-    localparam int unsigned WriteSelW = 18
+    localparam int unsigned WriteSelW = 18,
+    localparam int unsigned LevelW = 9,
+    localparam int unsigned EarlyW = $clog2(Cfg.NumRespEntries + 2),
+    localparam int unsigned HostStages = 3
 ) (
     input  logic                         clk,
     input  logic                         rst_ni,
     input  release_t   [NumSessions-1:0] release_i,
     input  order_rpt_t [NumSessions-1:0] sent_i,
     input  fo_state_t                    fo_i,
+    input  logic       [NumSessions-1:0] resp_valid_i,
     input  logic       [NumSessions-1:0] order_room_i,
     input  logic                         report_room_i,
     input  order_t                       order_o,
@@ -81,6 +85,15 @@ module lpt_risk_gate_props
     input  logic                                    unit_total1_sell_i,
     input  logic [SizeW-1:0]                        unit_total1_open_i,
     input  logic [SizeW-1:0]                        unit_total1_size_i,
+    input  logic [NumSessions-1:0]                  unit_lost_i,
+    input  logic [NumSessions-1:0][LevelW-1:0]      unit_level_i,
+    input  logic [NumSessions-1:0]                  unit_in_flight_i,
+    input  logic [NumSessions-1:0]                  unit_head_valid_i,
+    input  logic [NumSessions-1:0]                  unit_host_slot_i,
+    input  logic [NumSessions-1:0]                  unit_host_read_i,
+    input  logic [NumSessions-1:0]                  unit_host_head_i,
+    input  logic [NumSessions-1:0][EarlyW-1:0]      unit_early_count_i,
+    input  logic [EntryW-1:0]                       unit_host_id_entry_i,
     output logic                                    same_totals_o,
     output logic                                    same_registers_o,
     output logic                                    same_flags_o,
@@ -90,6 +103,7 @@ module lpt_risk_gate_props
     output logic                                    same_response_o,
     output logic                                    same_write_o,
     output logic                                    same_position_select_o,
+    output logic                                    same_early_o,
     output logic [NumEntries-1:0]                   same_entry_o,
     output logic                                    unused_clear_o
 );
@@ -372,6 +386,78 @@ module lpt_risk_gate_props
                    && !(port_release_q && (port_entry_q == host_entry_q))
                    && !(port1_release_q && (port1_entry_q == host_entry_q));
 
+  // host fill and close, which take a slot of the queue of the entry's
+  // session and give its record four cycles after the acknowledge
+  logic [EntryW-1:0] host_id_entry_q;
+  logic host_command;
+  logic host_queue;
+  logic [NumSessions-1:0][HostStages:0] host_stage_q;
+
+  assign host_command = host_write && ((offset == OffHostFill) || (offset == OffHostClose));
+  assign host_queue = in_table(host_id_entry_q) && entry_session[host_id_entry_q[TableIndexW-1:0]];
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_id_entry_q <= '0;
+      host_stage_q <= '0;
+    end else begin
+      if (host_write && (offset == OffHostIdLo)) begin
+        host_id_entry_q <= reg_req_i.wdata[EntryW-1:0];
+      end
+      for (int k = 0; k < NumSessions; k++) begin
+        host_stage_q[k] <= {host_stage_q[k][HostStages-1:0], host_command && (host_queue == 1'(k))};
+      end
+    end
+  end
+
+  // Early responses, counted from the ports. A venue response captured
+  // before the down cycle d of its session whose record comes after d + 1
+  // was judged after d. The count is loaded one cycle after d, when the
+  // record of the response judged in d is seen, and each venue record while
+  // it is nonzero is early. Losses are taken from the queue, whose capture
+  // rule is proved with the queue itself.
+  localparam int unsigned FlightW = $clog2(Cfg.NumRespEntries + 4) + 1;
+
+  logic [NumSessions-1:0] rec_any_venue;
+  logic [NumSessions-1:0] rec_early;
+  logic [NumSessions-1:0] captured;
+  logic [NumSessions-1:0] captured_q;
+  logic [NumSessions-1:0] fail_q;
+  logic [NumSessions-1:0][FlightW-1:0] flight_q;
+  logic [NumSessions-1:0][FlightW-1:0] early_q;
+  logic [NumSessions-1:0][FlightW-1:0] early_next;
+
+  for (genvar k = 0; k < NumSessions; k++) begin : gen_early
+    assign rec_any_venue[k] = resp_rec_o[k].valid && !host_stage_q[k][HostStages];
+    assign rec_early[k] = rec_any_venue[k] && (early_q[k] != '0);
+    assign captured[k] = resp_valid_i[k] && !unit_lost_i[k];
+
+    always_comb begin
+      early_next[k] = early_q[k];
+      if (fail_q[k]) begin
+        early_next[k] = flight_q[k] - FlightW'(captured_q[k]) - FlightW'(rec_any_venue[k]);
+      end else if (rec_early[k]) begin
+        early_next[k] = early_q[k] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      captured_q <= '0;
+      fail_q <= '0;
+      flight_q <= '0;
+      early_q <= '0;
+    end else begin
+      captured_q <= captured;
+      fail_q <= fo_i.fail;
+      for (int k = 0; k < NumSessions; k++) begin
+        flight_q[k] <= flight_q[k] + FlightW'(captured[k]) - FlightW'(rec_any_venue[k]);
+      end
+      early_q <= early_next;
+    end
+  end
+
   // every open entry of a failing session becomes an orphan, and only the
   // new orphans of the latest down cycle carry the early mark
   logic [NumEntries-1:0] orphan_mark;
@@ -574,9 +660,9 @@ module lpt_risk_gate_props
   assign routed_o = !order_o.req.valid || (order_o.session == active_d1);
 
   // a record that changed state names an entry of its own session, a host
-  // command only an orphan, a venue response an orphan only when the entry
-  // became one at its session's latest down cycle, and the two records of a
-  // cycle name different entries
+  // command only an orphan, a venue response an orphan only when the
+  // response is early and the entry became an orphan at its session's latest
+  // down cycle, and the two records of a cycle name different entries
   always_comb begin
     record_in_table_o = 1'b1;
     records_legal_o = 1'b1;
@@ -588,7 +674,8 @@ module lpt_risk_gate_props
       end
       if (rec_applied[k] && ((session_d1[rec_index[k]] != 1'(k))
           || (rec_host[k] && !orphan_d1[rec_index[k]])
-          || (rec_venue[k] && orphan_d1[rec_index[k]] && !orphan_early_d1[rec_index[k]]))) begin
+          || (rec_venue[k] && orphan_d1[rec_index[k]]
+          && !(rec_early[k] && orphan_early_d1[rec_index[k]])))) begin
         records_legal_o = 1'b0;
       end
     end
@@ -621,7 +708,7 @@ module lpt_risk_gate_props
                          && (unit_release_lo_i == release_lo_q) && (unit_max_size_i == max_size_q)
                          && (unit_collar_i == collar_q);
   assign same_flags_o = (unit_open_i == open) && (unit_in_tx_i == in_tx);
-  assign same_sessions_o = ((unit_open_i & unit_session_i) == (open & entry_session))
+  assign same_sessions_o = (unit_session_i == entry_session)
                         && ((unit_open_i & unit_orphan_i) == (open & orphan))
                         && ((unit_open_i & unit_orphan_early_i) == (open & orphan_early));
   assign same_pending_o = (unit_port_release_i == port_release_q)
@@ -671,6 +758,23 @@ module lpt_risk_gate_props
   assign same_position_select_o = (unit_position_select_i == (unit_write_sel_i[SelPosHi]
                                ? (MaxContracts'(1) << unit_write_contract_i) : '0));
 
+  // the responses on their way and the early count, the unit's count taken
+  // one cycle ahead of the records. The queue's own bound on its level is
+  // repeated here, so that the count cannot wrap in the induction.
+  always_comb begin
+    same_early_o = (unit_host_id_entry_i == host_id_entry_q);
+    for (int k = 0; k < NumSessions; k++) begin
+      if ((32'(unit_level_i[k]) > Cfg.NumRespEntries)
+          || ({unit_host_head_i[k], unit_host_read_i[k], unit_host_slot_i[k]}
+          != host_stage_q[k][HostStages-1:0])
+          || (flight_q[k] != FlightW'(unit_level_i[k]) + FlightW'(unit_in_flight_i[k])
+          + FlightW'(unit_head_valid_i[k]) + FlightW'(rec_any_venue[k]))
+          || (early_next[k] != FlightW'(unit_early_count_i[k]))) begin
+        same_early_o = 1'b0;
+      end
+    end
+  end
+
   for (genvar e = 0; e < NumEntries; e++) begin : gen_same_entry
     assign same_entry_o[e] = !unit_open_i[e] || ((unit_qty_i[e] == entry_qty[e])
                           && (unit_contract_i[e] == entry_contract[e])
@@ -708,7 +812,7 @@ module lpt_risk_gate_props
 
   p_same_sessions :
   assert property (@(posedge clk) disable iff (!rst_ni) same_sessions_o)
-  else $error("session or orphan flag of an open entry differs from the model");
+  else $error("session of an entry, or orphan flag of an open entry, differs from the model");
 
   p_routed :
   assert property (@(posedge clk) disable iff (!rst_ni) routed_o)
@@ -717,6 +821,10 @@ module lpt_risk_gate_props
   p_records_legal :
   assert property (@(posedge clk) disable iff (!rst_ni) records_legal_o)
   else $error("response changed an orphan or another session's entry");
+
+  p_same_early :
+  assert property (@(posedge clk) disable iff (!rst_ni) same_early_o)
+  else $error("responses on their way or the early count differ from the model");
 
   p_same_pending :
   assert property (@(posedge clk) disable iff (!rst_ni) same_pending_o)

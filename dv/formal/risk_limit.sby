@@ -92,6 +92,15 @@ connect -set u_props.unit_total1_contract_i u_dut.u_resp1.total_contract_q
 connect -set u_props.unit_total1_sell_i u_dut.u_resp1.total_sell_q
 connect -set u_props.unit_total1_open_i u_dut.u_resp1.total_open_q
 connect -set u_props.unit_total1_size_i u_dut.u_resp1.total_size_q
+connect -set u_props.unit_lost_i u_dut.resp1_lost,u_dut.resp_lost
+connect -set u_props.unit_level_i u_dut.resp_level
+connect -set u_props.unit_in_flight_i u_dut.u_resp1.queue_in_flight,u_dut.u_resp.queue_in_flight
+connect -set u_props.unit_head_valid_i u_dut.u_resp1.u_resp_queue.head_valid_q,u_dut.u_resp.u_resp_queue.head_valid_q
+connect -set u_props.unit_host_slot_i u_dut.u_resp1.host_slot_q,u_dut.u_resp.host_slot_q
+connect -set u_props.unit_host_read_i u_dut.u_resp1.host_read_q,u_dut.u_resp.host_read_q
+connect -set u_props.unit_host_head_i u_dut.u_resp1.host_head_q,u_dut.u_resp.host_head_q
+connect -set u_props.unit_early_count_i u_dut.u_resp1.early_count_q,u_dut.u_resp.early_count_q
+connect -set u_props.unit_host_id_entry_i u_dut.host_entry
 connect -set unit_head u_dut.u_resp.queue_head
 connect -set unit_head1 u_dut.u_resp1.queue_head
 cd ..
