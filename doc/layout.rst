@@ -2,17 +2,23 @@ Layout
 ======
 
 The layout is of the reduced build of ``rtl/lpt_reduced.f`` (1 index of 64
-constituents, 2 contracts), taken unit by unit. The reduced build is still
-about 614,000 cells with 84 macros (614,029 by ``make pnr-synth-top`` at commit
-``8fe20f1``), far past the 40,000-cell size of one
+constituents, 2 contracts), taken unit by unit. The reduced build with three
+ports was about 614,000 cells with 84 macros (614,029 by ``make
+pnr-synth-top`` at commit ``8fe20f1``), far past the 40,000-cell size of one
 layout, because the receive lanes, parsers, feed decoders, decision unit and
-risk gate do not shrink with the index and contract counts.
+risk gate do not shrink with the index and contract counts. The second order
+port adds the blocks of its lane and session to that.
 
 Each unit that ``lpt_top`` instances is laid out as a block of its own, at the
 parameters and types it has in the reduced build. A unit that is instanced
 with the same parameters on several ports is laid out once. A unit whose
-``Port`` or ``Lane`` parameter differs between its instances is laid out once
-for each value, and units of under about 5,000 cells share a block. The top of
+``Port``, ``Lane`` or ``Session`` parameter differs between its instances is
+laid out once for each value. The small units of the host path (register
+block, time, one idle transmitter and the failover unit) share the control
+block. Each session unit has a block of its own, because the two sessions
+differ in their parameter and in the link input, which ``lpt_top`` ties high
+for session 0. A unit is not cut below its own top, even past 40,000 cells,
+because every crossing inside it would need a port budget of its own. The top of
 each block is a thin wrapper in ``syn/pnr/blocks`` that instances the unit as
 ``lpt_top`` does. An output that ``lpt_top`` leaves open and an input that it
 ties off are left open and tied off in the wrapper too, and every other unit
@@ -21,8 +27,9 @@ share that top.
 
 ``lpt_top``'s own wiring and its few gates are not laid out. These are the
 reset synchronizer, the AND of the three ``init_done`` outputs, the link
-state of each decoder and the OR of the two cash ports' inhibit masks, about
-80 cells.
+state of each decoder and of port 3, the OR of the two cash ports' inhibit
+masks, the session select of each transmitter's orders and the session halt
+of the risk gate (about 80 cells before the second order port).
 
 Blocks
 ------
@@ -33,57 +40,90 @@ Blocks
    * - Block
      - Units and parameters
      - Cells after synthesis
+     - Layout
    * - ``index_est``
      - ``lpt_index_est``
      - 143,669
+     - release 1.1
    * - ``feed_decoder_2``
      - ``lpt_feed_decoder``, ``Port`` 2 (futures and responses)
-     - 65,356
+     - 65,740
+     - changed RTL
+   * - ``risk_gate``
+     - ``lpt_risk_gate``
+     - 60,321
+     - changed RTL
+   * - ``event_log``
+     - ``lpt_event_log``
+     - 54,942
+     - changed RTL
+   * - ``feed_decoder_0``, ``feed_decoder_1``
+     - ``lpt_feed_decoder``, ``Port`` 0 and 1 (cash ports)
+     - 53,613 and 53,188
+     - changed RTL
    * - ``kalman``
      - ``lpt_kalman`` (basis filter)
      - 43,426
-   * - ``risk_gate``
-     - ``lpt_risk_gate``
-     - 41,385
-   * - ``feed_decoder_0``, ``feed_decoder_1``
-     - ``lpt_feed_decoder``, ``Port`` 0 and 1 (cash ports)
-     - 53,531 and 53,358
-   * - ``order_tx``
-     - ``lpt_order_tx``
-     - 35,957
-   * - ``event_log``
-     - ``lpt_event_log``
-     - 33,753
+     - release 1.1
+   * - ``order_tx_0``, ``order_tx_1``
+     - ``lpt_order_tx``, ``Session`` 0 (port 2) and 1 (port 3)
+     - 40,113 and 39,885
+     - changed RTL, new block
    * - ``decision``
      - ``lpt_decision``
-     - 31,605
+     - 31,562
+     - new port budget (``halt_i``)
    * - ``hdr_parser_2``
      - ``lpt_hdr_parser``, ``Port`` 2 (with the session's segment decode)
      - 27,810
+     - changed RTL
    * - ``hdr_parser_0``, ``hdr_parser_1``
      - ``lpt_hdr_parser``, ``Port`` 0 and 1
      - 25,223 each
+     - changed RTL
+   * - ``resp_decoder``
+     - ``lpt_resp_decoder`` (port 3)
+     - 22,098
+     - new block
    * - ``inst_lookup``
      - ``lpt_inst_lookup``, ``Lane`` 0 and 1
      - 10,030
-   * - ``rx_0``, ``rx_1``, ``rx_2``
-     - ``lpt_rx_pcs`` and ``lpt_rx_mac`` of one port, ``Port`` 0, 1 and 2
-     - 7,465 each
-   * - ``control``
-     - ``lpt_csr``, ``lpt_time`` (its register target joined inside the
-       block) and one ``lpt_tx_idle``
-     - 6,395
+     - release 1.1
    * - ``fut_book``
      - ``lpt_fut_book``
      - 9,193
-   * - ``tcp_session``
-     - ``lpt_tcp_session``
-     - 3,708
+     - release 1.1
+   * - ``control``
+     - ``lpt_csr``, ``lpt_time`` and ``lpt_failover`` (both register
+       targets joined inside the block) and one ``lpt_tx_idle``
+     - 8,930
+     - changed RTL, new unit
+   * - ``rx_0``, ``rx_1``, ``rx_2``, ``rx_3``
+     - ``lpt_rx_pcs`` and ``lpt_rx_mac`` of one port, ``Port`` 0 to 3
+     - 7,465 each
+     - changed RTL, new block
+   * - ``hdr_parser_3``
+     - ``lpt_hdr_parser``, ``Port`` 3 (segment decode only, no
+       message groups)
+     - 5,624
+     - new block
+   * - ``tcp_session_0``, ``tcp_session_1``
+     - ``lpt_tcp_session``, ``Session`` 0 (link tied high) and 1
+     - 3,980 and 4,062
+     - changed RTL, new block
+
+The event log and the transmitter of session 0 pass 40,000 cells for the
+first time. The log takes the reports, response records and segments of two
+sessions, with twice the register files, and the transmitter gained the
+handling of a failed session. Both are laid out whole, as the larger units
+above are, because a cut inside a unit would need port budgets of its own,
+and both close at the common settings (Results below).
 
 ``syn/pnr/blocks.mk`` lists the blocks with their tops, wrappers and netlists.
 ``make pnr`` synthesizes every block and then lays them out two at a time on
-two cores each (``PNR_JOBS`` and ``PNR_CORES``), about largest first. ``make pnr
-PNR_BLOCKS=tcp_session`` runs one block alone, and ``make pnr-synth-NAME``,
+two cores each (``PNR_JOBS`` and ``PNR_CORES``), about largest first, and the
+synthesis takes ``SYNTH_THREADS`` threads. ``make pnr
+PNR_BLOCKS=tcp_session_0`` runs one block alone, and ``make pnr-synth-NAME``,
 ``make pnr-layout-NAME`` and ``make pnr-check`` run the steps.
 
 Flow
@@ -115,8 +155,8 @@ in ``tools/README.rst``.
      - ``clk``, 2.560 ns
    * - floorplan
      - 40% core utilization (25% for ``event_log``, whose register-file
-       bands leave no rows, and 30% for ``control``, whose 2,336 ports need
-       the longer core edge), square core, placement density 0.55
+       bands leave no rows, and for ``control``, whose 3,019 ports need the
+       longer core edge), square core, placement density 0.55
    * - macros
      - the fakeram and fakeregfile macros of the platform behind
        ``lpt_ram_1rw`` and ``lpt_ram_1r1w``, with a 10 um placement halo and
@@ -135,10 +175,11 @@ Register files
 --------------
 
 Every signal pin of a ``fakeregfile`` macro lies on M4 along its west side
-(212 pins along 33.6 um on ``fakeregfile_128x64``, six of which hold the risk
-gate's response queue, and 154 along 16.8 um on ``fakeregfile_32x46``, of
-which the event log has 22). ``syn/pnr/place_regfiles.tcl`` places these
-macros before the macro placer runs. It sets them in two bands 10 um inside
+(212 pins along 33.6 um on ``fakeregfile_128x64``, twelve of which hold the
+risk gate's two response queues, and 154 along 16.8 um on
+``fakeregfile_32x46``, of which the event log has 44).
+``syn/pnr/place_regfiles.tcl`` places these macros before the macro placer
+runs. It sets them in two bands 10 um inside
 the south and north core edges, mirrored so that the pins face east, and
 spreads the columns so that at least 10 um lie in front of each pin side.
 Macros are stacked two or more high only where a band is too short for that.
@@ -196,22 +237,51 @@ wrongly given to its inputs.
      - 1,280 ps
      - 640 ps from ``order_i`` to ``order_room_o``
      - 1,280 ps
+   * - failover state (``fo_o`` of the control block, ``fo_i`` of the risk
+       gate, ``fail_i`` and ``down_i`` of the transmitters)
+     - 960 ps
+     - 320 ps from ``session_fail_i`` to ``fo_o``
+     - 1,600 ps
+   * - transmitter report (``report_o``, ``sent_i`` of the risk gate,
+       ``report_i`` of the event log)
+     - 1,280 ps
+     - 320 ps from ``fail_i`` to ``report_o``
+     - 1,280 ps
+   * - risk gate halt (``halt_o`` of the risk gate, ``halt_i`` of the
+       decision unit)
+     - 1,280 ps
+     - 320 ps from ``fo_i`` to ``halt_o``
+     - 1,280 ps
 
 The default was chosen by timing nine of the synthesized blocks from their
 ports (``control``, ``decision``, ``event_log``, ``feed_decoder_0`` and
 ``_1``, ``fut_book``, ``hdr_parser_0`` and ``_1``, ``tcp_session``). Every
-output but the two listed comes from a register with at most about 320 ps of
+output but those listed comes from a register with at most about 320 ps of
 logic or fanout behind it (``reg_req`` of the control block), and up to about
 1,400 ps of logic lies between an input port and the first register (feed
 decoder beat, header parser beat, event log records). A register target
 answers in the cycle of its request, so its response is logic of the request,
-and the control block merges the 23 responses in about 470 ps of logic before
-its register. With the response at 1,600 ps, the feed decoders' synthesis met
+and the control block merges the responses before its register (about 470 ps
+of logic with the 23 targets of release 1.1, which are 30 now). With the
+response at 1,600 ps, the feed decoders' synthesis met
 the request-to-response path by only 4 to 8 ps, so it is given 1,800 ps. The
 order transmitter's room flag depends on the order it takes in the same cycle,
 and the risk gate checks it before its order register. Because every block
 meets these times in its own layout, the budgets of the two ends of a
 crossing always add up to one period.
+
+A session failure crosses three blocks in the cycle in which it leaves the
+register of its session unit. The failover unit in the control block passes
+it on as ``fo_o.fail``, a transmitter turns its report of that cycle into an
+orphan (``report_o.resolve``), and the risk gate and the event log register
+the report. The failover halt also reaches the risk gate's ``halt_o`` without
+a register, and the decision unit checks it before its own. Synthesis of the
+transmitters and of the risk gate gave these paths as their latest, missing
+the clock, until each crossing had a time of its own. The failover state and
+the two outputs that depend on it are therefore given the later times of the
+table, with 320 ps for each unit on the way. The later halt time applies only
+to the block whose inputs hold the failover state (the risk gate), because
+the session units' own ``halt_o`` is a register.
 
 The reset of a block comes from the reset synchronizer of ``lpt_top`` and is
 timed as a registered input into every clear (recovery and removal).
@@ -229,25 +299,62 @@ timing as usual.
 Results
 -------
 
-Every block routes with no DRC violation and no unrouted net, and meets setup
-and hold at both corners (``make pnr``). The rows of the nine blocks whose RTL
-changed for the feed lines A and B (``index_est``, ``feed_decoder_0`` to
-``_2``, ``hdr_parser_0`` to ``_2``, ``inst_lookup`` and ``fut_book``) come
-from one ``make pnr`` with ``PNR_BLOCKS`` naming those nine blocks and the
-defaults otherwise, at commit ``8fe20f1``, and their equivalence from one ``make
-pnr-eq`` on the same layouts. The rows of the other ten blocks come from the
-complete run of all 19 blocks at commit ``6509bd7`` and the ``make pnr-eq``
-on its layouts. The source files of their units did not change between the
-two commits, and the package change adds fields only to the beat, record and
-lookup types, which none of them uses. ``make eq-rtl EQ_REV=6509bd7
-EQ_PARAMETERS=-`` proved ``lpt_decision``, ``lpt_kalman``, ``lpt_order_tx``,
-``lpt_tcp_session``, ``lpt_time``, ``lpt_rx_mac`` and ``lpt_tx_idle`` of the
-default build unchanged against that commit. The same check did not run on
-``lpt_risk_gate`` and ``lpt_event_log``, whose register-file macros it
-cannot read, nor on ``lpt_csr`` and ``lpt_rx_pcs``, whose old reference
-holds an unknown value. The complete run at commit ``96ddfc7`` with the
-release 1.0 RTL, constraints and layout settings, and earlier runs of single
-blocks gave the same figures as commit ``6509bd7`` for every block.
+Every block routes with no DRC violation and no unrouted net, meets setup
+and hold at both corners, and has its routed netlist proved equal to its RTL
+(``make pnr`` and ``make pnr-eq``). The last column of the second table names
+the run of each row. Runs 1 to 4 are calls of ``make pnr`` with ``PNR_BLOCKS``
+naming the blocks of the second order port and of every unit whose RTL or
+port budget changed since release 1.1, with the job, core and thread counts
+below and the defaults otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Blocks
+     - RTL of commit
+     - Options
+     - Wall time
+   * - 1
+     - ``rx_0`` to ``rx_3``, ``hdr_parser_0`` to ``hdr_parser_3``
+     - ``3bb30f4``
+     - ``PNR_JOBS=3 PNR_CORES=1 SYNTH_THREADS=3``
+     - 403 s
+   * - 2
+     - ``control``, ``order_tx_0``, ``order_tx_1``
+     - ``3bb30f4``
+     - ``PNR_JOBS=3 PNR_CORES=1 SYNTH_THREADS=3``
+     - 315 s
+   * - 3
+     - ``decision``
+     - ``3bb30f4``
+     - ``PNR_JOBS=1 PNR_CORES=1 SYNTH_THREADS=1``
+     - 249 s
+   * - 4
+     - ``risk_gate``, ``event_log``, ``feed_decoder_0`` to ``feed_decoder_2``,
+       ``resp_decoder``, ``tcp_session_0``, ``tcp_session_1``
+     - ``42d3435``
+     - ``PNR_JOBS=3 PNR_CORES=1 SYNTH_THREADS=3``
+     - 615 s
+
+Run 1 also held the control block and the two transmitters. The control
+block stopped at pin placement, because its 3,019 ports did not fit round a
+core of 30%, and the transmitters were laid out from netlists synthesized
+under an earlier failover budget. Run 2 laid out all three again with the
+settings and budgets given here. The rows of ``rx_0`` to ``rx_2`` equal those
+of release 1.1, because the change of ``lpt_rx_pcs`` alters only the event
+source of port 3.
+
+The rows marked with a commit keep the figures of release 1.1 (``index_est``,
+``inst_lookup`` and ``fut_book`` from the run at ``8fe20f1``, ``kalman`` from
+the complete run at ``6509bd7``). The source files of their units have not
+changed since, a search of those files finds none of the constants, types and
+fields that the package change added or altered, and none of these blocks has
+a port that the new budgets name. For ``kalman`` the chain starts at commit
+``6509bd7``, against which ``make eq-rtl`` proved ``lpt_kalman`` unchanged
+for release 1.1. The RTL of runs 1 to 3 is also that of run
+4 for their blocks, because the commits between them change only the feed and
+response decoders and the session unit.
 
 .. list-table::
    :header-rows: 1
@@ -264,6 +371,7 @@ blocks gave the same figures as commit ``6509bd7`` for every block.
      - DRC
      - Unrouted nets
      - Equivalence
+     - Run
    * - ``index_est``
      - 124,702
      - 41.1%
@@ -276,18 +384,72 @@ blocks gave the same figures as commit ``6509bd7`` for every block.
      - 0
      - 0 of 166,571
      - proved
+     - ``8fe20f1``
    * - ``feed_decoder_2``
-     - 27,493
-     - 43.4%
-     - 77,618
+     - 27,565
+     - 43.3%
+     - 77,461
      - 0
-     - 221.5
-     - 29.8
-     - 462.0
-     - 22.5
+     - 248.5
+     - 28.6
+     - 489.6
+     - 21.4
      - 0
-     - 0 of 76,279
+     - 0 of 76,129
      - proved
+     - 4
+   * - ``risk_gate``
+     - 33,671
+     - 44.1%
+     - 78,658
+     - 12
+     - 188.1
+     - 31.2
+     - 250.0
+     - 16.9
+     - 0
+     - 0 of 78,750
+     - proved
+     - 4
+   * - ``event_log``
+     - 52,396
+     - 27.4%
+     - 72,706
+     - 44
+     - 341.2
+     - 26.5
+     - 517.7
+     - 24.9
+     - 0
+     - 0 of 73,979
+     - proved
+     - 4
+   * - ``feed_decoder_0``
+     - 23,117
+     - 43.3%
+     - 63,157
+     - 0
+     - 316.2
+     - 34.4
+     - 530.3
+     - 24.9
+     - 0
+     - 0 of 61,571
+     - proved
+     - 4
+   * - ``feed_decoder_1``
+     - 23,072
+     - 43.0%
+     - 62,258
+     - 0
+     - 330.3
+     - 28.4
+     - 535.0
+     - 22.8
+     - 0
+     - 0 of 60,668
+     - proved
+     - 4
    * - ``kalman``
      - 18,658
      - 43.0%
@@ -300,114 +462,98 @@ blocks gave the same figures as commit ``6509bd7`` for every block.
      - 0
      - 0 of 53,028
      - proved
-   * - ``risk_gate``
-     - 22,665
-     - 44.6%
-     - 55,730
-     - 6
-     - 191.9
-     - 24.9
-     - 503.7
-     - 17.3
+     - ``6509bd7``
+   * - ``order_tx_0``
+     - 16,024
+     - 43.5%
+     - 47,523
      - 0
-     - 0 of 54,352
+     - 123.8
+     - 35.9
+     - 217.0
+     - 20.1
+     - 0
+     - 0 of 47,034
      - proved
-   * - ``feed_decoder_0``
-     - 23,098
-     - 42.9%
-     - 62,474
+     - 2
+   * - ``order_tx_1``
+     - 15,973
+     - 43.6%
+     - 47,484
      - 0
-     - 383.4
-     - 31.1
-     - 532.5
-     - 22.3
+     - 201.6
+     - 38.8
+     - 261.7
+     - 17.6
      - 0
-     - 0 of 60,887
+     - 0 of 47,013
      - proved
-   * - ``feed_decoder_1``
-     - 23,044
-     - 43.1%
-     - 62,462
-     - 0
-     - 333.2
-     - 29.5
-     - 534.2
-     - 22.0
-     - 0
-     - 0 of 60,860
-     - proved
-   * - ``order_tx``
-     - 14,600
-     - 44.4%
-     - 43,981
-     - 0
-     - 325.8
-     - 34.5
-     - 501.8
-     - 18.0
-     - 0
-     - 0 of 43,572
-     - proved
-   * - ``event_log``
-     - 30,762
-     - 27.3%
-     - 43,764
-     - 22
-     - 420.1
-     - 19.7
-     - 535.5
-     - 10.6
-     - 0
-     - 0 of 44,063
-     - proved
+     - 2
    * - ``decision``
-     - 14,068
-     - 44.0%
-     - 38,750
+     - 14,062
+     - 43.9%
+     - 38,310
      - 0
-     - 219.3
-     - 29.1
-     - 539.0
-     - 17.2
+     - 192.4
+     - 28.6
+     - 536.1
+     - 18.3
      - 0
-     - 0 of 41,478
+     - 0 of 41,047
      - proved
+     - 3
    * - ``hdr_parser_2``
      - 11,797
-     - 43.8%
-     - 33,701
+     - 43.6%
+     - 33,449
      - 0
-     - 122.9
-     - 28.3
-     - 530.1
-     - 25.3
+     - 134.8
+     - 27.5
+     - 533.8
+     - 24.7
      - 0
-     - 0 of 32,757
+     - 0 of 32,505
      - proved
+     - 1
    * - ``hdr_parser_0``
      - 10,678
-     - 43.1%
-     - 29,516
+     - 43.2%
+     - 29,635
      - 0
-     - 202.7
-     - 28.5
-     - 528.6
-     - 28.6
+     - 185.5
+     - 24.6
+     - 527.3
+     - 24.8
      - 0
-     - 0 of 28,511
+     - 0 of 28,630
      - proved
+     - 1
    * - ``hdr_parser_1``
      - 10,678
-     - 43.1%
-     - 29,516
+     - 43.2%
+     - 29,635
      - 0
-     - 202.7
-     - 28.5
-     - 528.6
-     - 28.6
+     - 185.5
+     - 24.6
+     - 527.3
+     - 24.8
      - 0
-     - 0 of 28,511
+     - 0 of 28,630
      - proved
+     - 1
+   * - ``resp_decoder``
+     - 9,245
+     - 43.6%
+     - 26,326
+     - 0
+     - 177.4
+     - 43.7
+     - 496.5
+     - 26.8
+     - 0
+     - 0 of 26,224
+     - proved
+     - 4
    * - ``inst_lookup``
      - 90,408
      - 40.9%
@@ -420,54 +566,7 @@ blocks gave the same figures as commit ``6509bd7`` for every block.
      - 0
      - 0 of 20,001
      - proved
-   * - ``rx_0``
-     - 3,162
-     - 45.0%
-     - 9,424
-     - 0
-     - 409.1
-     - 33.0
-     - 529.6
-     - 20.9
-     - 0
-     - 0 of 9,079
-     - proved
-   * - ``rx_1``
-     - 3,162
-     - 45.0%
-     - 9,397
-     - 0
-     - 405.1
-     - 32.6
-     - 528.7
-     - 21.3
-     - 0
-     - 0 of 9,052
-     - proved
-   * - ``rx_2``
-     - 3,162
-     - 45.0%
-     - 9,381
-     - 0
-     - 386.8
-     - 32.9
-     - 525.4
-     - 21.5
-     - 0
-     - 0 of 9,036
-     - proved
-   * - ``control``
-     - 3,689
-     - 35.6%
-     - 9,048
-     - 0
-     - 245.3
-     - 53.2
-     - 468.2
-     - 21.0
-     - 0
-     - 0 of 9,454
-     - proved
+     - ``8fe20f1``
    * - ``fut_book``
      - 4,286
      - 43.6%
@@ -480,22 +579,123 @@ blocks gave the same figures as commit ``6509bd7`` for every block.
      - 0
      - 0 of 10,987
      - proved
-   * - ``tcp_session``
-     - 1,709
-     - 48.9%
-     - 5,371
+     - ``8fe20f1``
+   * - ``control``
+     - 5,886
+     - 29.3%
+     - 12,265
      - 0
-     - 283.2
-     - 30.0
-     - 524.2
-     - 18.1
+     - 209.9
+     - 53.2
+     - 262.9
+     - 20.7
      - 0
-     - 0 of 5,283
+     - 0 of 12,707
      - proved
+     - 2
+   * - ``rx_0``
+     - 3,162
+     - 45.0%
+     - 9,424
+     - 0
+     - 409.1
+     - 33.0
+     - 529.6
+     - 20.9
+     - 0
+     - 0 of 9,079
+     - proved
+     - 1
+   * - ``rx_1``
+     - 3,162
+     - 45.0%
+     - 9,397
+     - 0
+     - 405.1
+     - 32.6
+     - 528.7
+     - 21.3
+     - 0
+     - 0 of 9,052
+     - proved
+     - 1
+   * - ``rx_2``
+     - 3,162
+     - 45.0%
+     - 9,381
+     - 0
+     - 386.8
+     - 32.9
+     - 525.4
+     - 21.5
+     - 0
+     - 0 of 9,036
+     - proved
+     - 1
+   * - ``rx_3``
+     - 3,162
+     - 45.0%
+     - 9,384
+     - 0
+     - 408.6
+     - 32.6
+     - 530.5
+     - 20.7
+     - 0
+     - 0 of 9,039
+     - proved
+     - 1
+   * - ``hdr_parser_3``
+     - 2,575
+     - 46.8%
+     - 7,649
+     - 0
+     - 210.0
+     - 32.4
+     - 537.3
+     - 20.1
+     - 0
+     - 0 of 7,784
+     - proved
+     - 1
+   * - ``tcp_session_0``
+     - 1,845
+     - 48.3%
+     - 5,666
+     - 0
+     - 177.9
+     - 51.6
+     - 515.8
+     - 18.8
+     - 0
+     - 0 of 5,570
+     - proved
+     - 4
+   * - ``tcp_session_1``
+     - 1,854
+     - 48.1%
+     - 5,786
+     - 0
+     - 200.8
+     - 46.8
+     - 520.5
+     - 19.2
+     - 0
+     - 0 of 5,687
+     - proved
+     - 4
 
 Cells are the standard cells of the routed block with taps, ties and repair
 buffers, without fillers, and the area is that of the die. Slacks are in
 picoseconds, from the final report timed with extracted parasitics.
+
+Runs 1 to 4 laid out three blocks at a time on one core each, with the
+synthesis of their blocks included in the wall time, beside simulation and
+proof jobs on the other cores of the eight-core machine. A layout took from
+49 s (``rx_3``) to 302 s (``feed_decoder_2``), about 100 s for each of the
+three larger header parsers, 126 s for the control block, 215 s for the
+event log, 238 s for the decision unit and for the risk gate, and about
+295 s for each transmitter.
 
 The layout of the nine changed blocks at commit ``8fe20f1`` took 809 s of
 wall time by its own count, two layouts at a time on two cores each, with the
@@ -581,31 +781,39 @@ at the end.
 Results
 ^^^^^^^
 
-The routed netlists of all 19 blocks are proved equal to their RTL. For the
-nine blocks laid out again at commit ``8fe20f1``, the routed column comes from
-one ``make pnr-eq PNR_EQ_JOBS=3`` with ``PNR_BLOCKS`` naming them, on those
-layouts, which took 172 s of wall time, and the synthesized column from the
-same call with ``PNR_EQ_NETLIST=synth`` on their synthesis, which took 152 s.
-For the other ten blocks the routed column comes from one ``make pnr-eq
-PNR_EQ_JOBS=3`` over all 19 blocks on the layouts of the complete run above,
-at commit ``6509bd7``, which took
-464 s of wall time. Each block ran on one thread within the default budget of
-1,200 s, and the risk gate, the longest, took 462 s. The same call on the
-layouts of commit ``96ddfc7`` took 314 s (295 s for the risk gate), and
-earlier routed checks of the risk gate with the same layout figures took
-446 s, 352 s and 202 s, beside other jobs.
+The routed netlists of all 24 blocks are proved equal to their RTL, each on
+one thread within the default budget of 1,200 s. For the blocks of runs 1 to
+4 the routed column comes from one ``make pnr-eq`` for each run, with ``PNR_BLOCKS``
+naming its blocks and ``PNR_EQ_JOBS=2``, on that run's layouts. The
+synthesized column comes from the same call with ``PNR_EQ_NETLIST=synth`` on
+the run's synthesis, once for runs 1 to 3 together and once for run 4.
 
-For the other ten blocks the synthesized column comes from one ``make pnr-eq
-PNR_EQ_JOBS=3 PNR_EQ_NETLIST=synth`` over all 19 blocks at commit ``6509bd7``, on the
-synthesis of the complete layout run, which took 1,489 s of wall time while
-a CI run shared the machine with a load of about 28. It proved 18 blocks and
-gave no answer for the risk gate within its budget of 1,200 s. A second call
-for the risk gate alone (``make pnr-eq PNR_BLOCKS=risk_gate
-PNR_EQ_NETLIST=synth``) on the quiet machine proved it in 317 s, which is the
-figure of its row. The checker's times of the 18 blocks in the first call are
-three to four times those of the same blocks on a quiet machine.
-Outputs and macro pins are the compare points of the routed run, and times
-are the checker's own.
+.. list-table::
+   :header-rows: 1
+
+   * - Layout run
+     - Routed netlists
+     - Synthesized netlists
+   * - 1
+     - 69 s, at commit ``3bb30f4``
+     - 173 s for runs 1 to 3, at commit ``d854cc2``
+   * - 2
+     - 104 s, at commit ``3bb30f4``
+     - (with run 1)
+   * - 3
+     - 48 s, at commit ``d854cc2``
+     - (with run 1)
+   * - 4
+     - 188 s, at commit ``bebce9e``
+     - 185 s, at commit ``bebce9e``
+
+The four blocks that keep their layouts of release 1.1 keep its proofs. For
+the three laid out at commit ``8fe20f1`` both columns come from ``make pnr-eq
+PNR_EQ_JOBS=3`` with ``PNR_BLOCKS`` naming the nine blocks of that run (172 s
+on the routed netlists, 152 s on the synthesized ones). For ``kalman`` they
+come from the calls over all 19 blocks at commit ``6509bd7``. Outputs and
+macro pins are the compare points of the routed run, and times are the
+checker's own.
 
 .. list-table::
    :header-rows: 1
@@ -626,110 +834,141 @@ are the checker's own.
      - 648
      - 0
      - none
+     - proved, 66 s
      - proved, 90 s
-     - proved, 105 s
+   * - ``risk_gate``
+     - 1,218
+     - 1,752
+     - none
+     - proved, 96 s
+     - proved, 97 s
+   * - ``event_log``
+     - 110
+     - 4,664
+     - allowed
+     - proved, 37 s
+     - proved, 40 s
+   * - ``feed_decoder_0``
+     - 383
+     - 0
+     - none
+     - proved, 48 s
+     - proved, 48 s
+   * - ``feed_decoder_1``
+     - 383
+     - 0
+     - none
+     - proved, 48 s
+     - proved, 48 s
    * - ``kalman``
      - 546
      - 0
      - none
      - proved, 242 s
      - proved, 81 s
-   * - ``risk_gate``
-     - 1,041
-     - 876
-     - none
-     - proved, 317 s
-     - proved, 462 s
-   * - ``feed_decoder_0``
-     - 383
+   * - ``order_tx_0``
+     - 1,195
      - 0
      - none
-     - proved, 60 s
-     - proved, 66 s
-   * - ``feed_decoder_1``
-     - 383
+     - proved, 68 s
+     - proved, 89 s
+   * - ``order_tx_1``
+     - 1,195
      - 0
      - none
-     - proved, 61 s
-     - proved, 72 s
-   * - ``order_tx``
-     - 1,189
-     - 0
-     - none
-     - proved, 211 s
-     - proved, 72 s
-   * - ``event_log``
-     - 110
-     - 2,332
-     - allowed
-     - proved, 180 s
-     - proved, 48 s
+     - proved, 70 s
+     - proved, 77 s
    * - ``decision``
      - 867
      - 0
      - none
-     - proved, 125 s
-     - proved, 40 s
+     - proved, 42 s
+     - proved, 46 s
    * - ``hdr_parser_2``
      - 398
      - 0
      - none
-     - proved, 27 s
-     - proved, 25 s
+     - proved, 38 s
+     - proved, 22 s
    * - ``hdr_parser_0``
      - 398
      - 0
      - none
-     - proved, 18 s
-     - proved, 24 s
+     - proved, 30 s
+     - proved, 32 s
    * - ``hdr_parser_1``
      - 398
      - 0
      - none
-     - proved, 19 s
-     - proved, 23 s
+     - proved, 27 s
+     - proved, 26 s
+   * - ``resp_decoder``
+     - 361
+     - 0
+     - none
+     - proved, 39 s
+     - proved, 40 s
    * - ``inst_lookup``
      - 614
      - 3,600
      - none
      - proved, 6 s
      - proved, 6 s
-   * - ``rx_0``
-     - 338
-     - 0
-     - allowed
-     - proved, 48 s
-     - proved, 11 s
-   * - ``rx_1``
-     - 338
-     - 0
-     - allowed
-     - proved, 54 s
-     - proved, 11 s
-   * - ``rx_2``
-     - 338
-     - 0
-     - allowed
-     - proved, 56 s
-     - proved, 12 s
-   * - ``control``
-     - 1,463
-     - 0
-     - allowed
-     - proved, 43 s
-     - proved, 10 s
    * - ``fut_book``
      - 1,151
      - 0
      - none
      - proved, 4 s
      - proved, 4 s
-   * - ``tcp_session``
-     - 443
+   * - ``control``
+     - 1,899
+     - 0
+     - allowed
+     - proved, 14 s
+     - proved, 24 s
+   * - ``rx_0``
+     - 338
+     - 0
+     - allowed
+     - proved, 8 s
+     - proved, 6 s
+   * - ``rx_1``
+     - 338
+     - 0
+     - allowed
+     - proved, 7 s
+     - proved, 6 s
+   * - ``rx_2``
+     - 338
+     - 0
+     - allowed
+     - proved, 8 s
+     - proved, 6 s
+   * - ``rx_3``
+     - 338
+     - 0
+     - allowed
+     - proved, 7 s
+     - proved, 7 s
+   * - ``hdr_parser_3``
+     - 398
      - 0
      - none
-     - proved, 19 s
-     - proved, 4 s
+     - proved, 14 s
+     - proved, 11 s
+   * - ``tcp_session_0``
+     - 447
+     - 0
+     - none
+     - proved, 2 s
+     - proved, 3 s
+   * - ``tcp_session_1``
+     - 447
+     - 0
+     - none
+     - proved, 2 s
+     - proved, 3 s
+
 
 The risk gate's synthesis keeps the sum of its position limit check
 (``excess`` in ``lpt_risk_gate``, the signed sum of position, open quantity
@@ -781,10 +1020,11 @@ fewer and 18.5 um2 more cell area, and the estimated slack falls from 76 ps
 to 50 ps. After layout it meets timing at both corners with the figures of
 the table above.
 
-A copy of the synthesized ``tcp_session`` netlist with one AND2 changed to an
-OR2 was reported as not equivalent in 30 s, which shows that the check can
-fail. It was run once and is not part of a target. Two copies of the
-routed risk gate netlist were also run outside any target, each with one inverter
+A copy of the synthesized netlist of the release 1.1 session block
+(``tcp_session``) with one AND2 changed to an OR2 was reported as not
+equivalent in 30 s, which shows that the check can fail. It was run once and
+is not part of a target. Two copies of the release 1.1 routed risk gate
+netlist were also run outside any target, each with one inverter
 changed to a buffer and a budget of 600 s. With the change before
 ``halt_o`` the check reported a difference in 288 s. With the change on one
 bit of the position limit sum it gave no answer within its 600 s budget, so the block
@@ -797,12 +1037,16 @@ Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
 The gate-level runs use the netlist of the whole reduced build, which ``make
-pnr-synth-top`` synthesizes at the slow corner (614,029 cells, 141,497 of them
-registers, in the run below at commit ``8fe20f1``). It is not laid out. Both
-runs below used that netlist, ``make gls`` with the make file of commit
-``634e1f3``, which adds ``ab_fill_basic`` to its tests. Release 1.0 gave
-526,556 cells and 118,555 registers at commit ``6509bd7``, and the same two
-checks passed on that netlist with ``orders_directed`` alone.
+pnr-synth-top`` synthesizes at the slow corner. It is not laid out. With the
+second order port and session failover the netlist has 728,925 cells, 165,895
+of them registers, at commit ``d854cc2``, where the target took 221 s of wall
+time with ``SYNTH_THREADS=2``. Both checks below ran on that netlist, one
+``make gls`` with ``TB_JOBS=2`` in 187 s of wall time and one ``make
+gls-xstart`` in 10 s. Before the second port the same target gave 614,029
+cells and 141,497 registers at commit ``8fe20f1``, and release 1.0 gave
+526,556 cells and 118,555 registers at commit ``6509bd7``. Both checks passed
+on those netlists, with ``orders_directed`` and ``ab_fill_basic`` at the first
+and ``orders_directed`` alone at the second.
 
 .. list-table::
    :header-rows: 1
@@ -810,16 +1054,25 @@ checks passed on that netlist with ``orders_directed`` alone.
    * - Check
      - Make target
      - Result
-   * - ``orders_directed`` and ``ab_fill_basic`` on the synthesized
-       netlist against the C model
+   * - ``orders_directed``, ``ab_fill_basic`` and ``review_fo6`` on the
+       synthesized netlist against the C model
      - ``make gls``
-     - passed: 8 orders at a latency of 29 cycles and 11 report records
-       compared in ``orders_directed``, 3 orders at 29 cycles and 10 records
-       in ``ab_fill_basic``
+     - passed: 8 orders at a latency of 29 cycles and 12 report records
+       compared in ``orders_directed``, 3 orders at 29 cycles and 11 records
+       in ``ab_fill_basic``, 13 orders and 89 records in ``review_fo6``
    * - every output known after reset, from unknown values
      - ``make gls-xstart``
-     - passed: 15 output ports, every control output known in each of 256
-       cycles after the reset
+     - passed: 15 output ports, ``tx_block_o`` and ``rx_slip_o`` of all four
+       links among them, every control output known in each of 256 cycles
+       after the reset
+
+``review_fo6`` is the failover test of the list. It puts the active session
+down in each cycle from three before to three after the encoding of an
+order's start block, then near the order's frame end, in its pad beats and
+behind a host frame, on both ports in turn. The transmitter's purge and FCS
+poison, which the failure reaches through the failover unit in its down
+cycle, therefore run on gates. The test needs neither the forced verdict nor
+a cover point.
 
 ``make gls`` runs the tests of ``GLS_TESTS`` in the top-level testbench with ``TB_REDUCED`` and
 ``TB_NETLIST`` defined, the netlist, the cell models of the platform and the
@@ -827,7 +1080,10 @@ macro models of ``rtl/macros`` in place of the RTL, without timing checks.
 Under ``TB_NETLIST`` the testbench leaves out its cover points and the forced
 verdict of the session tests, because both reach nets inside the engine that a
 flat netlist does not keep. A session test that asks for the forced verdict
-fails on a netlist.
+fails on a netlist. For the same reason the testbench's file list on a
+netlist leaves out every file that binds a checker into ``lpt_top`` (the
+two-port order checker). A bind into a unit's module binds nothing, because
+the flat netlist holds no such module.
 
 ``make gls-xstart`` starts the netlist from unknown values with every input
 idle, holds the reset for 16 cycles and samples each output port in the 256
@@ -838,22 +1094,127 @@ list. A data output is reported only, because it is defined only where its
 valid is asserted. The run must also see unknown outputs before the reset,
 which shows that it did start from unknown values.
 
+The netlist of the default build is not simulated, no run takes cell delays,
+and ``fo_timeout`` and the other failover tests run on the RTL only. The
+gate-level targets are not part of CI.
+
 Synthesis of the default build
 ------------------------------
 
 ``make synth`` synthesizes the default build of ``rtl/lpt.f`` flattened at
 the slow corner, and then a second time with every module kept whole, so that
-its cell report gives each unit's own cells and registers. The flattened run
-gives 678,867 cells (151,808 registers) and meets the clock of 2.560 ns with
-58 ps to spare by the synthesis estimate of the layout, with the latest path
-in a multiplier of the index estimator. The run reports only that path, so
-every other path, the estimator's accumulator loop and the 64-bit number
-compares of the decoder, estimator and book among them, meets the clock with
-at least that margin by the same estimate. The layouts of the changed blocks
-in the reduced build give their own slack (Results above). The second run gives a somewhat
-larger total. Both come from one ``make synth`` at commit ``17afb47``, whose
-RTL is that of the feed lines A and B. Release 1.0 gave 611,561 cells
-(137,220 registers) and 39 ps of margin at commit ``e3221f0``.
+its cell report gives each unit's own cells and registers. With the second
+order port and session failover the flattened run gives 810,926 cells
+(176,148 registers) and misses the clock of 2.560 ns by 29 ps by the
+synthesis estimate of the layout. The latest path lies in the risk gate, from
+the entry of a transmitter's release (``tx_release_entry_q``) to the open
+quantity of one contract and side (``open_total_q``). The target does not
+fail on a negative slack, so the miss is seen only in its output. The second
+run gives a somewhat larger total. Both come from one ``make synth`` at commit
+``945d579``, which took 196 s of wall time with ``SYNTH_THREADS=2``. The RTL
+of the feed lines A and B gave 678,867 cells (151,808 registers) and met the
+clock with 58 ps to spare at commit ``17afb47``, and release 1.0 gave 611,561
+cells (137,220 registers) and 39 ps at commit ``e3221f0``.
+
+Paths of the second order port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The synthesis run names only its latest path. The paths below were timed
+outside any target by a script of the synthesis tool that repeats the
+synthesis of ``make synth`` with the same inputs, on the RTL of commit
+``945d579``, and gives the same cell, register and slack figures. It then
+reports the worst path between named groups of registers. That timing uses
+ideal clocks and wires by fan-out, before the repair that the estimate of the
+layout counts, so its slacks are lower than the estimate's and rank the paths
+rather than predict the layout. By it the latest path of the design has
+-352 ps, and 710 register inputs have a negative slack, 352 of them in the
+risk gate's open quantities and the others in the two transmitters' encoders,
+the multipliers of the decision unit, the index estimator and the basis
+filter, and the header parsers' checksums.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Latest path from
+     - To
+     - Slack (ps)
+     - Cells
+   * - open quantity, releases of both transmitters and the host
+     - ``u_risk_gate.host_release_data_q``
+     - ``u_risk_gate.open_total_q``
+     - -352
+     - 52
+   * - open quantity, fills and closes of both response queues
+     - ``u_risk_gate.u_resp.total_valid_q``
+     - ``u_risk_gate.open_total_q``
+     - -37
+     - 43
+   * - position, fills of both response queues
+     - ``u_risk_gate.u_resp1.total_sell_q``
+     - ``u_risk_gate.position_q``
+     - 32
+     - 44
+   * - passed order to the transmitter of port 2
+     - ``u_risk_gate.order_q``
+     - ``u_order_tx``
+     - 499
+     - 27
+   * - passed order to the transmitter of port 3
+     - ``u_risk_gate.order_q``
+     - ``u_order_tx1``
+     - 268
+     - 27
+   * - failure of session 0 through the failover unit, every register of the
+       port 2 transmitter
+     - ``u_tcp_session.fail_q``
+     - ``u_order_tx``
+     - 831
+     - 23
+   * - the same into the FCS inversion of the port 2 encoder
+     - ``u_tcp_session.fail_q``
+     - ``u_order_tx.u_pcs``
+     - 1,064
+     - 19
+   * - the same into the purge of the port 2 queue
+     - ``u_tcp_session.fail_q``
+     - ``u_order_tx.u_queue``
+     - 1,371
+     - 14
+   * - failure of session 1 through the failover unit, every register of the
+       port 3 transmitter
+     - ``u_tcp_session1.fail_q``
+     - ``u_order_tx1``
+     - 1,105
+     - 18
+   * - failover state (``fo_o.down``, ``fo_o.active``) to either transmitter
+     - ``u_failover.state_q``
+     - ``u_order_tx``
+     - 386
+     - 27
+
+Cells counts the cells on the path after its first register. The open
+quantity paths are the only ones of these with a negative slack, and the one
+from the releases is also the latest path of the estimate. Its logic looks up
+the open flag of each released entry, drops a release that names an entry
+that another release of the same cycle names, and then takes up to five
+amounts (three releases and the totals of two responses) from each contract
+and side. The failure of a session reaches the transmitter's purge and FCS
+decisions in the cycle in which the session unit's register gives it,
+through the failover unit's enable and state gates alone, and keeps more than
+800 ps of the period.
+
+A similar script synthesized single units of the default build alone, with
+the clock of 2.560 ns, every input at 640 ps and every output at 500 ps. By
+the estimate of the layout the risk gate then meets the clock with 104 ps to
+spare, with its latest path again into ``open_total_q``, so the path fits the
+period in a block of the risk gate's size and misses it only with the wires
+of the whole design. The order transmitter of port 3 meets the clock with
+3 ps and that of port 2 with 7 ps, both on the path from the frame length
+(``u_frame.len_q``) to the encoder's block (``u_pcs.tx_block_o``), and the
+failover unit with 408 ps. The encoder paths that the timing before repair
+shows at up to -202 ps are this path, whose frame length drives about 50
+loads unbuffered there.
 
 .. list-table::
    :header-rows: 1
@@ -864,64 +1225,72 @@ RTL is that of the feed lines A and B. Release 1.0 gave 611,561 cells
      - Registers
    * - ``lpt_feed_decoder``
      - 3
-     - 176,656
+     - 176,260
      - 35,322
    * - ``lpt_decision``
      - 1
-     - 113,899
+     - 114,147
      - 31,475
    * - ``lpt_index_est``
      - 1
-     - 88,428
+     - 88,555
      - 15,676
-   * - ``lpt_hdr_parser``
-     - 3
-     - 79,831
-     - 16,256
-   * - ``lpt_kalman``
-     - 1
-     - 64,368
-     - 13,097
    * - ``lpt_risk_gate``
      - 1
-     - 54,469
-     - 10,658
+     - 87,061
+     - 12,949
+   * - ``lpt_hdr_parser``
+     - 4
+     - 85,438
+     - 17,364
    * - ``lpt_order_tx``
+     - 2
+     - 80,917
+     - 18,046
+   * - ``lpt_kalman``
      - 1
-     - 37,811
-     - 8,241
+     - 64,232
+     - 13,097
    * - ``lpt_event_log``
      - 1
-     - 30,954
-     - 7,472
+     - 49,229
+     - 12,038
+   * - ``lpt_resp_decoder``
+     - 1
+     - 23,413
+     - 3,767
+   * - ``lpt_rx_mac``
+     - 4
+     - 19,380
+     - 3,776
    * - ``lpt_fut_book``
      - 1
-     - 15,382
+     - 15,342
      - 5,257
-   * - ``lpt_rx_mac``
-     - 3
-     - 14,684
-     - 2,832
    * - ``lpt_inst_lookup``
      - 2
-     - 10,267
+     - 10,290
      - 2,186
    * - ``lpt_rx_pcs``
-     - 3
-     - 7,408
-     - 1,500
+     - 4
+     - 9,929
+     - 2,000
+   * - ``lpt_tcp_session``
+     - 2
+     - 7,933
+     - 1,853
    * - ``lpt_time``
      - 1
-     - 4,225
+     - 4,264
      - 920
-   * - ``lpt_tcp_session``
+   * - ``lpt_failover``
      - 1
-     - 3,607
-     - 857
+     - 1,833
+     - 402
    * - ``lpt_csr``
      - 1
-     - 1,267
-     - 226
+     - 1,458
+     - 233
    * - ``lpt_tx_idle``
      - 2
      - 504
@@ -932,9 +1301,9 @@ RTL is that of the feed lines A and B. Release 1.0 gave 611,561 cells
      - 2
    * - top level
      - 1
-     - 89
+     - 147
      - 0
    * - total
-     - 28
-     - 703,853
-     - 152,221
+     - 35
+     - 840,336
+     - 176,607

@@ -6,8 +6,9 @@
 
 # about largest first, so that the longest layouts start first
 PNR_ALL_BLOCKS := index_est kalman risk_gate feed_decoder_0 feed_decoder_1 \
-  feed_decoder_2 order_tx decision event_log hdr_parser_0 hdr_parser_1 \
-  hdr_parser_2 inst_lookup rx_0 rx_1 rx_2 control fut_book tcp_session
+  feed_decoder_2 order_tx_0 order_tx_1 decision event_log hdr_parser_0 \
+  hdr_parser_1 hdr_parser_2 hdr_parser_3 inst_lookup rx_0 rx_1 rx_2 rx_3 \
+  control fut_book resp_decoder tcp_session_0 tcp_session_1
 PNR_BLOCKS ?= $(PNR_ALL_BLOCKS)
 
 PNR_BUILD = $(BUILD)/pnr

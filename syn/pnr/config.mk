@@ -37,13 +37,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan and placement
-# The event log's 22 register files stand in two bands with their channels,
-# where no rows remain, and the control block's 2,336 ports do not fit round
-# the core of 40%, so both get larger cores.
-ifeq ($(PNR_BLOCK),event_log)
+# The event log's 44 register files stand in two bands with their channels,
+# where no rows remain, and the control block's 3,019 ports do not fit round
+# a core of 30%, so both get larger cores.
+ifneq ($(filter event_log control,$(PNR_BLOCK)),)
 export CORE_UTILIZATION = 25
-else ifeq ($(PNR_BLOCK),control)
-export CORE_UTILIZATION = 30
 else
 export CORE_UTILIZATION = 40
 endif

@@ -52,7 +52,7 @@ output_arrival [all_outputs] $default_arrival
 
 # A register target answers in the cycle of the request, so the response is
 # logic of the request inside the unit, and the control block then merges the
-# responses of 23 targets before its register. The request leaves a register
+# responses of every target before its register. The request leaves a register
 # of the control block (default arrival). The response is given 1,800 ps,
 # which leaves a unit 1,160 ps from request to response and the control block
 # 760 ps from response to register (about 470 ps of logic). At 1,600 ps the
@@ -65,3 +65,24 @@ input_arrival [get_ports -quiet reg_rsp_i*] 1800
 # register. The flag is given 1,280 ps, 640 ps on each side.
 output_arrival [get_ports -quiet order_room_o] 1280
 input_arrival [get_ports -quiet order_room_i] 1280
+
+# A session failure crosses three blocks in one cycle. It leaves a register
+# of the session unit, the failover unit passes it on as fo_o.fail, and the
+# transmitter turns a report of that cycle into an orphan (report_o.resolve)
+# before the risk gate and the event log register it. The failover state is
+# given 960 ps and the report 1,280 ps, which leaves 320 ps each to the
+# failover unit and the transmitter. No other block has ports of these names.
+output_arrival [get_ports -quiet fo_o*] 960
+input_arrival [get_ports -quiet {fo_i* fail_i down_i}] 960
+output_arrival [get_ports -quiet report_o*] 1280
+input_arrival [get_ports -quiet {sent_i* report_i*}] 1280
+
+# The failover halt reaches the risk gate's halt output in the same cycle
+# (fo_i.halt), and the decision unit checks that halt before its register.
+# The halt is given 1,280 ps, 320 ps after the failover state. Only the risk
+# gate has the failover state among its inputs, and the session units keep
+# the default for their own halt outputs.
+if {[llength [get_ports -quiet fo_i*]]} {
+  output_arrival [get_ports halt_o] 1280
+}
+input_arrival [get_ports -quiet halt_i] 1280

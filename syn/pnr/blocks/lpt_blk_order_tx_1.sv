@@ -1,4 +1,4 @@
-module lpt_blk_order_tx
+module lpt_blk_order_tx_1
   import lpt_pkg::*;
 (
     input  logic                      clk,
@@ -6,6 +6,8 @@ module lpt_blk_order_tx
     input  order_t                    order_i,
     input  logic                      order_req_valid_i,
     input  logic                      kill_i,
+    input  logic                      fail_i,
+    input  logic                      down_i,
     input  vbus_t      [NumPorts-1:0] vbus_i,
     input  vsb_t       [NumPorts-1:0] vsb_i,
     input  tod_t                      tod_i,
@@ -22,6 +24,7 @@ module lpt_blk_order_tx
 
   lpt_order_tx #(
       .Cfg    (BuildCfg),
+      .Session(1),
       .order_t(order_t),
       .rpt_t  (order_rpt_t),
       .host_t (host_rpt_t),
@@ -33,6 +36,8 @@ module lpt_blk_order_tx
       .order_i          (order_i),
       .order_req_valid_i(order_req_valid_i),
       .kill_i           (kill_i),
+      .fail_i           (fail_i),
+      .down_i           (down_i),
       .vbus_i           (vbus_i),
       .vsb_i            (vsb_i),
       .tod_i            (tod_i),
