@@ -259,6 +259,11 @@ module lpt_risk_gate
   logic [EntryW-1:0] host_release_entry_q;
   logic host_match_q;
   logic [EventDataW-1:0] host_release_data_q;
+  logic tx_open_q;
+  logic tx1_open_q;
+  logic host_open_q;
+  logic tx_same_q;
+  logic host_on_tx_q;
   logic host_match;
   logic host_named;
   logic mismatch;
@@ -341,14 +346,13 @@ module lpt_risk_gate
   assign tx1_index = tx_release_entry1_q[TableIndexW-1:0];
   assign sent1_index = sent_entry1_q[TableIndexW-1:0];
   assign host_index = host_release_entry_q[TableIndexW-1:0];
-  assign tx_open = tx_in_table && open_q[tx_index];
-  assign tx1_open = tx1_in_table && open_q[tx1_index];
-  assign host_open = host_in_table && open_q[host_index];
+  assign tx_open = tx_open_q;
+  assign tx1_open = tx1_open_q;
+  assign host_open = host_open_q;
 
   // one entry named by several releases is released once
-  assign tx_same = tx_release_q && (tx_release_entry_q == tx_release_entry1_q);
-  assign host_on_tx = (tx_release_q && (tx_release_entry_q == host_release_entry_q))
-                   || (tx_release1_q && (tx_release_entry1_q == host_release_entry_q));
+  assign tx_same = tx_same_q;
+  assign host_on_tx = host_on_tx_q;
 
   assign host_named = host_release_q && host_match_q;
   assign mismatch = host_release_q && !host_match_q;
@@ -517,6 +521,18 @@ module lpt_risk_gate
 
   assign lost_any = resp_lost || resp1_lost;
 
+  // The contract of each response is decoded again from the table in cycle u,
+  // so that the totals of u + 1 gate its quantities straight from registers.
+  logic [MaxContracts-1:0] total_hit_q;
+  logic [MaxContracts-1:0] total1_hit_q;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < MaxContracts; c++) begin
+      total_hit_q[c]  <= (entry_contract_q[resp_index] == ContractW'(c));
+      total1_hit_q[c] <= (entry_contract_q[resp1_index] == ContractW'(c));
+    end
+  end
+
   // order table
   logic [NumEntries-1:0] alloc_mask;
   logic [NumEntries-1:0] open_clear;
@@ -624,9 +640,11 @@ module lpt_risk_gate
 
   // Each release looks up its entry in the cycle in which it is named, as the
   // entry will stand after that cycle's edge, so that the cycle that applies
-  // it adds registered quantities only. Three releases and two responses on
-  // one total did not meet the clock with the lookup in the same cycle.
+  // it adds registered quantities under registered flags only. Three releases
+  // and two responses on one total did not meet the clock with the lookup in
+  // the same cycle.
   localparam int unsigned NumReleases = 3;
+  localparam int unsigned HitW = 2 * MaxContracts;
 
   typedef struct packed {
     logic [ContractW-1:0] contract;
@@ -637,6 +655,8 @@ module lpt_risk_gate
   logic [NumReleases-1:0][EntryW-1:0] named_entry;
   held_t [NumReleases-1:0] held_next;
   held_t [NumReleases-1:0] held_q;
+  logic [NumReleases-1:0][MaxContracts-1:0][1:0] held_hit_next;
+  logic [NumReleases-1:0][MaxContracts-1:0][1:0] held_hit_q;
 
   assign named_entry = {host_release_entry, release_i[1].entry, release_i[0].entry};
 
@@ -661,8 +681,63 @@ module lpt_risk_gate
     end
   end
 
+  // contract and side of each release, decoded for the totals
+  always_comb begin
+    for (int k = 0; k < NumReleases; k++) begin
+      logic [TableIndexW-1:0] index;
+      index = named_entry[k][TableIndexW-1:0];
+      for (int c = 0; c < MaxContracts; c++) begin
+        for (int s = 0; s < 2; s++) begin
+          if (pass && (alloc_index == index)) begin
+            held_hit_next[k][c][s] = (contract == ContractW'(c)) && (sell == 1'(s));
+          end else begin
+            held_hit_next[k][c][s] = (entry_contract_q[index] == ContractW'(c))
+                                  && (entry_sell_q[index] == 1'(s));
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     held_q <= held_next;
+    held_hit_q <= held_hit_next;
+  end
+
+  // The open flag of each named entry is taken from the next state of the
+  // table, with the late clears and the allocation applied after the lookup.
+  logic [NumReleases-1:0] named_open;
+
+  always_comb begin
+    for (int k = 0; k < NumReleases; k++) begin
+      logic [TableIndexW-1:0] index;
+      logic cleared;
+      index = named_entry[k][TableIndexW-1:0];
+      cleared = (tx_release_q && tx_in_table && (tx_index == index))
+             || (tx_release1_q && tx1_in_table && (tx1_index == index))
+             || (host_named && (host_index == index))
+             || (resp_close && (resp_index == index))
+             || (resp1_close && (resp1_index == index));
+      named_open[k] = (32'(named_entry[k]) < NumEntries)
+                   && ((open_q[index] && !cleared) || (pass && (alloc_index == index)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_open_q <= 1'b0;
+      tx1_open_q <= 1'b0;
+      host_open_q <= 1'b0;
+      tx_same_q <= 1'b0;
+      host_on_tx_q <= 1'b0;
+    end else begin
+      tx_open_q <= named_open[0];
+      tx1_open_q <= named_open[1];
+      host_open_q <= named_open[2];
+      tx_same_q <= release_i[0].valid && (release_i[0].entry == release_i[1].entry);
+      host_on_tx_q <= (release_i[0].valid && (release_i[0].entry == host_release_entry))
+                   || (release_i[1].valid && (release_i[1].entry == host_release_entry));
+    end
   end
 
   // open quantity, with the order's share selected last because pass is late
@@ -673,20 +748,19 @@ module lpt_risk_gate
       for (int s = 0; s < 2; s++) begin
         logic [OpenW-1:0] removed;
         removed = '0;
-        if (tx_release && (held_q[0].contract == ContractW'(c)) && (held_q[0].sell == 1'(s))) begin
+        if (tx_release && held_hit_q[0][c][s]) begin
           removed += OpenW'(held_q[0].qty);
         end
-        if (tx_release1 && (held_q[1].contract == ContractW'(c)) && (held_q[1].sell == 1'(s))) begin
+        if (tx_release1 && held_hit_q[1][c][s]) begin
           removed += OpenW'(held_q[1].qty);
         end
-        if (host_release_ok && (held_q[2].contract == ContractW'(c))
-            && (held_q[2].sell == 1'(s))) begin
+        if (host_release_ok && held_hit_q[2][c][s]) begin
           removed += OpenW'(held_q[2].qty);
         end
-        if (total_valid_q && (total_contract_q == ContractW'(c)) && (total_sell_q == 1'(s))) begin
+        if (total_valid_q && total_hit_q[c] && (total_sell_q == 1'(s))) begin
           removed += OpenW'(total_open_q);
         end
-        if (total1_valid_q && (total1_contract_q == ContractW'(c)) && (total1_sell_q == 1'(s))) begin
+        if (total1_valid_q && total1_hit_q[c] && (total1_sell_q == 1'(s))) begin
           removed += OpenW'(total1_open_q);
         end
         open_removed[c][s] = removed;
@@ -728,10 +802,10 @@ module lpt_risk_gate
         logic [PosW-1:0] kept;
         logic [PosW-1:0] written;
         delta = '0;
-        if (total_fill_q && (total_contract_q == ContractW'(c))) begin
+        if (total_fill_q && total_hit_q[c]) begin
           delta = total_sell_q ? -PosW'(total_size_q) : PosW'(total_size_q);
         end
-        if (total1_fill_q && (total1_contract_q == ContractW'(c))) begin
+        if (total1_fill_q && total1_hit_q[c]) begin
           delta += total1_sell_q ? -PosW'(total1_size_q) : PosW'(total1_size_q);
         end
         kept = position_q[c] + delta;
@@ -990,6 +1064,30 @@ module lpt_risk_gate
     && (host_release_ok -> (held_q[2] == {entry_contract_q[host_index], entry_sell_q[host_index],
                                          entry_qty_q[host_index]})))
   else $error("release quantity looked up ahead differs from the order table");
+  a_release_open :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (tx_release_q -> (tx_open == (tx_in_table && open_q[tx_index])))
+    && (tx_release1_q -> (tx1_open == (tx1_in_table && open_q[tx1_index])))
+    && (host_release_q -> (host_open == (host_in_table && open_q[host_index]))))
+  else $error("open flag looked up ahead differs from the order table");
+  a_release_same :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (tx_release1_q -> (tx_same == (tx_release_q && (tx_release_entry_q == tx_release_entry1_q))))
+    && (host_release_q -> (host_on_tx
+    == ((tx_release_q && (tx_release_entry_q == host_release_entry_q))
+    || (tx_release1_q && (tx_release_entry1_q == host_release_entry_q))))))
+  else $error("releases of one entry compared ahead differ");
+  a_held_hit :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (tx_release -> (held_hit_q[0] == (HitW'(1) << {held_q[0].contract, held_q[0].sell})))
+    && (tx_release1 -> (held_hit_q[1] == (HitW'(1) << {held_q[1].contract, held_q[1].sell})))
+    && (host_release_ok -> (held_hit_q[2] == (HitW'(1) << {held_q[2].contract, held_q[2].sell}))))
+  else $error("contract and side of a release decoded ahead differ from its held entry");
+  a_total_hit :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (total_valid_q -> (total_hit_q == (MaxContracts'(1) << total_contract_q)))
+    && (total1_valid_q -> (total1_hit_q == (MaxContracts'(1) << total1_contract_q))))
+  else $error("contract of a response decoded ahead differs from its total");
   a_one_host_outcome :
   assert property (@(posedge clk) disable iff (!rst_ni)
     !((resp_host_resolved || resp_host_unknown) && (resp1_host_resolved || resp1_host_unknown)))

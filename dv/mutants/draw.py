@@ -16,7 +16,7 @@ REMOVED = {
     "m17": ("rtl/lpt_reset_sync.sv", 19, "sync_q[Stages+1] indexes past the synchronizer and does not elaborate"),
     "m47": ("rtl/lpt_tx_regs.sv", 461, "host_buf_q[2*word-1] indexes below the buffer for word 0 and does not elaborate"),
     "m80": ("rtl/lpt_seq_tracker.sv", 396, "'0 assigned to the enum next_line_q does not elaborate"),
-    "m90": ("rtl/lpt_risk_gate.sv", 684, "held_q[3] indexes past the three held releases and does not elaborate"),
+    "m90": ("rtl/lpt_risk_gate.sv", 758, "held_q[3] indexes past the three held releases and does not elaborate"),
     "m87": ("rtl/lpt_resp_decoder_regs.sv", 257, "the reset of the deferred command register, whose line is gone"),
 }
 # constant tables written by a generator, left out of the draw
