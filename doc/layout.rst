@@ -51,7 +51,7 @@ Blocks
      - changed RTL
    * - ``risk_gate``
      - ``lpt_risk_gate``
-     - 60,321
+     - 60,124
      - changed RTL
    * - ``event_log``
      - ``lpt_event_log``
@@ -302,10 +302,12 @@ Results
 Every block routes with no DRC violation and no unrouted net, meets setup
 and hold at both corners, and has its routed netlist proved equal to its RTL
 (``make pnr`` and ``make pnr-eq``). The last column of the second table names
-the run of each row. Runs 1 to 4 are calls of ``make pnr`` with ``PNR_BLOCKS``
+the run of each row. Runs 1 to 5 are calls of ``make pnr`` with ``PNR_BLOCKS``
 naming the blocks of the second order port and of every unit whose RTL or
 port budget changed since release 1.1, with the job, core and thread counts
-below and the defaults otherwise.
+below and the defaults otherwise. Run 5 laid out the risk gate again after
+its release decisions moved a cycle earlier to meet the clock of the default
+build, and its row replaces that of run 4.
 
 .. list-table::
    :header-rows: 1
@@ -336,6 +338,11 @@ below and the defaults otherwise.
      - ``42d3435``
      - ``PNR_JOBS=3 PNR_CORES=1 SYNTH_THREADS=3``
      - 615 s
+   * - 5
+     - ``risk_gate``
+     - ``15df9f7``
+     - ``PNR_JOBS=1 PNR_CORES=3``
+     - 130 s
 
 Run 1 also held the control block and the two transmitters. The control
 block stopped at pin placement, because its 3,019 ports did not fit round a
@@ -354,7 +361,8 @@ a port that the new budgets name. For ``kalman`` the chain starts at commit
 ``6509bd7``, against which ``make eq-rtl`` proved ``lpt_kalman`` unchanged
 for release 1.1. The RTL of runs 1 to 3 is also that of run
 4 for their blocks, because the commits between them change only the feed and
-response decoders and the session unit.
+response decoders and the session unit, and the RTL of run 4 is that of run 5
+for every block but the risk gate.
 
 .. list-table::
    :header-rows: 1
@@ -399,18 +407,18 @@ response decoders and the session unit.
      - proved
      - 4
    * - ``risk_gate``
-     - 33,671
-     - 44.1%
-     - 78,658
+     - 33,577
+     - 43.9%
+     - 77,162
      - 12
-     - 188.1
-     - 31.2
-     - 250.0
-     - 16.9
+     - 161.6
+     - 24.0
+     - 243.1
+     - 17.8
      - 0
-     - 0 of 78,750
+     - 0 of 77,305
      - proved
-     - 4
+     - 5
    * - ``event_log``
      - 52,396
      - 27.4%
@@ -783,10 +791,11 @@ Results
 
 The routed netlists of all 24 blocks are proved equal to their RTL, each on
 one thread within the default budget of 1,200 s. For the blocks of runs 1 to
-4 the routed column comes from one ``make pnr-eq`` for each run, with ``PNR_BLOCKS``
+5 the routed column comes from one ``make pnr-eq`` for each run, with ``PNR_BLOCKS``
 naming its blocks and ``PNR_EQ_JOBS=2``, on that run's layouts. The
 synthesized column comes from the same call with ``PNR_EQ_NETLIST=synth`` on
-the run's synthesis, once for runs 1 to 3 together and once for run 4.
+the run's synthesis, once for runs 1 to 3 together, once for run 4 and once
+for run 5.
 
 .. list-table::
    :header-rows: 1
@@ -806,6 +815,9 @@ the run's synthesis, once for runs 1 to 3 together and once for run 4.
    * - 4
      - 188 s, at commit ``bebce9e``
      - 185 s, at commit ``bebce9e``
+   * - 5
+     - 93 s, at commit ``15df9f7``
+     - 131 s, at commit ``15df9f7``
 
 The four blocks that keep their layouts of release 1.1 keep its proofs. For
 the three laid out at commit ``8fe20f1`` both columns come from ``make pnr-eq
@@ -840,8 +852,8 @@ checker's own.
      - 1,218
      - 1,752
      - none
-     - proved, 96 s
-     - proved, 97 s
+     - proved, 130 s
+     - proved, 92 s
    * - ``event_log``
      - 110
      - 4,664
@@ -1038,11 +1050,13 @@ Gate-level simulation
 
 The gate-level runs use the netlist of the whole reduced build, which ``make
 pnr-synth-top`` synthesizes at the slow corner. It is not laid out. With the
-second order port and session failover the netlist has 728,925 cells, 165,895
-of them registers, at commit ``d854cc2``, where the target took 221 s of wall
-time with ``SYNTH_THREADS=2``. Both checks below ran on that netlist, one
-``make gls`` with ``TB_JOBS=2`` in 187 s of wall time and one ``make
-gls-xstart`` in 10 s. Before the second port the same target gave 614,029
+second order port and session failover the netlist has 725,289 cells, 165,904
+of them registers, at commit ``15df9f7`` (``SYNTH_THREADS=4``). Both checks
+below ran on that netlist, ``make gls`` with ``TB_JOBS=3`` and ``make
+gls-xstart``, and gave the same results as on the netlist of commit
+``d854cc2`` (728,925 cells), which preceded the change of the risk gate's
+release timing, the shared template registers of the decoders and the receive
+timer held in a halt. Before the second port the same target gave 614,029
 cells and 141,497 registers at commit ``8fe20f1``, and release 1.0 gave
 526,556 cells and 118,555 registers at commit ``6509bd7``. Both checks passed
 on those netlists, with ``orders_directed`` and ``ab_fill_basic`` at the first
@@ -1104,25 +1118,35 @@ Synthesis of the default build
 ``make synth`` synthesizes the default build of ``rtl/lpt.f`` flattened at
 the slow corner, and then a second time with every module kept whole, so that
 its cell report gives each unit's own cells and registers. With the second
-order port and session failover the flattened run gives 810,926 cells
-(176,148 registers) and misses the clock of 2.560 ns by 29 ps by the
-synthesis estimate of the layout. The latest path lies in the risk gate, from
-the entry of a transmitter's release (``tx_release_entry_q``) to the open
-quantity of one contract and side (``open_total_q``). The target does not
-fail on a negative slack, so the miss is seen only in its output. The second
-run gives a somewhat larger total. Both come from one ``make synth`` at commit
-``945d579``, which took 196 s of wall time with ``SYNTH_THREADS=2``. The RTL
-of the feed lines A and B gave 678,867 cells (151,808 registers) and met the
-clock with 58 ps to spare at commit ``17afb47``, and release 1.0 gave 611,561
-cells (137,220 registers) and 39 ps at commit ``e3221f0``.
+order port and session failover the flattened run gives 795,003 cells
+(176,208 registers) and meets the clock of 2.560 ns with 28 ps to spare by
+the synthesis estimate of the layout, with the latest path in a multiplier of
+the index estimator, as in release 1.1. Both runs come from one ``make
+synth`` at commit ``15df9f7`` with ``SYNTH_THREADS=3``. The target does not
+fail on a negative slack, so a miss is seen only in its output.
+
+The first run of the failover RTL, at commit ``945d579`` (196 s of wall time
+with ``SYNTH_THREADS=2``), gave 810,926 cells (176,148 registers) and missed
+the clock by 29 ps, with the latest path in the risk gate from the entry of a
+transmitter's release (``tx_release_entry_q``) to the open quantity of one
+contract and side (``open_total_q``). The risk gate now decides in the cycle
+in which a release arrives whether its entry is open and whether another
+release of that cycle names the same entry, reading the order table's next
+state, and decodes the contract and side of each release and response total
+into one-hot registers, so that the open quantity takes its amounts from
+registers through one gate each. No cycle of the risk gate's description
+changed. The RTL of the feed lines A and B gave 678,867 cells (151,808
+registers) and met the clock with 58 ps to spare at commit ``17afb47``, and
+release 1.0 gave 611,561 cells (137,220 registers) and 39 ps at commit
+``e3221f0``.
 
 Paths of the second order port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The synthesis run names only its latest path. The paths below were timed
-outside any target by a script of the synthesis tool that repeats the
-synthesis of ``make synth`` with the same inputs, on the RTL of commit
-``945d579``, and gives the same cell, register and slack figures. It then
+before the change of the risk gate, outside any target, by a script of the
+synthesis tool that repeats the synthesis of ``make synth`` with the same
+inputs, on the RTL of commit ``945d579``, and gives the same cell, register and slack figures. It then
 reports the worst path between named groups of registers. That timing uses
 ideal clocks and wires by fan-out, before the repair that the estimate of the
 layout counts, so its slacks are lower than the estimate's and rank the paths
@@ -1216,6 +1240,9 @@ failover unit with 408 ps. The encoder paths that the timing before repair
 shows at up to -202 ps are this path, whose frame length drives about 50
 loads unbuffered there.
 
+The second run of the same ``make synth`` gives each unit's cells and
+registers, with every instance of a unit counted.
+
 .. list-table::
    :header-rows: 1
 
@@ -1225,75 +1252,75 @@ loads unbuffered there.
      - Registers
    * - ``lpt_feed_decoder``
      - 3
-     - 176,260
-     - 35,322
+     - 177,765
+     - 36,410
    * - ``lpt_decision``
      - 1
-     - 114,147
+     - 114,160
      - 31,475
    * - ``lpt_index_est``
      - 1
-     - 88,555
+     - 88,411
      - 15,676
-   * - ``lpt_risk_gate``
-     - 1
-     - 87,061
-     - 12,949
    * - ``lpt_hdr_parser``
      - 4
-     - 85,438
+     - 85,695
      - 17,364
+   * - ``lpt_risk_gate``
+     - 1
+     - 83,525
+     - 13,006
    * - ``lpt_order_tx``
      - 2
-     - 80,917
+     - 81,711
      - 18,046
    * - ``lpt_kalman``
      - 1
-     - 64,232
+     - 63,887
      - 13,097
    * - ``lpt_event_log``
      - 1
-     - 49,229
-     - 12,038
+     - 49,549
+     - 12,076
    * - ``lpt_resp_decoder``
      - 1
-     - 23,413
+     - 23,056
      - 3,767
    * - ``lpt_rx_mac``
      - 4
-     - 19,380
+     - 19,564
      - 3,776
    * - ``lpt_fut_book``
      - 1
-     - 15,342
+     - 15,341
      - 5,257
    * - ``lpt_inst_lookup``
      - 2
-     - 10,290
+     - 10,271
      - 2,186
    * - ``lpt_rx_pcs``
      - 4
-     - 9,929
+     - 9,689
      - 2,000
    * - ``lpt_tcp_session``
      - 2
-     - 7,933
+     - 8,002
      - 1,853
    * - ``lpt_time``
      - 1
-     - 4,264
+     - 4,220
      - 920
    * - ``lpt_failover``
      - 1
-     - 1,833
+     - 1,826
      - 402
    * - ``lpt_csr``
      - 1
-     - 1,458
+     - 1,484
      - 233
    * - ``lpt_tx_idle``
      - 2
-     - 504
+     - 505
      - 244
    * - ``lpt_reset_sync``
      - 1
@@ -1301,9 +1328,9 @@ loads unbuffered there.
      - 2
    * - top level
      - 1
-     - 147
+     - 272
      - 0
    * - total
      - 35
-     - 840,336
-     - 176,607
+     - 838,937
+     - 177,790
