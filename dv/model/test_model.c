@@ -3925,6 +3925,22 @@ static void test_fo_causes(void)
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
+/* fill template on port 2, session 1 active with session 0 standby */
+static void fo_fill_on_session1(void)
+{
+  fo_setup(1, 1);
+  host(A(DECODER, 2, TMPL_KIND), KIND_FILL);
+  host(A(DECODER, 2, TMPL_ORDER_ID), 4u | 1u << 31);
+  host(A(DECODER, 2, TMPL_SIZE), 12u | 1u << 31);
+  host(A(DECODER, 2, TMPL_PRICE), 16u | 1u << 31);
+  host(A(DECODER, 2, TMPL_CMD), 2u);
+  run(10);
+  host(A(DECODER, 2, TYPE_2), 0x31u | 1u << 8);
+  host(A(SESSION, 1, CONTROL), 1);
+  host(FO_COMMAND, FO_SWITCH | 1u << 4);
+  run(10);
+}
+
 /* responses of both queues in one cycle: a venue fill on queue 0 and a host fill of a session 1 orphan on queue 1
    reach contract 0's totals at one edge */
 static void test_fo_two_applies(void)
@@ -3937,17 +3953,7 @@ static void test_fo_two_applies(void)
   int count;
 
   for (int pass = 0; pass < 2; pass++) {
-    fo_setup(1, 1);
-    host(A(DECODER, 2, TMPL_KIND), KIND_FILL);
-    host(A(DECODER, 2, TMPL_ORDER_ID), 4u | 1u << 31);
-    host(A(DECODER, 2, TMPL_SIZE), 12u | 1u << 31);
-    host(A(DECODER, 2, TMPL_PRICE), 16u | 1u << 31);
-    host(A(DECODER, 2, TMPL_CMD), 2u);
-    run(10);
-    host(A(DECODER, 2, TYPE_2), 0x31u | 1u << 8);
-    host(A(SESSION, 1, CONTROL), 1);
-    host(FO_COMMAND, FO_SWITCH | 1u << 4);
-    run(10);
+    fo_fill_on_session1();
 
     /* an order on port 3, then session 1 times out and session 0 takes over */
     fo_trigger();
@@ -4032,17 +4038,7 @@ static void test_fo_stream_turn(void)
   int count;
 
   for (int pass = 0; pass < 2; pass++) {
-    fo_setup(1, 1);
-    host(A(DECODER, 2, TMPL_KIND), KIND_FILL);
-    host(A(DECODER, 2, TMPL_ORDER_ID), 4u | 1u << 31);
-    host(A(DECODER, 2, TMPL_SIZE), 12u | 1u << 31);
-    host(A(DECODER, 2, TMPL_PRICE), 16u | 1u << 31);
-    host(A(DECODER, 2, TMPL_CMD), 2u);
-    run(10);
-    host(A(DECODER, 2, TYPE_2), 0x31u | 1u << 8);
-    host(A(SESSION, 1, CONTROL), 1);
-    host(FO_COMMAND, FO_SWITCH | 1u << 4);
-    run(10);
+    fo_fill_on_session1();
 
     /* an orphan of session 1 and a live order of session 0 */
     fo_trigger();
