@@ -575,9 +575,16 @@ module lpt_failover_props
   p_status :
   assert property (@(posedge clk) disable iff (!rst_ni) status_ok)
   else $error("STATUS read differs from the session states of its request cycle");
-  // checked only while the reset input is known to be low
+  // A reset input that starts low gives no falling edge, so the unit takes its
+  // reset at the first clock edge. The check starts one cycle into the reset.
+  logic reset_before_q;
+
+  always_ff @(posedge clk) begin
+    reset_before_q <= (rst_ni === 1'b0);
+  end
+
   p_reset :
-  assert property (@(posedge clk) disable iff (rst_ni !== 1'b0) reset_ok)
+  assert property (@(posedge clk) disable iff (rst_ni !== 1'b0) !reset_before_q || reset_ok)
   else $error("fo_o or event_o.valid set in reset");
 
 endmodule
