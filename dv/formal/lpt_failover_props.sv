@@ -576,8 +576,9 @@ module lpt_failover_props
   assert property (@(posedge clk) disable iff (!rst_ni) status_ok)
   else $error("STATUS read differs from the session states of its request cycle");
   // A reset input that starts low gives no falling edge, so the unit takes its
-  // reset at the first clock edge. The check starts one cycle into the reset.
-  logic reset_before_q;
+  // reset at the first clock edge. The check starts one cycle into the reset,
+  // and its flag has a start value because a random start could set it.
+  logic reset_before_q = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_before_q <= (rst_ni === 1'b0);
