@@ -9,10 +9,10 @@ which are listed here and do not fail the run.
 Second order port and session failover
 ---------------------------------------
 
-The second order port with session failover is specified, built and tested
-at the top level, but its verification and closure are not complete, so it
-is not part of a release. With failover disabled, session 1 unused and the
-receive timeouts at zero, every test of release 1.1 passes.
+The second order port with session failover is part of release 1.2. The
+items below are what its tests, proofs and layouts leave open. With failover
+disabled, session 1 unused and the receive timeouts at zero, every test of
+release 1.1 passes.
 
 .. list-table::
    :header-rows: 1
@@ -21,16 +21,18 @@ receive timeouts at zero, every test of release 1.1 passes.
    * - Item
      - State
    * - timing, layout and equivalence
-     - ``make synth``, ``make pnr``, ``make pnr-eq``, ``make gls`` and ``make
-       gls-xstart`` were not run on the failover RTL. The risk gate alone was
-       synthesized at the slow corner with constraints of a build folder and
-       met 2.560 ns by about 55 ps, and the event log alone by about 49 ps.
-       The layout wrapper of the risk gate (``syn/pnr/blocks``) still has the
-       release ports, and the new blocks (port 3's PCS, MAC, parser and
-       response decoder, session 1, port 3's transmitter, the failover unit)
-       have no layout block yet. The failure input of the transmitters is a
-       combinational path from the session unit's register through the
-       failover unit into the FCS decision and has not been timed.
+     - ``make synth`` meets 2.560 ns by 28 ps at commit ``15df9f7``. The
+       first run of the failover RTL missed it by 29 ps in the risk gate's
+       open quantity, which the risk gate's earlier release decisions
+       closed, and the other paths that the first run's timing ranked
+       (two applies per cycle, routing of a passed order, purge and poison)
+       were timed only on that first run. Synthesized alone with the clock
+       only, the order transmitters meet the clock by 3 ps and 7 ps, on the
+       path from the frame length to the encoder's block. The risk gate's
+       early release registers are checked against the values they replace
+       by assertions in simulation (``a_release_open``, ``a_release_same``,
+       ``a_held_hit``, ``a_total_hit``), not by the proofs, which read the
+       RTL without its assertions.
    * - model
      - The model keeps the latest position and open quantity, not their value
        by cycle. The host-slot path of a host fill or close at the moment of
@@ -94,12 +96,15 @@ receive timeouts at zero, every test of release 1.1 passes.
        the reset the check gave no answer. The feed decoder was proved equal
        to the revision before for ports 0 and 2.
    * - CI time
-     - The tasks of ``risk_limit.sby`` with both sessions ran past the
-       formal step's former limit of 3,600 s per proof file in a run of
-       ``.ci/run`` on a machine shared with a second coverage build, so the
-       limit is 5,400 s. The fourth coverage image adds about 15 minutes to
-       the coverage step. A run of ``.ci/run`` on the final sources was not
-       completed, so its time is not known.
+     - ``.ci/run`` on a clean clone of commit ``6ef2031``, alone on the
+       eight-core machine with an empty home folder, took 2,481 s, of which
+       ``make ci`` took 2,470 s, against about half an hour. Its coverage step
+       set the end (2,470 s, with the four image builds taking 780 s, 590 s,
+       1,573 s and 673 s, two at a time), then the formal step (2,011 s), the
+       top-level list (1,942 s) and the list from random register values
+       (1,903 s). The failover tests, the fourth coverage image and the
+       two-session proof tasks account for the growth over the 1,881 s of
+       release 1.1. No test left CI for this.
    * - failover event queue
      - The failover unit's ``EVENTS_DROPPED`` is never reached. By reasoning
        the eight-entry queue holds at most about five events, which is not
@@ -115,26 +120,37 @@ Targets not met
    * - Item
      - State
    * - layout of the top level
-     - ``make pnr`` lays out the reduced build unit by unit, 19 blocks. The
+     - ``make pnr`` lays out the reduced build unit by unit, 24 blocks. The
        top level's wiring between the blocks and its own gates (reset
-       synchronizer, ready AND, link state, inhibit OR) are not laid out. A
+       synchronizer, ready AND, link state of each decoder and of port 3,
+       inhibit OR, the session select of each transmitter's orders and the
+       session halt of the risk gate) are not laid out, so no layout timing
+       or equivalence proof covers them. A
        path between blocks is timed only through the port budgets of
        ``syn/pnr/lpt_block.sdc``, which assume that the chip's clock tree
        gives every register the latency of the block's reference register.
        Skew against that register and the wire between two blocks are not
-       counted.
+       counted. A session failure crosses three blocks in one cycle (session
+       unit, failover unit in the control block, transmitter) and the
+       failover halt two (control block, risk gate), and both paths are met
+       only as the sum of their block budgets (960 ps and 1,280 ps).
    * - layout block sizes
-     - Six blocks are laid out whole past the 40,000-cell size of a layout,
+     - Eight blocks are laid out whole past the 40,000-cell size of a layout,
        each of them one unit: the index estimator (143,669 cells after
-       synthesis), the three feed decoders (65,356 on port 2, 53,531 and
-       53,358 on ports 0 and 1), the basis filter (43,426) and the risk gate
-       (41,385). The feed decoders of ports 0 and 1 passed 40,000 cells for
+       synthesis), the three feed decoders (65,740 on port 2, 53,613 and
+       53,188 on ports 0 and 1), the risk gate (60,321), the event log
+       (54,942), the basis filter (43,426) and the transmitter of session 0
+       (40,113). The feed decoders of ports 0 and 1 passed 40,000 cells for
        the first time with the fill ranges of the feed lines A and B, 16
        channels of a 64-bit low number, a 64-bit high number and a 24-bit
        deadline each, and the four 65-bit differences of the classification.
        A decoder keeps one port's channel state, which its sequence tracker,
        fault unit and extraction stage read in the same cycles, so it is not
-       split into blocks.
+       split into blocks. The event log and the transmitter of session 0
+       passed 40,000 cells for the first time with the second order port,
+       the log with the records of two sessions in 44 register files and the
+       transmitter with the handling of a failed session. The transmitter of
+       session 1 has 39,885.
    * - register-file abstracts
      - The layout reads copies of the platform's ``fakeregfile`` abstracts
        whose M4 obstruction covers the whole macro, as in the fakeram
@@ -176,9 +192,10 @@ Verification not complete
    * - Item
      - State
    * - coverage build
-     - The Verilator build of the top-level testbench holds 60 of the 152
-       tests of ``dv/tests/tests.txt``, in the three parts of
-       ``dv/tb/tb_coverage.svh``, and ``make coverage`` prints the other 92.
+     - The Verilator build of the top-level testbench holds 82 of the 179
+       tests of ``dv/tests/tests.txt``, in the four parts of
+       ``dv/tb/tb_coverage.svh`` (22, 16, 22 and 22), and ``make coverage``
+       prints the other 97. Part 4 holds the failover tests.
        Verilator 5.052 inlines every task into one coroutine in each image,
        and the compiler's time and memory grow about linearly with its size.
        Parts 1 and 2 make 27 and 29 MB of C++ in their coroutine files, and
