@@ -155,7 +155,7 @@ module lpt_seq_tracker
   logic [ChanW-1:0] end_channel_q;
   logic [FrameIdW-1:0] end_frame_q;
   logic sum_valid_q;
-  logic [SeqW-1:0] sum_q;
+  logic [DiffW-1:0] sum_q;
   logic sum_header_q;
   logic [SeqW-1:0] sum_expected_q;
   logic [ChanW-1:0] sum_channel_q;
@@ -375,7 +375,8 @@ module lpt_seq_tracker
       end
       sum_valid_q <= end_q;
       if (end_q) begin
-        sum_q <= end_seq_q + SeqW'(done_q);
+        // the carry is kept for the compares, and numbers past 2^64 - 1 run on from 0
+        sum_q <= {1'b0, end_seq_q} + DiffW'(done_q);
         sum_header_q <= end_header_q;
         sum_expected_q <= end_expected_q;
         sum_channel_q <= end_channel_q;
@@ -388,14 +389,15 @@ module lpt_seq_tracker
       end
       next_valid_q <= sum_valid_q;
       if (sum_valid_q) begin
-        next_q <= (sum_header_q && sum_q > sum_expected_q) ? sum_q : sum_expected_q;
+        next_q <= (sum_header_q && sum_q > {1'b0, sum_expected_q}) ?
+            sum_q[SeqW-1:0] : sum_expected_q;
         next_channel_q <= sum_channel_q;
         next_frame_q <= sum_frame_q;
         next_fill_q <= sum_fill_q && sum_header_q;
         next_whole_q <= sum_whole_q;
         next_line_q <= sum_line_q;
-        next_low_q <= (sum_q > sum_low_q) ? sum_q : sum_low_q;
-        next_passes_q <= sum_q > sum_high_q;
+        next_low_q <= (sum_q > {1'b0, sum_low_q}) ? sum_q[SeqW-1:0] : sum_low_q;
+        next_passes_q <= sum_q > {1'b0, sum_high_q};
       end
     end
   end
@@ -507,6 +509,28 @@ module lpt_seq_tracker
   assign read_spec_o = spec_q[read_channel_i];
   assign expected_o = spec_q;
 
+  // a capture whose sum carried can leave the expected number below an open range,
+  // so the checks keep that carry
+  logic next_carry_q;
+  logic [NumChannels-1:0] spec_carry_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_carry_q <= 1'b0;
+      spec_carry_q <= '0;
+    end else begin
+      if (sum_valid_q) begin
+        next_carry_q <= sum_header_q && sum_q[SeqW];
+      end
+      if (case_open) begin
+        spec_carry_q[compare_channel_q] <= 1'b0;
+      end
+      if (capture && next_carry_q) begin
+        spec_carry_q[next_channel_q] <= 1'b1;
+      end
+    end
+  end
+
   a_load_idle :
   assert property (@(posedge clk) disable iff (!rst_ni)
     load_i |-> !(capture || held_q || sum_valid_q || end_q || end_i))
@@ -534,7 +558,7 @@ module lpt_seq_tracker
     a_range_below :
     assert property (@(posedge clk) disable iff (!rst_ni)
       !fill_open_i[channel] || (opener_q && opener_channel_q == ChanW'(channel)) ||
-        fill_high_i[channel] < spec_q[channel])
+        {1'b0, fill_high_i[channel]} < {spec_carry_q[channel], spec_q[channel]})
     else $error("open range not below the expected number");
     a_spec_rises :
     assert property (@(posedge clk) disable iff (!rst_ni) $past(
@@ -543,6 +567,8 @@ module lpt_seq_tracker
         capture_restore && next_channel_q == ChanW'(channel)
     ) || $past(
         load_i && load_channel_i == ChanW'(channel)
+    ) || $past(
+        capture && next_carry_q && next_channel_q == ChanW'(channel)
     ) || spec_q[channel] >= $past(
         spec_q[channel]
     ))
