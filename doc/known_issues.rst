@@ -245,9 +245,9 @@ Verification not complete
      - ``make gls`` and ``make gls-xstart`` run the netlist of the whole
        reduced build from ``make pnr-synth-top``, which is not laid out, and
        run it without timing. The routed block netlists have not been
-       simulated. ``make gls`` runs one test, ``orders_directed``. The
-       session tests that force a verdict on the broadcast cannot run on a
-       netlist and fail there.
+       simulated. ``make gls`` runs three tests, ``orders_directed``,
+       ``ab_fill_basic`` and ``review_fo6``. The session tests that force a
+       verdict on the broadcast cannot run on a netlist and fail there.
    * - floorplan repair
      - The layout flow removes the buffers of synthesis at floorplan in place
        of its timing repair (``REMOVE_ABC_BUFFERS``), because a block's reset drives every clear

@@ -99,30 +99,43 @@ Event inputs
 
    * - Input
      - Unit
+     - ``source``
    * - 0 to 2
      - receive PCS of ports 0 to 2
+     - 0 to 2
    * - 3 to 5
      - feed decoders of ports 0 to 2
+     - 3 to 5
    * - 6 and 7
      - instrument lookup of lanes 0 and 1
+     - 6 and 7
    * - 8
      - risk gate
+     - 8
    * - 9
      - order transmitter of port 2
+     - 9
    * - 10
      - order session 0
+     - 10
    * - 11
      - risk gate alerts (kill, release mismatch, response queue full)
+     - 8
    * - 12
      - receive PCS of port 3
+     - 12
    * - 13
      - response decoder of port 3
+     - 13
    * - 14
      - order session 1
+     - 14
    * - 15
      - order transmitter of port 3
+     - 15
    * - 16
      - failover unit
+     - 16
 
 Events
 ^^^^^^

@@ -176,20 +176,20 @@ when none is enabled.
 .. list-table:: Fields by kind
    :header-rows: 1
 
-   * - Kind
+   * - Kind (value)
      - Required
      - Allowed
-   * - ``KindIgnore``
+   * - ``KindIgnore`` (0)
      - none
      - none
-   * - ``KindCash``
+   * - ``KindCash`` (1)
      - instrument ID, price
      - none other
-   * - ``KindFutures``
+   * - ``KindFutures`` (2)
      - instrument ID, side, price, size
      - none other
-   * - ``KindAccepted``, ``KindFill``, ``KindDone``, ``KindCancel``,
-       ``KindReject``
+   * - ``KindAccepted`` (3), ``KindFill`` (4), ``KindDone`` (5),
+       ``KindCancel`` (6), ``KindReject`` (7)
      - client order ID
      - price, size, leaves quantity
 
@@ -270,9 +270,9 @@ framed and checked like the others, but produce no record.
 
 When the packet ends (the beat with ``pay_last``, or the beat with ``eof`` if
 the frame ends first), the speculative copy of its channel is set to the
-larger of *E* and (*S* + *D*) modulo 2^64, where *D* is *N* for a
-well-formed packet and the malformed index *m* (defined below) for a
-malformed one. If the packet header was cut off, the speculative copy keeps
+larger of *E* and *S* + *D*, compared over 65 bits and taken modulo 2^64,
+where *D* is *N* for a well-formed packet and the malformed index *m*
+(defined below) for a malformed one. If the packet header was cut off, the speculative copy keeps
 *E*. The new value is written at the edge that ends cycle *e* + 4, where *e*
 is the cycle in which the ending beat was at the input.
 
@@ -439,10 +439,11 @@ restore comes before that capture, which still sets the speculative copy as
 above from the *E* of the fill packet's own compare, so the next in-order
 packet of the channel is not a gap. When a fill
 packet ends, its capture (cycle *e* + 4, as above) sets *lo* to the larger of
-*lo* and *S* + *D*, with *D* as for the speculative copy. When *lo* then passes *hi* the
-range closes filled: the open bit is cleared at the edge that ends cycle *e* +
-4, the block lifts on ``inhibit_o`` in cycle *e* + 5 and ``EvRangeFilled`` is
-logged. When a fault event of the channel falls in the capture cycle, the
+*lo* and *S* + *D*, compared over 65 bits and taken modulo 2^64, with *D* as
+for the speculative copy. When *lo* then passes *hi*, compared over 65 bits
+before the modulo, the range closes filled: the open bit is cleared at the
+edge that ends cycle *e* + 4, the block lifts on ``inhibit_o`` in cycle *e* +
+5 and ``EvRangeFilled`` is logged. When a fault event of the channel falls in the capture cycle, the
 fault wins: the range closes with the fault's cause, *lo* keeps its value and
 ``EvRangeFilled`` is not logged. The range never grows, and *lo* never
 decreases while it is open. The speculative and committed copies of *E* follow
@@ -544,8 +545,9 @@ The host reads a channel's fill state by writing the channel into
 *hi* - *lo* + 1 of the unfilled part), ``FILL_LOW_LO`` and ``FILL_LOW_HI``
 (*lo*, the low word read latching the high word) and ``FILL_DEADLINE``. Every
 read returns the state of its acknowledge cycle. While the channel has no open
-range, the length and ``FILL_DEADLINE`` read 0 and ``FILL_LOW`` keeps the last
-value of *lo*. The high word of ``FILL_LOW`` is latched apart from that of the
+range, the length and ``FILL_DEADLINE`` read 0, ``FILL_LOW`` keeps the last
+value of *lo*, and ``LINE`` keeps the line of the last range (0 after reset).
+The high word of ``FILL_LOW`` is latched apart from that of the
 ``SEQ_*`` registers. ``FILL_OPEN`` and ``BLOCKED`` show every channel at once.
 
 A write of ``FILL_WINDOW`` takes effect at the edge that ends its acknowledge
@@ -1059,7 +1061,8 @@ Template commands are written to ``TMPL_CMD``: operation 0 loads template
 ``INDEX`` from staging, operation 1 copies it into the staging registers (an
 invalid template reads back as it was last written, zero after reset), and
 operation 2 clears its valid bit. ``TMPL_EXTENT`` shows the extent of the
-staging contents.
+staging contents. ``TMPL_EXTENT`` has no meaning while an enabled field ends
+after message byte 65534 (a load rejects such a template).
 
 Registers
 ^^^^^^^^^

@@ -426,8 +426,8 @@ host frame buffer ``HOST_BUF_i``, its length into ``HOST_LEN``, and starts it
 by writing 1 to ``HOST_SEND``. ``HOST_BUF_i`` holds frame bytes 4 *i* to
 4 *i* + 3, byte 4 *i* in bits 7:0. The buffer is 2,048 bits of flip-flops, and
 there is one, so the host writes the next frame only after the previous one
-has gone. A write to ``HOST_LEN`` stores the written length limited to the
-range 60 to 256 (after the byte strobes).
+has gone. A write to ``HOST_LEN`` stores the written field (bits 8:0 of
+``HOST_LEN``) limited to the range 60 to 256 (after the byte strobes).
 
 A host frame is one frame on the port like an order, with *T* replaced by *H*
 and no pad. It has *F* = *H* + 4 bytes, and its blocks, its Terminate and the
@@ -711,8 +711,9 @@ Address bits 1:0 are ignored. Every register is 32 bits wide, so no read
 latches a shadow. Counters are 32 bits and wrap.
 
 ``TEMPLATE_i`` holds frame bytes 4 *i* to 4 *i* + 3, byte 4 *i* in bits 7:0. A
-write to ``TEMPLATE_LEN`` stores the written length limited to the range 60 to
-128 (after the byte strobes), and reads return the stored value.
+write to ``TEMPLATE_LEN`` stores the written field (bits 7:0 of
+``TEMPLATE_LEN``) limited to the range 60 to 128 (after the byte strobes), and
+reads return the stored value.
 
 The host must not change the template, ``TEMPLATE_LEN``, the field registers or
 the checksum bases while an order is queued or being sent. Such a change can
@@ -729,10 +730,13 @@ Reset empties the queue, forgets the frame in progress (an order or a host
 frame), returns every register and the host frame buffer to its reset value and
 sets the scrambler state to all ones. ``tx_block_o`` holds an unscrambled
 idle block (sync header 2'b01, payload 0x0000_0000_0000_001E as sent) in reset
-and in the first cycle after it, and scrambled idle blocks follow. The sync
+and in the first cycle after it, and scrambled idle blocks follow. The
+unscrambled blocks do not enter the scrambler state, so the first scrambled
+block is scrambled from all ones. The sync
 header stays valid through a reset of any length, so the link partner keeps
 block lock. Its descrambler gives errored blocks for the unscrambled ones and
-for the first scrambled block, and descrambles every later block correctly. ``release_o.valid``, ``report_o.order.req.valid``, ``host_rpt_o.valid`` and
+for the first scrambled block, and descrambles every later block correctly.
+``release_o.valid``, ``report_o.order.req.valid``, ``host_rpt_o.valid`` and
 ``event_o.valid`` are low in reset and in the first cycle after it. Orders in
 the queue at reset are lost without a release, because the risk gate is reset
 at the same time. Reset also forgets the failure marks and the failure

@@ -289,6 +289,8 @@ Registers
 ``MAX_FRAME_LENGTH`` is compared with the length after each word, so a frame
 of exactly ``MAX_FRAME_LENGTH`` bytes is good. A write to it applies from the
 word in the cycle after its ``ack`` cycle, to the frame then open as well.
+A write that lowers it below the length of the open frame closes that frame
+oversize at its next word, a Terminate word without bytes included.
 ``SCOREBOARD`` reads ``vsb_o`` of the request cycle. ``NEXT_FRAME_ID`` is the
 ID that the next Start word will take. Register access follows the rules of
 the receive PCS (acknowledge in the cycle after the request, writes at the end

@@ -308,8 +308,9 @@ Register access follows the register bus protocol in the microarchitecture
 description. The unit acknowledges each request in the cycle after it first
 sees it. A read returns the value the register held in the cycle of the
 request, and a write takes effect at the edge that ends the ``ack`` cycle.
-Byte strobes apply to RW fields. A write to a read-only register is
-acknowledged and ignored. An access to an unmapped offset is acknowledged with
+Byte strobes apply to RW fields. A W1P or W1C bit acts only when the strobe
+of its byte is set. A write to a read-only register is acknowledged and
+ignored. An access to an unmapped offset is acknowledged with
 ``err``. Address bits 1:0 are ignored.
 
 Reset

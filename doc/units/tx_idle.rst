@@ -65,7 +65,9 @@ order, carried from block to block. With *u* the payload bits and *s* the
 transmitted stream, ``s[k] = u[k] ^ s[k-39] ^ s[k-58]``. The sync header is
 not scrambled. The scrambler state (the last 58 transmitted payload bits) is
 set to all ones at reset, and a block leaves every cycle, so the receive PCS
-of the link partner locks after its 64 tests.
+of the link partner locks after its 64 tests. The unscrambled blocks sent in
+and just after reset do not enter the state, so the first scrambled block is
+scrambled from all ones.
 
 Reset
 -----
