@@ -896,6 +896,13 @@ before it is trusted.
    * - decoder cases
      - overlap, duplicate, malformed causes 1, 3 and 4 with their event
        cycles, a frame cut by a Start word, a gap event cycle
+   * - sequence wrap
+     - a cash channel loaded with 2^64 - 2 and packets of three messages
+       from 2^64 - 2 and then from 1: the speculative copy is 1 after the
+       first, and each later packet is in order; a fill packet on line B
+       from 2^64 - 10 with twelve messages against a range [2^64 - 10,
+       2^64 - 9] of line A: the range closes filled, *lo* is 2 and the next
+       packet of line A from 2 is in order
    * - link
      - loss of lock after 16 invalid headers, slips, relock after 64 valid
        headers, one fault event for the whole outage

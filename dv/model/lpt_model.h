@@ -72,7 +72,7 @@ double lpt_model_kalman_accuracy(int which);
 /* the session's committed pointer (0) and halt (1) in cycle now */
 long long lpt_model_session_value(long long now, int which);
 
-/* feed lines and gap fill: the fill state of a channel in cycle now, by `which` */
+/* feed lines and gap fill: the fill state and speculative expected number of a channel in cycle now, by `which` */
 enum {
   LPT_FILL_OPEN = 0,
   LPT_FILL_LINE = 1,
@@ -82,7 +82,8 @@ enum {
   LPT_FILL_DEADLINE = 5,
   LPT_FILL_BLOCKED = 6,
   LPT_FILL_LOAD_COUNT = 7,
-  LPT_FILL_WINDOW = 8
+  LPT_FILL_WINDOW = 8,
+  LPT_FILL_SPECULATIVE = 9
 };
 long long lpt_model_fill_state(long long now, int port, int channel, int which);
 

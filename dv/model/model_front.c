@@ -1012,9 +1012,9 @@ static void packet_end(int p)
   uint64_t value = f->packet_e;
   if (f->packet_hdr == 1) {
     uint64_t d = f->packet_mal ? (uint64_t)f->packet_mal_m : (uint64_t)f->packet_n;
-    uint64_t sd = f->packet_s + d;
+    u128 sd = (u128)f->packet_s + d;
     if (sd > f->packet_e)
-      value = sd;
+      value = (uint64_t)sd;
   }
   message_count_flush(p);
   if (f->packet_mal) {
@@ -2206,7 +2206,7 @@ void front_host_write(int64_t h, int region, int instance, int offset, uint32_t 
   }
 }
 
-/* fill state, blocking and load count of a channel as the host reads them in cycle now */
+/* fill state, blocking, load count and speculative expected number of a channel as the host reads them in cycle now */
 long long lpt_model_fill_state(long long now, int port, int channel, int which)
 {
   long long value = 0;
@@ -2228,6 +2228,7 @@ long long lpt_model_fill_state(long long now, int port, int channel, int which)
     case LPT_FILL_BLOCKED: value = open || back_channel_fault(port, channel); break;
     case LPT_FILL_LOAD_COUNT: value = load_count_at(port, channel, now); break;
     case LPT_FILL_WINDOW: value = window_at(port, now); break;
+    case LPT_FILL_SPECULATIVE: value = (long long)spec_at(port, channel, now); break;
     default: break;
     }
   }

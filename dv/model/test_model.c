@@ -3185,6 +3185,111 @@ static void test_fill_book(void)
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
+/* sequence load of channel 0 on port 0 */
+static void load_channel(uint64_t value)
+{
+  host(A(DECODER, 0, SEQ_LOAD_LO), (uint32_t)value);
+  host(A(DECODER, 0, SEQ_LOAD_HI), (uint32_t)(value >> 32));
+  host(A(DECODER, 0, SEQ_CMD), 0);
+  run(20);
+}
+
+/* live records of one packet from record base on, numbered from s */
+static int live_from(int base, int count, uint64_t s)
+{
+  if (M->rec_log_len != base + count)
+    return 0;
+  for (int i = 0; i < count; i++)
+    if (M->rec_log[base + i].fill || M->rec_log[base + i].seq != s + (uint64_t)i)
+      return 0;
+  return 1;
+}
+
+/* in order across 2^64 with a window of 0: S + N carries and the channel expects the number after the packet */
+static void test_seq_wrap_in_order(void)
+{
+  const uint64_t start = 0xFFFFFFFFFFFFFFFEull;
+  msg_t m[3] = {{12, 0x10, 500}, {12, 0x10, 540}, {12, 0x10, 500}};
+  decoder_event_t ev[16];
+  int64_t dups;
+  int base;
+
+  lines_setup(0);
+  decoder_events(0, ev, 16);
+  load_channel(start);
+  base = M->rec_log_len;
+  send_line(0, start, 3, m, 3, 0);
+  run(80);
+  EXPECT(live_from(base, 3, start) && M->rec_log[base + 2].seq == 0, "records numbered 2^64 - 2, 2^64 - 1 and 0");
+  EXPECT(M->port[0].chan[0].speculative == 1 && lpt_model_fill_state(now, 0, 0, LPT_FILL_SPECULATIVE) == 1,
+         "expected 1 after the wrap (%llu)", (unsigned long long)M->port[0].chan[0].speculative);
+
+  dups = M->port[0].count_dups;
+  for (uint64_t s = 1; s <= 10; s += 3) {
+    base = M->rec_log_len;
+    send_line(0, s, 3, m, 3, 0);
+    run(80);
+    EXPECT(live_from(base, 3, s) && M->port[0].chan[0].speculative == s + 3,
+           "packet %llu in order (%d records, speculative copy %llu)", (unsigned long long)s, M->rec_log_len - base,
+           (unsigned long long)M->port[0].chan[0].speculative);
+  }
+  EXPECT(M->port[0].count_dups == dups && decoder_events(0, ev, 16) == 0 && !lpt_model_fault(now, 0, 0),
+         "no duplicate, no event and no fault");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* a fill whose capture passes 2^64 - 1: lo wraps to 2 and passes hi, so the range closes filled */
+static void test_seq_wrap_fill(void)
+{
+  const uint64_t v = 0xFFFFFFFFFFFFFFF4ull;
+  msg_t m[12];
+  decoder_event_t ev[16];
+  int64_t s, e;
+  int64_t dups;
+  int base, n, faults;
+
+  for (int i = 0; i < 12; i++)
+    m[i] = (msg_t){12, 0x10, 500 + i};
+  lines_setup(5000);
+  decoder_events(0, ev, 16);
+  load_channel(v);
+  faults = lpt_model_fault_count(now, 0, 0);
+  send_line(0, v, 2, m, 2, 0);
+  run(80);
+  send_line(0, v + 4, 3, m, 3, 0);
+  run(80);
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 1 && ev[0].code == EV_RANGE_OPEN && (uint64_t)FS(now, LPT_FILL_LOW) == v + 2 &&
+             (uint64_t)FS(now, LPT_FILL_HIGH) == v + 3 && M->port[0].chan[0].speculative == v + 7,
+         "range [V + 2, V + 3] opens on line A and the channel expects V + 7");
+
+  /* line B from V + 2: two fills, three skipped, seven live up to number 1 */
+  base = M->rec_log_len;
+  s = send_line(1, v + 2, 12, m, 12, 0);
+  e = dec_cycle(s, 10 + 12 * 12 - 1);
+  run(120);
+  EXPECT(M->rec_log_len == base + 9 && M->rec_log[base].fill && M->rec_log[base].seq == v + 2 &&
+             M->rec_log[base + 1].fill && M->rec_log[base + 1].seq == v + 3 && live_from(base + 2, 7, v + 7) &&
+             M->rec_log[base + 8].seq == 1,
+         "fills of V + 2 and V + 3, then live V + 7 to 1 (%d records)", M->rec_log_len - base);
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 1 && ev[0].code == EV_RANGE_FILLED && ev[0].cycle == e + 5,
+         "EvRangeFilled in e + 5 (%d events, code %02x, cycle %lld, want %lld)", n, n ? ev[0].code : 0,
+         n ? ev[0].cycle : 0, (long long)(e + 5));
+  EXPECT(FS(e + 4, LPT_FILL_OPEN) && !FS(e + 5, LPT_FILL_OPEN) && FS(now, LPT_FILL_LOW) == 2 &&
+             M->port[0].chan[0].speculative == 2 && lpt_model_fault_count(now, 0, 0) == faults,
+         "closed filled with lo 2, expected 2 and no fault (lo %lld)", FS(now, LPT_FILL_LOW));
+
+  dups = M->port[0].count_dups;
+  base = M->rec_log_len;
+  send_line(0, 2, 3, m, 3, 0);
+  run(80);
+  EXPECT(live_from(base, 3, 2) && M->port[0].chan[0].speculative == 5 && M->port[0].count_dups == dups &&
+             decoder_events(0, ev, 16) == 0 && !lpt_model_fault(now, 0, 0),
+         "the packet from 2 is in order");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
 /* failover: session 0 on port 2 with responses, port 3's transmitter loaded, failover on, session 1 standby */
 #define FO_CONTROL A(FAILOVER, 0, CONTROL)
 #define FO_COMMAND A(FAILOVER, 0, COMMAND)
@@ -4404,6 +4509,8 @@ int main(int argc, char **argv)
   test_fill_faults();
   test_fill_rows();
   test_fill_book();
+  test_seq_wrap_in_order();
+  test_seq_wrap_fill();
   test_feed_line_coincide();
   test_fo_timeout();
   test_fo_k_boundary();

@@ -68,6 +68,8 @@ task automatic run_coverage_test(input string name);
     "ab_fill_live_same_cycle": test_ab_fill_live_same_cycle();
     "ab_random": test_ab_random();
     "ab_range_faults": test_ab_range_faults();
+    "seq_wrap_in_order": test_seq_wrap_in_order();
+    "seq_wrap_fill": test_seq_wrap_fill();
 `elsif TB_COVERAGE_PART_4
     // second order port and session failover
     "fo_registers": test_fo_registers();

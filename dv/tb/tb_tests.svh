@@ -845,6 +845,7 @@ endtask
 `include "tb_ablines_tests.svh"
 `include "tb_ablines_more.svh"
 `include "tb_ablines_coincide.svh"
+`include "tb_ablines_wrap.svh"
 `include "tb_failover.svh"
 `include "tb_failover_tests.svh"
 `include "tb_failover_more.svh"
@@ -1001,6 +1002,8 @@ task automatic run_test(input string name);
     "ab_held_close_in_fill": test_ab_held_close_in_fill();
     "ab_clear_before_compare": test_ab_clear_before_compare();
     "ab_held_fault_at_compare": test_ab_held_fault_at_compare();
+    "seq_wrap_in_order": test_seq_wrap_in_order();
+    "seq_wrap_fill": test_seq_wrap_fill();
     default: begin
       bit known;
       run_trading_test(name, known);
