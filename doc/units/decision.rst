@@ -258,8 +258,9 @@ it returns the value that decisions after the write use.
 
 The 64-bit registers are written low word first. A write of the low word goes
 to the unit's one staging register, which the 64-bit registers of every
-contract share, and the write of the high word writes both halves at once. A read of the low word returns the low half and latches the
-high half, which the read of the high word returns.
+contract share, and the write of the high word writes both halves at once. A
+read of the low word returns the low half and latches the high half, which the
+read of the high word returns.
 
 A write of 1 to ``ENABLE`` arms both flags of the contract after the decision
 of cycle *w*, even if that decision fired.

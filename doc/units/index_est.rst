@@ -436,13 +436,13 @@ at the edge that ends its acknowledge cycle. Byte strobes apply to RW fields.
 A W1P or W1C bit acts only when the strobe of its byte is set. A write to a
 read-only register is acknowledged and ignored, and a read of a command
 register returns 0. An access to an offset that is not in the table is
-acknowledged with ``err``. Counters are 32 bits wide and wrap. ``HOST_OPS`` counts every command that is
-acknowledged without ``err``, and a read in the cycle after its acknowledge
-includes it. ``SKIPS<l>``, ``FILLS_APPLIED<l>`` and ``FILLS_REFUSED<l>``
-include their operation from cycle *e* + 4. ``UPDATES<l>`` counts the feed
-updates of lane *l* that raise ``lane_trig_o[l]`` and the applied fill records
-of the lane that touch an index, each from cycle *e* + 9. Refused fills are
-not counted there.
+acknowledged with ``err``. Counters are 32 bits wide and wrap. ``HOST_OPS``
+counts every command that is acknowledged without ``err``, and a read in the
+cycle after its acknowledge includes it. ``SKIPS<l>``, ``FILLS_APPLIED<l>``
+and ``FILLS_REFUSED<l>`` include their operation from cycle *e* + 4.
+``UPDATES<l>`` counts the feed updates of lane *l* that raise
+``lane_trig_o[l]`` and the applied fill records of the lane that touch an
+index, each from cycle *e* + 9. Refused fills are not counted there.
 
 The ``ACC_*`` registers change only at the end of an accumulator read. A read
 of ``ACC_A_LO`` or ``ACC_B_LO`` also latches the upper words of that bank,

@@ -227,10 +227,10 @@ Registers
 
 Every register answers one cycle after its request, apart from the two bucket
 commands. A register write takes effect at the edge that ends its acknowledge
-cycle. Byte strobes apply to RW fields. A write to a read-only register is acknowledged and ignored, and a
-read of a command register returns 0. An access to an offset that is not in
-the table is acknowledged with ``err``. The counters are 32 bits wide and
-wrap.
+cycle. Byte strobes apply to RW fields. A write to a read-only register is
+acknowledged and ignored, and a read of a command register returns 0. An
+access to an offset that is not in the table is acknowledged with ``err``. The
+counters are 32 bits wide and wrap.
 
 .. csv-table:: Instrument lookup registers
    :file: ../regs/lookup.csv
