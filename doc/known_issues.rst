@@ -589,3 +589,19 @@ Weaknesses
        check, a little past the 600 lines at which a module is split. It was
        not split, because the lane's stages read one another's registers in
        every cycle.
+   * - sequence numbers past 2^64 - 1
+     - The compare of a packet's first number with the expected number is
+       taken over 65 bits without wrap, as the feed decoder section states.
+       After a channel's expected number has passed 2^64 - 1, a packet
+       numbered from before the wrap is therefore a gap, not a duplicate. On
+       a feed with two lines, the lagging line's copy of the packet that
+       crossed 2^64 - 1 faults the channel (with a fill window, as a gap over
+       65,535 messages) and its messages are decoded again while the channel
+       is faulted. A range that is still open when a live packet carries the
+       expected number past 2^64 - 1 can no longer be filled: its fill packet
+       is a second gap and faults the channel.
+   * - fill numbers across 2^64
+     - The index estimator and the futures book take a fill record only when
+       its number is above the number stored with the price row or book
+       side, compared in 64 bits, so a fill numbered after 2^64 - 1 is
+       refused against a row last written before it.
