@@ -388,8 +388,20 @@ module lpt_feed_extract
   a_skip_known_1 :
   assert property (@(posedge clk) disable iff (!rst_ni) trigger[1] && !kill[1] |-> skip_valid_i)
   else $error("record before the sequence decision");
-  // a number leaves once between loads and restores: live records lie at or above the
-  // expected number, which passes them at the capture, and fill records inside the open range
+  // the packet's own copy of the expected number, as the tracker takes it at the first beat,
+  // because a restore before the capture can move the channel's copy above the packet
+  logic [SeqW-1:0] packet_expected_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      packet_expected_q <= '0;
+    end else if (beat_first_i) begin
+      packet_expected_q <= expected_i;
+    end
+  end
+
+  // live records lie at or above the number their packet was compared with, and fill
+  // records inside the open range
   for (genvar slot = 0; slot < NumContexts; slot++) begin : gen_checks
     a_fill_inside :
     assert property (@(posedge clk) disable iff (!rst_ni)
@@ -399,7 +411,7 @@ module lpt_feed_extract
     a_live_above :
     assert property (@(posedge clk) disable iff (!rst_ni)
       !emit[slot] || !live[slot] ||
-        {1'b0, seq_i} + (SeqW + 1)'(ctx_q[slot].index) >= {1'b0, expected_i})
+        {1'b0, seq_i} + (SeqW + 1)'(ctx_q[slot].index) >= {1'b0, packet_expected_q})
     else $error("live record below the expected number");
   end
   a_count_after_skip :

@@ -514,13 +514,19 @@ module lpt_seq_tracker
   logic next_carry_q;
   logic [NumChannels-1:0] spec_carry_q;
 
+  // a restore between a packet's first beat and its capture can leave the channel above
+  // the packet's own copy, and the capture then lowers it, so the checks keep that copy
+  logic [SeqW-1:0] next_expected_q;
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       next_carry_q <= 1'b0;
       spec_carry_q <= '0;
+      next_expected_q <= '0;
     end else begin
       if (sum_valid_q) begin
         next_carry_q <= sum_header_q && sum_q[SeqW];
+        next_expected_q <= sum_expected_q;
       end
       if (case_open) begin
         spec_carry_q[compare_channel_q] <= 1'b0;
@@ -569,7 +575,11 @@ module lpt_seq_tracker
         load_i && load_channel_i == ChanW'(channel)
     ) || $past(
         capture && next_carry_q && next_channel_q == ChanW'(channel)
-    ) || spec_q[channel] >= $past(
+    ) || ($past(
+        capture && next_channel_q == ChanW'(channel) && next_expected_q < spec_q[channel]
+    ) && spec_q[channel] >= $past(
+        next_expected_q
+    )) || spec_q[channel] >= $past(
         spec_q[channel]
     ))
     else $error("expected number fell without a restore or a load");

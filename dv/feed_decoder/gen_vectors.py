@@ -642,13 +642,13 @@ class Model:
             newspec = E
         else:
             done = m if malformed else N
-            newspec = max(E, (S + done) & MASK64)
+            newspec = (S + done) & MASK64 if S + done > E else E
         capture = Capture(pkt, ch, pkt.fid, newspec)
         if S is not None:
             capture.whole = S < E and S + N <= E and case != "fill"
             if case == "fill":
                 capture.fill = True
-                capture.low = max(self.rng_lo[ch], (S + done) & MASK64)
+                capture.low = max(self.rng_lo[ch], S + done)
         self.captures[e + 4].append(capture)
 
     def lose(self, cycle, fid, cause):
@@ -957,7 +957,9 @@ class Model:
                 continue
             if ch in updates:
                 self.rng_lo[ch] = max(self.rng_lo[ch], updates[ch].low)
-                if self.rng_lo[ch] > self.rng_hi[ch]:
+                passed = self.rng_lo[ch] > self.rng_hi[ch]
+                self.rng_lo[ch] &= MASK64
+                if passed:
                     closed.append(ch)
                     self.events[cycle + 1].append((PRIO_FILLED, EV_RANGE_FILLED, ch, updates[ch].fid,
                                                    updates[ch].pkt.line))
@@ -2367,6 +2369,88 @@ def test_fill_random(sc):
     sc.read_state()
 
 
+def test_wrap(sc):
+    masks = [1 << (ch % 8) for ch in range(NUM_CH)]
+    configure(sc, masks=masks)
+    feed = Feed(sc)
+    rng = sc.rng
+    msg = lambda: feed.random_message(rng.choice([0, 1]))
+    cash = lambda: feed.random_message(0, extra=0)
+
+    def both_lines(ch):
+        sc.seq_load(ch, v1)
+        sc.idle(10)
+        for line in (LINE_A, LINE_B):
+            feed.send(ch, [msg() for _ in range(3)], seq=v1, line=line)
+
+    # in order across 2^64
+    v1 = MASK64 - 1
+    sc.seq_load(0, v1)
+    sc.idle(10)
+    feed.send(0, [msg() for _ in range(3)], seq=v1)
+    for s in (1, 4, 7, 10):
+        feed.send(0, [msg() for _ in range(3)], seq=s)
+    sc.idle(20)
+    sc.read_state()
+
+    # loaded at 2^64 - 1
+    sc.seq_load(3, MASK64)
+    sc.idle(10)
+    feed.send(3, [msg() for _ in range(3)], seq=MASK64)
+    feed.send(3, [msg() for _ in range(2)], seq=2)
+    sc.idle(20)
+
+    # held verdict of a packet across 2^64, given before the next packet's compare and then
+    # between that compare and its capture, where a bad one leaves the channel above the next
+    # packet's own expected number. Messages of fixed length keep these cycles.
+    for ch, gap, delay, good in ((4, 2, 7, 0), (5, 0, 12, 0), (6, 0, 12, 1)):
+        sc.seq_load(ch, v1)
+        sc.idle(10)
+        fid = feed.next_fid()
+        info = feed.send(ch, [cash() for _ in range(3)], seq=v1, fid=fid, verdict=None, gap=gap)
+        feed.send(ch, [cash() for _ in range(3)], seq=1)
+        sc.broadcast(info["close"] + delay, done=fid, good=good)
+        sc.idle(30)
+    sc.read_state()
+
+    # late copy on the other line of a packet across 2^64
+    both_lines(7)
+    feed.send(7, [msg()], seq=0, line=LINE_B)
+    sc.idle(20)
+
+    # fill packet across 2^64
+    sc.write(R_WINDOW, 5000)
+    v = MASK64 - 11
+    sc.seq_load(1, v)
+    sc.seq_load(2, v)
+    sc.idle(10)
+    feed.send(1, [msg() for _ in range(2)], seq=v, line=LINE_A)
+    feed.send(1, [msg() for _ in range(3)], seq=v + 4, line=LINE_A)
+    read_fill(sc, 1)
+    feed.send(1, [msg() for _ in range(12)], seq=v + 2, line=LINE_B)
+    sc.idle(10)
+    read_fill(sc, 1)
+    feed.send(1, [msg() for _ in range(3)], seq=2, line=LINE_A)
+    sc.idle(10)
+    read_fill(sc, 1)
+
+    # a live packet carries E past 2^64 - 1 while the range is open, so the fill is a second gap
+    feed.send(2, [msg() for _ in range(2)], seq=v, line=LINE_A)
+    feed.send(2, [msg() for _ in range(3)], seq=v + 4, line=LINE_A)
+    feed.send(2, [msg() for _ in range(10)], seq=v + 7, line=LINE_A)
+    read_fill(sc, 2)
+    feed.send(2, [msg() for _ in range(2)], seq=v + 2, line=LINE_B)
+    sc.idle(20)
+    read_fill(sc, 2)
+
+    # late copy on the other line of a packet across 2^64, gap fill on
+    both_lines(8)
+    sc.idle(20)
+    read_fill(sc, 8)
+    read_lines(sc)
+    sc.read_state()
+
+
 TESTS = {
     "align": test_align,
     "rate11": test_rate11,
@@ -2387,6 +2471,7 @@ TESTS = {
     "fill": test_fill,
     "deadline": test_deadline,
     "fill_random": test_fill_random,
+    "wrap": test_wrap,
 }
 
 REQUIRED_COVERAGE = {
