@@ -312,10 +312,8 @@ names and ``risk_limit`` had a four-entry task in place of
 
 The fill proofs were not part of that run. ``make formal-est_fill`` with
 ``SBY="sby -j 2"`` on commit 9c2ccce passed every task with the times below
-(17 s), and ``make formal-seq_fill`` with ``SBY="sby -j 2"`` passed both of
-its tasks in 57 s, beside other jobs of the machine. A second run on the
-sources of this document, under a heavier load, took 105 s for ``prove`` and
-95 s for ``reach``.
+(17 s), and ``make formal-seq_fill`` with ``SBY="sby -j 2"`` passed its four
+tasks in 51 s, beside other jobs of the machine.
 
 .. list-table::
    :header-rows: 1
@@ -335,7 +333,7 @@ sources of this document, under a heavier load, took 105 s for ``prove`` and
        to 3, windows up to 31 cycles
      - smtbmc yices
      - k-induction, depth 8
-     - 56 s
+     - 23 s
      - proved
    * - ``formal-seq_fill`` ``reach``
      - ``c_open``, ``c_filled``, ``c_fill_record``, ``c_expire``,
@@ -344,8 +342,23 @@ sources of this document, under a heavier load, took 105 s for ``prove`` and
      - the same
      - smtbmc yices
      - bounded, 24 steps
-     - 38 s
+     - 10 s
      - each reached, at steps 3 to 10
+   * - ``formal-seq_fill`` ``wrap``
+     - as ``prove``
+     - as ``prove``, with the numbers 2^64 - 16 + *x* modulo 2^64 for *x*
+       below 32
+     - smtbmc yices
+     - k-induction, depth 8
+     - 50 s
+     - proved
+   * - ``formal-seq_fill`` ``wrap_reach``
+     - the covers of ``reach``, ``c_wrap_record`` and ``c_wrap_filled``
+     - as ``wrap``
+     - smtbmc yices
+     - bounded, 24 steps
+     - 18 s
+     - each reached, at steps 3 to 11
    * - ``formal-est_fill`` ``prove``
      - ``a_refused_writes_nothing``, ``a_refused_adds_nothing``,
        ``a_fill_decided``, ``a_row_as_left``
@@ -756,7 +769,7 @@ All thirteen copies failed as the table shows in one run of ``make
 formal-planted``, two copies at a time, which took 12.1 minutes (11 to 275 s
 a copy).
 
-Seven further rows plant bugs of the fill feature, in copies of
+Eight further rows plant bugs of the fill feature, in copies of
 ``lpt_est_lane.sv`` for ``est_fill`` and of ``lpt_seq_tracker.sv`` for
 ``seq_fill``. A ``prove`` task that runs abc pdr is checked with abc bmc3 to
 the row's depth, because pdr only proves.
@@ -788,21 +801,27 @@ the row's depth, because pdr only proves.
    * - ``fill_low_falls``
      - the lowest unfilled number after a fill packet is its end, also when
        that lies below the number before
-     - ``seq_fill`` ``bounded``
-     - ``a_range_never_grows`` fails at step 13
+     - ``seq_fill`` ``prove``
+     - ``a_update_inside_range`` fails at step 11
    * - ``fill_past_range``
      - the fill span of a packet ends one message past the range
-     - ``seq_fill`` ``bounded``
-     - ``a_one_record_per_number`` fails at step 11
+     - ``seq_fill`` ``prove``
+     - ``a_fill_inside_range`` fails at step 9
    * - ``range_holds_first_live``
      - an opened range ends at the packet's own number instead of the one
        below
-     - ``seq_fill`` ``bounded``
-     - ``a_range_below_expected`` fails at step 6
+     - ``seq_fill`` ``prove``
+     - ``a_opener_in_hand`` fails at step 4
+   * - ``sum_carry_lost``
+     - the packet end's sum is taken in 64 bits, so its carry past 2^64 - 1
+       is lost
+     - ``seq_fill`` ``wrap``
+     - ``a_opener_in_hand`` fails at step 6
 
-The seven copies failed as the table shows when run with ``run_planted.py
---only`` and one copy at a time (4 to 19 s a copy). The whole target was not
-run with them.
+The four ``est_fill`` copies failed as the table shows when run with
+``run_planted.py --only``, one copy at a time, and so did the four
+``seq_fill`` copies, two at a time (5 to 18 s a copy). The whole target was
+not run with them.
 The step of a result is the cycle after reset in which the assertion first
 fails. The target is not part of ``make ci``, because it would add about 12
 minutes to the formal step.
@@ -1263,6 +1282,14 @@ them, wired to each other as in ``lpt_feed_decoder``. The wrapper
 ``lpt_seq_fill_formal`` stands in for the framer and the extraction stage and
 drives the packets.
 
+A channel's numbers run on from 2^64 - 1 to 0, so the checkers order two
+numbers by their difference: *a* lies below *b* when *a* - *b* modulo 2^64 is
+2^63 or more. Every comparison of a delivered number, a range bound or an
+expected number in the tables below is made in this order unless the table
+says "over 65 bits", where it follows the header compare and the sums of the
+rule. The task ``prove`` drives numbers near 0 and the task ``wrap`` numbers
+that pass 2^64 - 1, with the same assertions.
+
 .. list-table:: Assertions of the decoder fill proof
    :header-rows: 1
 
@@ -1277,7 +1304,8 @@ drives the packets.
        speculative expected number, except while the packet that opened it
        has not been captured
    * - ``a_range_in_order``
-     - an open range has its lowest unfilled number at or below its highest
+     - an open range has its lowest unfilled number at or below its highest,
+       also as plain 64-bit numbers, so a range never spans 2^64 - 1
    * - ``a_range_never_grows``
      - in consecutive cycles of an open range, the highest number stays and
        the lowest unfilled number does not fall
@@ -1301,15 +1329,17 @@ checker follows on its own.
        packet read at its first beat
    * - ``a_opener_in_hand``
      - the packet that opened a range is the packet in hand, it is not a fill
-       packet, the range is [*E*, *S* - 1] of that packet, and its end, sum
-       and capture carry *S* or more
+       packet, the range is [*E*, *S* - 1] of that packet with *S* one above
+       the highest number over 65 bits, and its end, sum and capture carry
+       *S* or more
    * - ``a_skip_reaches_expected``
      - after the compare, the first live message *S* + *K* is at or above the
-       packet's copy of *E*, unless *K* = *N*
+       packet's copy of *E* over 65 bits, unless *K* = *N*
    * - ``a_fill_inside_range``
      - the fill span of a fill packet starts at the range's lowest number read
-       at the first beat and ends at or below its highest, and a packet that
-       fills nothing has an empty span
+       at the first beat and ends at or below its highest (over 65 bits) and
+       at or below the packet's copy of *E*, the range read is in order, and
+       a packet that fills nothing has an empty span
    * - ``a_update_inside_range``
      - the capture of a fill packet moves the lowest number up, and keeps it
        at or below the highest unless the range closes filled
@@ -1333,13 +1363,15 @@ checker follows on its own.
 The wrapper adds invariants of its own packet model and of the small size
 (``a_model_*``): the checker's packet in hand matches the wrapper's framing
 and end stages, the compared number, count and channel are the packet's,
-only channels 0 and 1 leave reset, and every number stays below 64. These
-hold of the wrapper only and have no counterpart in simulation. No relation
-between the committed and the speculative copy is needed, and none holds in
-general: a good capture in the cycle in which the held capture before it is
-applied as bad (displaced) commits its value while the restore puts the older
-committed value into the speculative copy, so the committed copy can lie
-above the speculative one.
+only channels 0 and 1 leave reset, every number of theirs lies less than 64
+above the base *B* given below and a packet's own number less than 32 above
+it, and the packet in hand is not numbered before 2^64 while its copy of *E*
+lies past 2^64 - 1 (``a_model_wrap``). These hold of the wrapper only and
+have no counterpart in simulation. No relation between the committed and the
+speculative copy is needed, and none holds in general: a good capture in the
+cycle in which the held capture before it is applied as bad (displaced)
+commits its value while the restore puts the older committed value into the
+speculative copy, so the committed copy can lie above the speculative one.
 
 The records are modelled from the tracker's decision. Message *i* of a
 packet counts as delivered when *i* is below the packet's done count and at
@@ -1369,7 +1401,12 @@ The wrapper assumes:
   and a done count no larger than the count;
 * a sequence load only while no packet is open, the tracker is idle and no
   first beat is in the cycle, which the register unit keeps by loading only
-  while the decoder is idle.
+  while the decoder is idle;
+* no first beat of a packet numbered before 2^64 while the expected number
+  of its channel lies past 2^64 - 1. The header compare takes such a packet
+  as a gap and decodes its messages again, which the known issues list under
+  "sequence numbers past 2^64 - 1", so ``a_one_record_per_number`` does not
+  hold for it. The assumption constrains ``wrap`` and ``wrap_reach`` only.
 
 Every other input is free in every cycle: the verdict broadcast and
 scoreboard, the window, the line of each packet, the link state, a malformed
@@ -1378,10 +1415,17 @@ written and the response stream's inputs are zero, as on port 0.
 
 The proof is made at a small size. Only channels 0 and 1 carry packets,
 loads, findings and clears, so the state of the other 14 channels stays at
-reset. Sequence numbers and loaded values are below 32, counts are 0 to 3
-and the window is 0 to 31 cycles. The gap too long (cause 4) cannot occur at
-this size, and a one-beat packet, which has no header and decodes nothing, is
-not driven.
+reset. Sequence numbers and loaded values are *B* + *x* modulo 2^64 for *x*
+below 32, where the base *B* is 0 in ``prove`` and ``reach`` and 2^64 - 16 in
+``wrap`` and ``wrap_reach`` (parameter ``BelowWrap``). Counts are 0 to 3 and
+the window is 0 to 31 cycles. After reset the expected number is 0, which
+lies past 2^64 - 1 for *B* = 2^64 - 16, so in ``wrap`` a packet that passes
+2^64 - 1 follows a sequence load. ``wrap_reach`` reaches the covers of
+``reach`` and two more: a record numbered past 2^64 - 1 from a packet that
+starts before it (``c_wrap_record``), and a range below 2^64 that closes
+filled by a packet whose numbers pass 2^64 - 1 (``c_wrap_filled``). The gap
+too long (cause 4) cannot occur at this size, and a one-beat packet, which has
+no header and decodes nothing, is not driven.
 
 The checkers also run in simulation. ``lpt_seq_range_props`` is bound to
 ``lpt_seq_tracker`` (``dv/formal/lpt_seq_range_bind.sv``) and
@@ -1396,24 +1440,29 @@ in the top-level and the decoder testbenches. The decoder testbench drives
 packets closer than the ports can (``seqclose``), so its file list defines
 ``LPT_SEQ_UNSPACED``. That turns ``p_packet_spacing`` off, and the invariants
 too from the first packet that starts before the capture of the one before,
-while the four properties of the proof stay checked. With the invariants bound,
-every run of ``make test-feed-decoder`` (19 tests, two seeds, two starts)
-passed. ``make tb-test`` on the top level of commit 2e07a1a with these
-checkers ran the 217 rows of its test list: 211 passed and the six rows marked
-``known`` failed as listed in the known issues, none of them on a checker of
-this section. A copy of the
-range checker with ``p_packet_spacing`` made to fail on every first beat
-reported in the ``fill`` test of the decoder testbench, which shows that the
-bound checker runs. Earlier, on a copy of the RTL in which a duplicate packet
-is decoded whole (``skip_d`` of the duplicate case set to zero),
+while the four properties of the proof stay checked. With the checkers as
+they are now, every run of ``make test-feed-decoder`` (20 tests, two seeds,
+two starts) passed, and so did the 26 top-level rows ``ab_*``,
+``seq_wrap_in_order``, ``seq_wrap_fill`` and ``orders_gap`` of ``make
+tb-test``. The other top-level rows were not run with them. On commit
+2e07a1a, whose checkers compared numbers as plain 64-bit values, ``make
+tb-test`` ran the 217 rows of its test list: 211 passed and the six rows
+marked ``known`` failed as listed in the known issues, none of them on a
+checker of this section. Copies of the checkers with
+``p_range_below_expected`` and ``p_settled_below_expected`` inverted reported
+in the ``fill`` and ``seq`` tests of the decoder testbench, which shows that
+the bound checkers run. Earlier, on a copy of the RTL in which a duplicate
+packet is decoded whole (``skip_d`` of the duplicate case set to zero),
 ``ab_fill_basic`` failed, with two reports of ``p_one_record_per_number``
 among the testbench's own errors.
 
-The deliberate test bugs ``fill_low_falls``, ``fill_past_range`` and
-``range_holds_first_live`` of ``dv/formal/planted/planted.csv`` run the
-``prove`` task as a bounded check of 18 steps and fail it, at steps 11, 9 and
-4, on ``a_update_inside_range``, ``a_fill_inside_range`` and
-``a_opener_in_hand``. Each fails an invariant before the property it breaks.
+The ``seq_fill`` rows of ``dv/formal/planted/planted.csv`` run their task as a
+bounded check of 18 steps and fail it as the table of deliberate test bugs
+shows. Each fails an invariant before the property it breaks. Of the copy
+``sum_carry_lost``, a bounded run of ``wrap`` without the invariants fails
+``a_range_below_expected`` at step 7, and without that property too
+``a_one_record_per_number`` at step 11. Its row runs ``wrap``, because no sum
+reaches 2^64 in ``prove``.
 
 Estimator fill refusal
 ----------------------
@@ -1780,8 +1829,10 @@ Limitations
 * The risk gate proof does not cover the token bucket, and its quantities
   are below 256.
 * The decoder fill properties are proved on two channels, with numbers
-  below 32, counts up to 3 and windows up to 31 cycles. A gap too long
-  (cause 4) and a one-beat packet are not reached, and the records are those
+  below 32 and numbers from 2^64 - 16 across 2^64 - 1 to 15, counts up to 3
+  and windows up to 31 cycles. Once a channel's expected number has passed
+  2^64 - 1, no packet numbered before it is driven. A gap too long (cause 4)
+  and a one-beat packet are not reached, and the records are those
   of the tracker's decision, not those of the extraction stage. The proof
   assumes the spacing of packets that ``p_packet_spacing`` checks in
   simulation, which no proof on the MAC and parser side discharges.

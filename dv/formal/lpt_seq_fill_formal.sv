@@ -1,8 +1,10 @@
 module lpt_seq_fill_formal
   import lpt_pkg::*;
 #(
-    // free low bits of every sequence number, the rest are zero
+    // free low bits of every sequence number above a base
     parameter int unsigned SeqBits = 5,
+    // the base lies this far below 2^64, or at 0
+    parameter int unsigned BelowWrap = 0,
     // free low bits of the message count and the fill window
     parameter int unsigned CountBits = 2,
     parameter int unsigned WindowBits = 5,
@@ -42,6 +44,7 @@ module lpt_seq_fill_formal
 );
 
   localparam int unsigned CountW = 16;
+  localparam logic [SeqW-1:0] Base = SeqW'(0) - SeqW'(BelowWrap);
 
   // start in reset
   logic first_cycle = 1'b1;
@@ -90,7 +93,7 @@ module lpt_seq_fill_formal
         header_seen_q <= 1'b0;
         packet_channel_q <= ChanW'(channel_i);
         packet_line_q <= line_i;
-        packet_seq_q <= SeqW'(seq_i);
+        packet_seq_q <= Base + SeqW'(seq_i);
         packet_count_q <= CountW'(count_i);
         packet_frame_q <= frame_i;
       end else begin
@@ -195,7 +198,7 @@ module lpt_seq_fill_formal
       .vsb_i              (vsb_i),
       .load_i             (load),
       .load_channel_i     (ChanW'(load_channel_i)),
-      .load_value_i       (SeqW'(load_value_i)),
+      .load_value_i       (Base + SeqW'(load_value_i)),
       .load_count_o       (load_count),
       .window_i           (window),
       .fault_i            (fault),
@@ -235,6 +238,14 @@ module lpt_seq_fill_formal
       .read_spec_o        (read_spec),
       .expected_o         (expected)
   );
+
+  // A packet numbered before 2^64 is not driven while its channel expects a number past the wrap.
+  // The header compare takes it as a gap, which delivers its numbers again.
+  always_comb begin
+    if (rst_ni && first && (expected[ChanW'(channel_i)] < Base)) begin
+      assume (SeqW'(seq_i) >= SeqW'(BelowWrap));
+    end
+  end
 
   // The fault unit holds the fill ranges beside the faults that close them.
   // A malformed packet, a link loss and the host's clear of a fault are left
@@ -446,15 +457,19 @@ module lpt_seq_fill_formal
   logic [2:0] stage;
   logic sizes_kept;
 
+  function automatic logic bounded(input logic [SeqW-1:0] number);
+    return number - Base < SeqLimit;
+  endfunction
+
   assign stage = in_packet_q ? 3'd4 : since_end_q;
 
   // channels 2 to 15 stay at reset, and every number of 0 and 1 stays small
   always_comb begin
-    sizes_kept = 1'b1;
+    sizes_kept = bounded(packet_expected) && bounded(range_low) && bounded(range_high);
     for (int channel = 0; channel < NumChannels; channel++) begin
       if (channel < 2) begin
-        sizes_kept &= expected[channel] < SeqLimit && committed[channel] < SeqLimit &&
-            fill_low[channel] < SeqLimit && fill_high[channel] < SeqLimit;
+        sizes_kept &= bounded(expected[channel]) && bounded(committed[channel]) &&
+            bounded(fill_low[channel]) && bounded(fill_high[channel]);
       end else begin
         sizes_kept &= expected[channel] == '0 && committed[channel] == '0 && !fill_open[channel] &&
             fill_low[channel] == '0 && fill_high[channel] == '0;
@@ -475,15 +490,15 @@ module lpt_seq_fill_formal
                                               compare_count == packet_count_q &&
                                               compare_channel == packet_channel_q));
       a_model_follow :
-      assert (!following || (followed_channel < ChanW'(2) && followed_seq < SeqLimit));
+      assert (!following || (followed_channel < ChanW'(2) && bounded(followed_seq)));
       a_model_settled : assert (!following || settled);
-      a_model_held : assert (!held || (held_channel < ChanW'(2) && held_value < SeqLimit));
+      a_model_held : assert (!held || (held_channel < ChanW'(2) && bounded(held_value)));
       a_model_packet_seq :
       assert (packet_channel_q < ChanW'(2) &&
                                    packet_count_q < CountW'(1 << CountBits) &&
-                                   done_q < CountW'(1 << CountBits) && packet_seq_q < SeqLimit && packet_expected < SeqLimit &&
-                                   range_low < SeqLimit && range_high < SeqLimit);
+                                   done_q < CountW'(1 << CountBits) && packet_seq_q - Base < SeqW'(1) << SeqBits);
       a_model_small : assert (sizes_kept);
+      a_model_wrap : assert (!(packet_expected < Base && packet_seq_q >= Base));
     end
   end
 
@@ -500,6 +515,16 @@ module lpt_seq_fill_formal
       c_restore_close :
       cover ((capture_bad || held_bad) && (fill_open[capture_channel] || fill_open[held_channel]));
       c_skipped_bad : cover (skipped_bad_count != '0);
+    end
+  end
+
+  // reach: numbers that pass 2^64 - 1
+  always_comb begin
+    if (rst_ni && Covers && BelowWrap != 0) begin
+      c_wrap_record : cover (decoded && packet_seq_q >= Base && packet_seq_q + SeqW'(index) < Base);
+      c_wrap_filled :
+      cover (update && update_passes && fill_open[update_channel] && fill_low[update_channel] >= Base &&
+                     update_low < Base);
     end
   end
 

@@ -61,6 +61,14 @@ module lpt_seq_range_props
 
   localparam int unsigned DiffW = SeqW + 1;
 
+  // A number precedes another when their difference modulo 2^64 has its top bit set. The
+  // numbers of a channel run on from 2^64 - 1 to 0, and this order holds across that wrap.
+  function automatic logic precedes(input logic [SeqW-1:0] number, input logic [SeqW-1:0] other);
+    logic [SeqW-1:0] difference;
+    difference = number - other;
+    return difference[SeqW-1];
+  endfunction
+
   // a range is opened by the packet in hand, whose capture then moves the
   // expected number past it
   logic [NumChannels-1:0] opener_q;
@@ -108,46 +116,54 @@ module lpt_seq_range_props
     end
   end
 
+  // A range opens only below a packet number that is larger over 65 bits, so it never spans
+  // 2^64 - 1 and its numbers are in order both as plain numbers and across the wrap.
   always_comb begin
     for (int channel = 0; channel < NumChannels; channel++) begin
       above_o[channel] = fill_open_i[channel] && !opener_q[channel] &&
-          (fill_high_i[channel] >= expected_i[channel]);
-      order_o[channel] = fill_open_i[channel] && (fill_low_i[channel] > fill_high_i[channel]);
+          !precedes(fill_high_i[channel], expected_i[channel]);
+      order_o[channel] = fill_open_i[channel] && ((fill_low_i[channel] > fill_high_i[channel]) ||
+          precedes(fill_high_i[channel], fill_low_i[channel]));
       grown_o[channel] = fill_open_i[channel] && open_q[channel] &&
-          ((fill_high_i[channel] != high_q[channel]) || (fill_low_i[channel] < low_q[channel]));
+          ((fill_high_i[channel] != high_q[channel]) ||
+           precedes(fill_low_i[channel], low_q[channel]));
     end
   end
 
   // invariants of the packet in hand and the range it read
   logic range_kept;
+  logic [DiffW-1:0] range_next;
   logic [DiffW-1:0] skip_top;
   logic [DiffW-1:0] fill_top;
 
   assign range_kept = fill_open_i[active_channel_q] && !opener_q[active_channel_q];
+  assign range_next = DiffW'(fill_high_i[active_channel_q]) + 1'b1;
   assign skip_top   = {1'b0, compare_seq_i} + DiffW'(skip_i);
   assign fill_top   = {1'b0, compare_seq_i} + DiffW'(fill_end_i);
 
   always_comb begin
-    range_ahead_o = active_q && range_kept && (fill_high_i[active_channel_q] >= packet_expected_i);
+    range_ahead_o = active_q && range_kept &&
+        !precedes(fill_high_i[active_channel_q], packet_expected_i);
     range_stale_o = active_q && range_kept && ((range_low_i != fill_low_i[active_channel_q]) ||
         (range_high_i != fill_high_i[active_channel_q]) ||
         (range_line_i != fill_line_i[active_channel_q]));
     opener_lost_o = (opener_q != '0) && (!active_q || (opener_q != (NumChannels'(1) << active_channel_q)) ||
         (!compared_i && !end_valid_i && !sum_valid_i && !capture_i) ||
         packet_fill_i ||
-        (fill_open_i[active_channel_q] && ((compare_seq_i != fill_high_i[active_channel_q] + 1'b1) ||
+        (fill_open_i[active_channel_q] && ((DiffW'(compare_seq_i) != range_next) ||
         (fill_low_i[active_channel_q] != packet_expected_i) ||
         (end_valid_i && (!end_header_i || end_seq_i != compare_seq_i)) ||
-        (sum_valid_i && (!sum_header_i || sum_i < compare_seq_i)) ||
-        (capture_i && next_i < compare_seq_i))));
+        (sum_valid_i && (!sum_header_i || precedes(sum_i, compare_seq_i))) ||
+        (capture_i && precedes(next_i, compare_seq_i)))));
     skip_short_o = compared_i && (skip_i != compare_count_i) && (skip_top < {1'b0, packet_expected_i});
     fill_outside_o = compared_i && (packet_fill_i ?
         ((DiffW'(compare_seq_i) + DiffW'(fill_first_i) != {1'b0, range_low_i}) ||
-        (fill_top > {1'b0, range_high_i} + 1'b1) || (fill_first_i > fill_end_i)) :
+        (fill_top > {1'b0, range_high_i} + 1'b1) || (fill_first_i > fill_end_i) ||
+        precedes(range_high_i, range_low_i) || precedes(packet_expected_i, fill_top[SeqW-1:0])) :
         ((fill_first_i != '0) || (fill_end_i != '0)));
     update_outside_o = capture_i && next_fill_i && fill_open_i[active_channel_q] &&
-        ((next_low_i < fill_low_i[active_channel_q]) ||
-        (!next_passes_i && (next_low_i > fill_high_i[active_channel_q])));
+        (precedes(next_low_i, fill_low_i[active_channel_q]) ||
+         (!next_passes_i && precedes(fill_high_i[active_channel_q], next_low_i)));
   end
 
   // The next packet reads the expected number only after the capture has

@@ -42,6 +42,18 @@ module lpt_seq_record_props
 
   localparam int unsigned AgeW = (FollowCycles > 1) ? $clog2(FollowCycles + 1) : 1;
 
+  // order of sequence numbers across the wrap, as in lpt_seq_range_props
+  function automatic logic precedes(input logic [SeqW-1:0] number, input logic [SeqW-1:0] other);
+    logic [SeqW-1:0] difference;
+    difference = number - other;
+    return difference[SeqW-1];
+  endfunction
+
+  function automatic logic between(input logic [SeqW-1:0] number, input logic [SeqW-1:0] low,
+                                   input logic [SeqW-1:0] high);
+    return !precedes(number, low) && !precedes(high, number);
+  endfunction
+
   // one delivered number at a time is followed, picked by track_i
   logic following_q;
   logic settled_q;
@@ -92,14 +104,24 @@ module lpt_seq_record_props
     end
   end
 
+  // the followed number against the sequence state
+  logic above_expected;
+  logic in_range;
+  logic in_span;
+  logic above_packet;
+
+  assign above_expected = !precedes(seq_q, expected_i[channel_q]);
+  assign in_range = between(seq_q, fill_low_i[channel_q], fill_high_i[channel_q]);
+  assign in_span = between(seq_q, span_low_i, span_high_i);
+  assign above_packet = !precedes(seq_q, active_expected_i);
+
   assign repeat_o = again;
-  assign settled_above_o = following_q && settled_q && (seq_q >= expected_i[channel_q]);
-  assign settled_in_range_o = following_q && settled_q && fill_open_i[channel_q] &&
-      (seq_q >= fill_low_i[channel_q]) && (seq_q <= fill_high_i[channel_q]);
+  assign settled_above_o = following_q && settled_q && above_expected;
+  assign settled_in_range_o = following_q && settled_q && fill_open_i[channel_q] && in_range;
   assign settled_in_span_o = following_q && settled_q && span_i && (active_channel_i == channel_q) &&
-      (seq_q >= span_low_i) && (seq_q <= span_high_i);
+      in_span;
   assign settled_above_packet_o = following_q && settled_q && active_i && (active_channel_i == channel_q) &&
-      (seq_q >= active_expected_i);
+      above_packet;
 
   p_one_record_per_number :
   assert property (@(posedge clk) disable iff (!rst_ni) !repeat_o)

@@ -1,12 +1,18 @@
 [tasks]
 prove
 reach
+wrap
+wrap_reach
 
 [options]
 prove: mode prove
 prove: depth 8
 reach: mode cover
 reach: depth 24
+wrap: mode prove
+wrap: depth 8
+wrap_reach: mode cover
+wrap_reach: depth 24
 
 [engines]
 smtbmc yices
@@ -15,6 +21,8 @@ smtbmc yices
 read_slang --ignore-assertions lpt_pkg.sv lpt_seq_tracker.sv lpt_feed_faults.sv lpt_seq_range_props.sv lpt_seq_range_bind.sv lpt_seq_record_props.sv --top lpt_seq_tracker --top lpt_feed_faults --top lpt_seq_record_props
 prove: read_slang lpt_pkg.sv lpt_seq_fill_formal.sv --top lpt_seq_fill_formal
 reach: read_slang -G Covers=1 lpt_pkg.sv lpt_seq_fill_formal.sv --top lpt_seq_fill_formal
+wrap: read_slang -G BelowWrap=16 lpt_pkg.sv lpt_seq_fill_formal.sv --top lpt_seq_fill_formal
+wrap_reach: read_slang -G Covers=1 -G BelowWrap=16 lpt_pkg.sv lpt_seq_fill_formal.sv --top lpt_seq_fill_formal
 hierarchy -top lpt_seq_fill_formal
 flatten
 cd lpt_seq_fill_formal
@@ -56,6 +64,7 @@ connect -set followed_channel u_record_props.channel_q
 connect -set followed_seq u_record_props.seq_q
 cd ..
 reach: chformal -assert -remove
+wrap_reach: chformal -assert -remove
 prep -top lpt_seq_fill_formal
 opt -full
 
