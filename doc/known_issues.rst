@@ -398,8 +398,13 @@ Verification not complete
        only in a parameter value and was not run.
    * - feed line proofs
      - The decoder's feed line properties are proved by k-induction of depth
-       8 (``seq_fill.sby``) with two channels, numbers below 32, counts up to
-       3 and windows up to 31 cycles. The proof assumes that a packet's first
+       8 (``seq_fill.sby``) with two channels, counts up to 3 and windows up
+       to 31 cycles, with numbers below 32 (task ``prove``) and in a window
+       of 32 from 2^64 - 16 (task ``wrap``). The ``wrap`` task assumes that no
+       packet numbered before 2^64 arrives once its channel's expected number
+       has passed 2^64 - 1, because the rule decodes such a packet again (see
+       Weaknesses), and it proves safety only, so the silent drop of a gap
+       across 2^64 listed there is not excluded. The proof assumes that a packet's first
        beat reaches the sequence tracker no earlier than the capture of the
        packet before, which the headers give but which no proof on the MAC
        and parser side shows. ``p_packet_spacing`` checks it in the top-level
@@ -600,6 +605,13 @@ Weaknesses
        is faulted. A range that is still open when a live packet carries the
        expected number past 2^64 - 1 can no longer be filled: its fill packet
        is a second gap and faults the channel.
+   * - gap across 2^64
+     - For the same reason, a gap that straddles 2^64 - 1 is taken as a
+       duplicate: with an expected number of 2^64 - 2 and messages 2^64 - 2
+       to 0 lost, a packet from 1 compares as lying below it (*S* + *N* <=
+       *E* over 65 bits), and that packet and every later one of the channel
+       are skipped with no gap, fault or event until the next sequence load.
+       Found by reasoning on the rule, not run.
    * - fill numbers across 2^64
      - The index estimator and the futures book take a fill record only when
        its number is above the number stored with the price row or book

@@ -40,12 +40,14 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 PLANTED_TABLE := $(FORMAL_DIR)/planted/planted.csv
 PLANTED_JOBS ?= 2
 PLANTED_TIMEOUT ?= 900
+# names of rows to run alone, or every row
+PLANTED_ONLY ?=
 
 .PHONY: formal-planted
 
 formal-planted:
 	python3 $(FORMAL_DIR)/planted/run_planted.py --table $(PLANTED_TABLE) --build $(FORMAL_BUILD)/planted \
-	  --jobs $(PLANTED_JOBS) --timeout $(PLANTED_TIMEOUT)
+	  --jobs $(PLANTED_JOBS) --timeout $(PLANTED_TIMEOUT) $(if $(PLANTED_ONLY),--only $(PLANTED_ONLY))
 
 # every deliberate test bug of planted_fcs.py must give a counterexample to the fcs properties
 .PHONY: formal-planted-fcs
