@@ -37,6 +37,9 @@ TB_SIM_LIB = -sv_lib $(basename $(1))
 # layout: the flow's OpenROAD executable
 ROUTER_EXE = $(shell command -v $(ROUTER))
 
+# $(call timing_run,script): an OpenROAD script in the router's timer, with no layout
+timing_run = $(ROUTER) -no_init -no_splash -exit $(1)
+
 # $(call synth_stages_run,file list,top,libraries,dont-use patterns,sdc files,netlist,cell report,stages folder)
 # as synth_run, keeping the inner stages that guide the equivalence check
 synth_stages_run = $(SYNTHESIS) --top $(2) $(foreach lib,$(3),--lib $(lib)) $(foreach cell,$(4),--dont-use '$(cell)') $(foreach sdc,$(5),--sdc $(sdc)) --same-polarity --threads $(SYNTH_THREADS) --stat $(7) --stages $(8) -o $(6) -f $(1)
