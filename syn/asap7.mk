@@ -7,6 +7,9 @@ ASAP7_SLOW_LIBS := \
   $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
+# fast corner, the files of the layout's BC corner
+ASAP7_FAST_LIBS := $(subst _SS_,_FF_,$(ASAP7_SLOW_LIBS))
+
 # macros behind the memory wrappers, in nanoseconds, so they come last
 ASAP7_MACROS := fakeram7_128x64 fakeram_256x64 fakeram7_2048x39 \
   fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64

@@ -91,3 +91,32 @@ gls-xstart: gls-files
 	$(call gls_xstart_run,$(GLS_BUILD)/xstart/files.f,$(GLS_BUILD)/xstart/ports.txt) \
 	  > $(GLS_BUILD)/xstart/sim.log 2>&1 || { tail -n 20 $(GLS_BUILD)/xstart/sim.log; exit 1; }
 	python3 dv/gls/check_xstart.py dv/gls/xstart_ports.txt $(GLS_BUILD)/xstart/ports.txt
+
+# Setup and hold at every output of a synthesized netlist under its own SDC,
+# at the slow and the fast corner, with an ideal clock and no wires. The
+# netlists are those of make pnr-synth-top (reduced), make synth (default) and
+# make synth-kalman (kalman).
+OUTPUT_TIMING_BUILD = $(BUILD)/output_timing
+OUTPUT_NETLIST_reduced = $(PNR_NETLIST)
+OUTPUT_TOP_reduced = lpt_top
+OUTPUT_SDC_reduced = syn/pnr/lpt_reduced.sdc
+OUTPUT_NETLIST_default = $(BUILD)/synth/lpt_top.v
+OUTPUT_TOP_default = lpt_top
+OUTPUT_SDC_default = syn/lpt.sdc
+OUTPUT_NETLIST_kalman = $(KALMAN_SYNTH)/lpt_kalman.v
+OUTPUT_TOP_kalman = lpt_kalman
+OUTPUT_SDC_kalman = syn/lpt_kalman.sdc
+
+output-timing-%:
+	@test -n "$(OUTPUT_TOP_$*)" || { echo "output-timing: no netlist named $*"; exit 1; }
+	test -s $(OUTPUT_NETLIST_$*) || { echo "output-timing: $(OUTPUT_NETLIST_$*) missing"; exit 1; }
+	rm -rf $(OUTPUT_TIMING_BUILD)/$*
+	mkdir -p $(OUTPUT_TIMING_BUILD)/$*
+	start=$$(date +%s)
+	OUTPUT_TIMING_NETLIST=$(OUTPUT_NETLIST_$*) OUTPUT_TIMING_TOP=$(OUTPUT_TOP_$*) OUTPUT_TIMING_SDC=$(OUTPUT_SDC_$*) \
+	  OUTPUT_TIMING_WC_LIBS="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" OUTPUT_TIMING_BC_LIBS="$(ASAP7_FAST_LIBS) $(ASAP7_MACRO_LIBS)" \
+	  OUTPUT_TIMING_REPORT=$(OUTPUT_TIMING_BUILD)/$*/timing.rpt \
+	  $(call timing_run,syn/output_timing.tcl) > $(OUTPUT_TIMING_BUILD)/$*/timing.log 2>&1 \
+	  || { tail -n 20 $(OUTPUT_TIMING_BUILD)/$*/timing.log; exit 1; }
+	echo "output-timing: $* timed in $$(( $$(date +%s) - start )) s"
+	python3 syn/check_output_timing.py $(OUTPUT_TIMING_BUILD)/$*/timing.rpt --output $(OUTPUT_TIMING_BUILD)/$*/summary.txt

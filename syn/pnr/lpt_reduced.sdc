@@ -17,18 +17,21 @@ set axil_outputs [get_ports {s_axi_awready s_axi_wready s_axi_bvalid s_axi_bresp
 set axis_inputs [get_ports {m_axis_tready}]
 set axis_outputs [get_ports {m_axis_tvalid m_axis_tdata* m_axis_tkeep* m_axis_tlast irq_o}]
 
-# the serdes and the host launch and capture on the same clock
+# The serdes and the host launch and capture on the same clock. An input
+# changes no earlier than min_arrival after the edge, and an output must hold
+# as long after the edge, which is a negative minimum output delay.
+set min_arrival 50
 foreach ports [list $serdes_inputs $axil_inputs $axis_inputs] {
   set_input_delay -clock clk -max 500 $ports
-  set_input_delay -clock clk -min 50 $ports
+  set_input_delay -clock clk -min $min_arrival $ports
 }
 foreach ports [list $serdes_outputs $axil_outputs $axis_outputs] {
   set_output_delay -clock clk -max 500 $ports
-  set_output_delay -clock clk -min 50 $ports
+  set_output_delay -clock clk -min [expr {-$min_arrival}] $ports
 }
 
 # the reset input is asynchronous and reaches only the clears of the reset
 # synchronizer, whose two stages time its release, so it is not timed
 set_input_delay -clock clk -max 500 [get_ports rst_ni]
-set_input_delay -clock clk -min 50 [get_ports rst_ni]
+set_input_delay -clock clk -min $min_arrival [get_ports rst_ni]
 set_false_path -from [get_ports rst_ni]
