@@ -134,6 +134,16 @@ Targets not met
        unit, failover unit in the control block, transmitter) and the
        failover halt two (control block, risk gate), and both paths are met
        only as the sum of their block budgets (960 ps and 1,280 ps).
+   * - output hold before layout
+     - ``make output-timing-reduced``, ``-default`` and ``-kalman`` fail:
+       at the fast corner hold misses at 369 of the 372 timed outputs of
+       both builds by up to 16.1 ps and at every output of the filter alone
+       by up to 11.5 ps, because each of these outputs comes straight from a
+       register (34 ps to 48 ps there, against the 50 ps of the SDCs) and
+       synthesis repairs no hold. In the reduced build and for the filter,
+       each such output is an output of a laid-out block, whose layout times
+       the same 50 ps and meets it after repair. The default build is not
+       laid out, so nothing repairs or signs off hold at its outputs.
    * - layout block sizes
      - Eight blocks are laid out whole past the 40,000-cell size of a layout,
        each of them one unit: the index estimator (143,669 cells after
@@ -485,10 +495,12 @@ Weaknesses
        netlist gave no answer within its 600 s budget instead of a counterexample, so such
        a fault fails the block without showing where.
    * - timing margin
-     - ``make synth`` meets 2.560 ns by 39 ps, by the synthesis estimate of
-       the layout. The latest path runs through the index estimator's
-       accumulator (``u_acc``). A layout can part from the estimate by a few
-       percent.
+     - ``make synth`` meets 2.560 ns by 24 ps at commit ``962176b``, by the
+       synthesis estimate of the layout. The latest path runs through a
+       multiplier of the index estimator (``u_mul``). ``make pnr-synth-top``
+       meets it by 2 ps there, and the syntheses of ``feed_decoder_1`` and
+       ``feed_decoder_2`` in ``make pnr`` by 1 ps and 4 ps. A layout can part
+       from the estimate by a few percent.
    * - filter size
      - The rebuilt filter is 63,507 cells and 13,097 registers (``make
        synth``), against 55,072 and 11,587 before, mostly the five-stage

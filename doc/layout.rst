@@ -47,7 +47,7 @@ Blocks
      - release 1.1
    * - ``feed_decoder_2``
      - ``lpt_feed_decoder``, ``Port`` 2 (futures and responses)
-     - 65,740
+     - 66,650
      - changed RTL
    * - ``risk_gate``
      - ``lpt_risk_gate``
@@ -59,7 +59,7 @@ Blocks
      - changed RTL
    * - ``feed_decoder_0``, ``feed_decoder_1``
      - ``lpt_feed_decoder``, ``Port`` 0 and 1 (cash ports)
-     - 53,613 and 53,188
+     - 54,054 and 53,455
      - changed RTL
    * - ``kalman``
      - ``lpt_kalman`` (basis filter)
@@ -302,12 +302,14 @@ Results
 Every block routes with no DRC violation and no unrouted net, meets setup
 and hold at both corners, and has its routed netlist proved equal to its RTL
 (``make pnr`` and ``make pnr-eq``). The last column of the second table names
-the run of each row. Runs 1 to 5 are calls of ``make pnr`` with ``PNR_BLOCKS``
+the run of each row. Runs 1 to 6 are calls of ``make pnr`` with ``PNR_BLOCKS``
 naming the blocks of the second order port and of every unit whose RTL or
 port budget changed since release 1.1, with the job, core and thread counts
 below and the defaults otherwise. Run 5 laid out the risk gate again after
 its release decisions moved a cycle earlier to meet the clock of the default
-build, and its row replaces that of run 4.
+build, and its row replaces that of run 4. Run 6 laid out the three feed
+decoders again after the sequence tracker's packet-end sum was widened to 65
+bits, and their rows replace those of run 4.
 
 .. list-table::
    :header-rows: 1
@@ -343,6 +345,11 @@ build, and its row replaces that of run 4.
      - ``15df9f7``
      - ``PNR_JOBS=1 PNR_CORES=3``
      - 130 s
+   * - 6
+     - ``feed_decoder_0`` to ``feed_decoder_2``
+     - ``962176b``
+     - ``PNR_JOBS=2 PNR_CORES=1 SYNTH_THREADS=2``
+     - 318 s
 
 Run 1 also held the control block and the two transmitters. The control
 block stopped at pin placement, because its 3,019 ports did not fit round a
@@ -361,8 +368,10 @@ a port that the new budgets name. For ``kalman`` the chain starts at commit
 ``6509bd7``, against which ``make eq-rtl`` proved ``lpt_kalman`` unchanged
 for release 1.1. The RTL of runs 1 to 3 is also that of run
 4 for their blocks, because the commits between them change only the feed and
-response decoders and the session unit, and the RTL of run 4 is that of run 5
-for every block but the risk gate.
+response decoders and the session unit. The RTL of run 4 is that of run 5 for
+every block but the risk gate, and the RTL of run 5 is that of run 6 for every
+block but the feed decoders, because the commits between them change only the
+sequence tracker and the record extractor of the feed decoder.
 
 .. list-table::
    :header-rows: 1
@@ -394,18 +403,18 @@ for every block but the risk gate.
      - proved
      - ``8fe20f1``
    * - ``feed_decoder_2``
-     - 27,565
+     - 27,832
      - 43.3%
-     - 77,461
+     - 78,989
      - 0
-     - 248.5
-     - 28.6
-     - 489.6
-     - 21.4
+     - 269.6
+     - 31.2
+     - 474.0
+     - 19.1
      - 0
-     - 0 of 76,129
+     - 0 of 77,630
      - proved
-     - 4
+     - 6
    * - ``risk_gate``
      - 33,577
      - 43.9%
@@ -433,31 +442,31 @@ for every block but the risk gate.
      - proved
      - 4
    * - ``feed_decoder_0``
-     - 23,117
-     - 43.3%
-     - 63,157
+     - 23,210
+     - 43.2%
+     - 63,870
      - 0
-     - 316.2
-     - 34.4
-     - 530.3
-     - 24.9
+     - 358.0
+     - 27.1
+     - 528.3
+     - 25.9
      - 0
-     - 0 of 61,571
+     - 0 of 62,233
      - proved
-     - 4
+     - 6
    * - ``feed_decoder_1``
-     - 23,072
-     - 43.0%
-     - 62,258
+     - 23,089
+     - 43.1%
+     - 62,872
      - 0
-     - 330.3
-     - 28.4
-     - 535.0
-     - 22.8
+     - 337.5
+     - 30.7
+     - 534.6
+     - 20.4
      - 0
-     - 0 of 60,668
+     - 0 of 61,267
      - proved
-     - 4
+     - 6
    * - ``kalman``
      - 18,658
      - 43.0%
@@ -705,6 +714,11 @@ three larger header parsers, 126 s for the control block, 215 s for the
 event log, 238 s for the decision unit and for the risk gate, and about
 295 s for each transmitter.
 
+Run 6 laid out two blocks at a time on one core each, beside other jobs that
+kept the eight-core machine at a load of about 4. Synthesis of its three
+blocks took 20 s, and a layout took 148 s (``feed_decoder_1``), 150 s
+(``feed_decoder_0``) and 176 s (``feed_decoder_2``).
+
 The layout of the nine changed blocks at commit ``8fe20f1`` took 809 s of
 wall time by its own count, two layouts at a time on two cores each, with the
 synthesis of the nine blocks included, from 58 s (``fut_book``) to 362 s
@@ -791,11 +805,11 @@ Results
 
 The routed netlists of all 24 blocks are proved equal to their RTL, each on
 one thread within the default budget of 1,200 s. For the blocks of runs 1 to
-5 the routed column comes from one ``make pnr-eq`` for each run, with ``PNR_BLOCKS``
+6 the routed column comes from one ``make pnr-eq`` for each run, with ``PNR_BLOCKS``
 naming its blocks and ``PNR_EQ_JOBS=2``, on that run's layouts. The
 synthesized column comes from the same call with ``PNR_EQ_NETLIST=synth`` on
-the run's synthesis, once for runs 1 to 3 together, once for run 4 and once
-for run 5.
+the run's synthesis, once for runs 1 to 3 together and once for each later
+run.
 
 .. list-table::
    :header-rows: 1
@@ -818,6 +832,9 @@ for run 5.
    * - 5
      - 93 s, at commit ``15df9f7``
      - 131 s, at commit ``15df9f7``
+   * - 6
+     - 71 s, at commit ``962176b``
+     - 62 s, at commit ``962176b``
 
 The four blocks that keep their layouts of release 1.1 keep its proofs. For
 the three laid out at commit ``8fe20f1`` both columns come from ``make pnr-eq
@@ -846,8 +863,8 @@ checker's own.
      - 648
      - 0
      - none
-     - proved, 66 s
-     - proved, 90 s
+     - proved, 46 s
+     - proved, 52 s
    * - ``risk_gate``
      - 1,218
      - 1,752
@@ -864,14 +881,14 @@ checker's own.
      - 383
      - 0
      - none
-     - proved, 48 s
-     - proved, 48 s
+     - proved, 30 s
+     - proved, 35 s
    * - ``feed_decoder_1``
      - 383
      - 0
      - none
-     - proved, 48 s
-     - proved, 48 s
+     - proved, 31 s
+     - proved, 35 s
    * - ``kalman``
      - 546
      - 0
@@ -1049,14 +1066,12 @@ Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
 The gate-level runs use the netlist of the whole reduced build, which ``make
-pnr-synth-top`` synthesizes at the slow corner. It is not laid out. With the
-second order port and session failover the netlist has 725,289 cells, 165,904
-of them registers, at commit ``15df9f7`` (``SYNTH_THREADS=4``). Both checks
-below ran on that netlist, ``make gls`` with ``TB_JOBS=3`` and ``make
-gls-xstart``, and gave the same results as on the netlist of commit
-``d854cc2`` (728,925 cells), which preceded the change of the risk gate's
-release timing, the shared template registers of the decoders and the receive
-timer held in a halt. Before the second port the same target gave 614,029
+pnr-synth-top`` synthesizes at the slow corner. It is not laid out. At
+commit ``962176b`` the netlist has 725,039 cells, 165,907 of them registers
+(``SYNTH_THREADS=2``). Both checks below ran on that netlist, ``make gls``
+with ``TB_JOBS=2`` and ``make gls-xstart``, and gave the same results as on
+the netlists of commits ``15df9f7`` (725,289 cells) and ``d854cc2`` (728,925
+cells). Before the second port the same target gave 614,029
 cells and 141,497 registers at commit ``8fe20f1``, and release 1.0 gave
 526,556 cells and 118,555 registers at commit ``6509bd7``. Both checks passed
 on those netlists, with ``orders_directed`` and ``ab_fill_basic`` at the first
@@ -1112,18 +1127,107 @@ The netlist of the default build is not simulated, no run takes cell delays,
 and ``fo_timeout`` and the other failover tests run on the RTL only. The
 gate-level targets are not part of CI.
 
+Output timing
+~~~~~~~~~~~~~
+
+The SerDes and the host launch the chip's inputs and capture its outputs on
+the engine clock. The top-level SDCs (``syn/lpt.sdc`` of the default build,
+``syn/pnr/lpt_reduced.sdc`` of the reduced build and ``syn/lpt_kalman.sdc`` of
+the filter alone) give every input a least arrival of 50 ps after the edge and
+every output a minimum output delay of -50 ps, so that an output must hold
+its value for 50 ps after the edge. This is the least arrival of the block
+SDC.
+
+``make output-timing-NAME`` times setup and hold at every output of a
+synthesized netlist under its own SDC, at the slow corner (``WC``) and at the
+fast corner (``BC``, the libraries of the layout's ``BC`` corner), in the
+router's timer. NAME is ``reduced`` for the netlist of ``make
+pnr-synth-top``, ``default`` for that of ``make synth`` and ``kalman`` for
+that of ``make synth-kalman``. ``syn/output_timing.tcl`` writes the worst path
+to each output for each corner and check, and ``syn/check_output_timing.py``
+reads that report. The target fails on a negative slack, a missing or cut-off
+report, a line that the check cannot read, a corner and check with no timed
+output, and an output that no path reaches unless only tie cells drive it.
+It is not part of CI.
+
+A synthesized netlist has an ideal clock, no wires, no load at its ports and
+no hold repair, because synthesis does not repair hold. Its setup slack at the
+outputs is therefore an estimate, and its hold slack is that before repair.
+Without wires and loads the delays are shorter than after layout, so the hold
+slack errs on the safe side. Which timing signs off hold at the outputs
+depends on the build:
+
+- In the reduced build, every output of ``lpt_top`` is an output of one block
+  (``control``, ``rx_0`` to ``rx_3``, ``order_tx_0``, ``order_tx_1`` or
+  ``event_log``) with no gate of ``lpt_top`` on its way. The block SDC gives
+  that output the same 50 ps, counted from the clock at a register of the
+  block, and the layout times it at both corners with its clock tree and
+  extracted parasitics and repairs hold. The hold columns of the results
+  table and ``make pnr-check`` therefore cover these outputs after repair, and
+  ``make output-timing-reduced`` shows them before repair.
+- The filter is laid out as the ``kalman`` block, whose outputs are timed and
+  repaired under the block SDC in the same way. ``syn/lpt_kalman.sdc`` serves
+  only the estimate of the filter alone.
+- The default build is not laid out, so its check is the only timing of its
+  outputs, and a hold miss in it stands until a layout repairs it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Outputs timed (constant)
+     - Setup WC / BC (ps)
+     - Hold WC (ps)
+     - Hold BC (ps)
+     - Result
+   * - ``reduced``
+     - 372 (12)
+     - 1,789.9 / 1,926.9
+     - 20.2
+     - -16.1
+     - failed, 369 outputs below zero at ``BC``
+   * - ``default``
+     - 372 (12)
+     - 1,733.1 / 1,901.4
+     - 20.2
+     - -16.1
+     - failed, 369 outputs below zero at ``BC``
+   * - ``kalman``
+     - 546 (0)
+     - 1,947.9 / 2,008.2
+     - 30.3
+     - -11.5
+     - failed, every output below zero at ``BC``
+
+All three rows come from the netlists of ``make pnr-synth-top``, ``make
+synth`` and ``make synth-kalman`` at commit ``962176b``. The constant outputs
+are ``m_axis_tkeep`` and the two low bits of each cash port's
+``tx_block_o``. Every output that misses at ``BC`` comes from a register with
+at most an inverter behind it, which take 34 ps to 48 ps there, less than the
+50 ps. The misses range from -16.1 ps (bit 1 of each order port's
+``tx_block_o``, straight from a register of the encoder) to -6.1 ps in both
+builds and to -2.2 ps in the filter. Only the
+three ready outputs of the register interface meet hold at ``BC`` (1.3 ps to
+8.7 ps).
+
+The layout of a block buffers its outputs and adds hold buffers where
+needed. Timed outside any target with its extracted parasitics, the routed
+``feed_decoder_0`` of run 6 meets hold at every output at ``BC`` with
+28.4 ps to spare, its worst output (``trig_o`` bit 263) passing one port
+buffer and one hold buffer.
+
 Synthesis of the default build
 ------------------------------
 
 ``make synth`` synthesizes the default build of ``rtl/lpt.f`` flattened at
 the slow corner, and then a second time with every module kept whole, so that
-its cell report gives each unit's own cells and registers. With the second
-order port and session failover the flattened run gives 795,003 cells
-(176,208 registers) and meets the clock of 2.560 ns with 28 ps to spare by
-the synthesis estimate of the layout, with the latest path in a multiplier of
-the index estimator, as in release 1.1. Both runs come from one ``make
-synth`` at commit ``15df9f7`` with ``SYNTH_THREADS=3``. The target does not
-fail on a negative slack, so a miss is seen only in its output.
+its cell report gives each unit's own cells and registers. At commit
+``962176b`` the flattened run gives 796,652 cells (176,211 registers) and
+meets the clock of 2.560 ns with 24 ps to spare by the synthesis estimate of
+the layout, with the latest path in a multiplier of the index estimator, as in
+release 1.1. Both runs come from one ``make synth`` at that commit with
+``SYNTH_THREADS=2``, which took 153 s of wall time. The target does not fail
+on a negative slack, so a miss is seen only in its output.
 
 The first run of the failover RTL, at commit ``945d579`` (196 s of wall time
 with ``SYNTH_THREADS=2``), gave 810,926 cells (176,148 registers) and missed
@@ -1252,75 +1356,75 @@ registers, with every instance of a unit counted.
      - Registers
    * - ``lpt_feed_decoder``
      - 3
-     - 177,765
-     - 36,410
+     - 178,075
+     - 36,413
    * - ``lpt_decision``
      - 1
-     - 114,160
+     - 113,814
      - 31,475
    * - ``lpt_index_est``
      - 1
-     - 88,411
+     - 88,558
      - 15,676
    * - ``lpt_hdr_parser``
      - 4
-     - 85,695
+     - 85,588
      - 17,364
    * - ``lpt_risk_gate``
      - 1
-     - 83,525
+     - 84,001
      - 13,006
    * - ``lpt_order_tx``
      - 2
-     - 81,711
+     - 81,637
      - 18,046
    * - ``lpt_kalman``
      - 1
-     - 63,887
+     - 63,878
      - 13,097
    * - ``lpt_event_log``
      - 1
-     - 49,549
+     - 49,479
      - 12,076
    * - ``lpt_resp_decoder``
      - 1
-     - 23,056
+     - 22,885
      - 3,767
    * - ``lpt_rx_mac``
      - 4
-     - 19,564
+     - 19,733
      - 3,776
    * - ``lpt_fut_book``
      - 1
-     - 15,341
+     - 15,368
      - 5,257
    * - ``lpt_inst_lookup``
      - 2
-     - 10,271
+     - 10,319
      - 2,186
    * - ``lpt_rx_pcs``
      - 4
-     - 9,689
+     - 9,756
      - 2,000
    * - ``lpt_tcp_session``
      - 2
-     - 8,002
+     - 8,044
      - 1,853
    * - ``lpt_time``
      - 1
-     - 4,220
+     - 4,251
      - 920
    * - ``lpt_failover``
      - 1
-     - 1,826
+     - 1,834
      - 402
    * - ``lpt_csr``
      - 1
-     - 1,484
+     - 1,499
      - 233
    * - ``lpt_tx_idle``
      - 2
-     - 505
+     - 504
      - 244
    * - ``lpt_reset_sync``
      - 1
@@ -1328,9 +1432,9 @@ registers, with every instance of a unit counted.
      - 2
    * - top level
      - 1
-     - 272
+     - 243
      - 0
    * - total
      - 35
-     - 838,937
-     - 177,790
+     - 839,470
+     - 177,793
