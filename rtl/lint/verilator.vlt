@@ -3,8 +3,9 @@
 // package constants serve every unit, and each unit uses only some of them
 lint_off -rule UNUSEDPARAM -file "*/lpt_pkg.sv"
 
-// assertions name the asynchronous reset in their disable condition
-lint_off -rule SYNCASYNCNET
+// the last stage of the reset synchronizer is the engine's asynchronous reset,
+// and lint counts the whole vector, whose earlier stages feed it as data
+lint_off -rule SYNCASYNCNET -file "*/lpt_reset_sync.sv"
 
 // the residue constant serves the receive mac only
 lint_off -rule UNUSEDPARAM -file "*/lpt_crc_pkg.sv"
