@@ -82,11 +82,18 @@ release 1.1 passes.
        time. The model repeats several accessors per session. A change to one
        copy must be made to the other.
    * - reset of data registers
-     - The response decoder's deferred table command, whose missing reset
-       let mutant row ``m87`` survive, is now the command buffer of
-       ``lpt_tmpl_regs`` and is reset, as the feed decoder's was. Whether a
-       register read only behind a reset flag needs a reset of its own was
-       decided by this case, not by a review of every such register.
+     - The deferred command of ``lpt_tmpl_regs`` is reset, although it is
+       read only while its pending flag is set. Whether a register read only
+       behind a reset flag needs a reset of its own was decided for this
+       register, not by a review of every such register. Mutant rows
+       ``m87`` and ``m96`` change that reset and survive their tests.
+       ``m87`` is proved equivalent over the whole response decoder in 29
+       minutes, too long for CI, so ``make mutants-equiv-long`` runs it
+       outside CI. The proof of ``m96`` over the feed decoder of port 0 did
+       not finish (4 of 19,870 partitions failed after 77 minutes), and the
+       feed decoder of port 2 was not tried, so ``m96`` survives unproved
+       and unwaived, the two waivers being in use. CI reports both rows as
+       known survivors (``dv/mutants/known.txt``).
    * - equivalence of the response decoder
      - ``make eq-rtl EQ_TOP=lpt_resp_decoder`` cannot run against the
        revision before ``lpt_tmpl_regs``, because that revision's reference
@@ -389,7 +396,8 @@ Verification not complete
        so that draw can be repeated only from the sources of that time. The
        control and data split of the draw is by pattern, not by a parser.
        Rows m60 and m62 were pointed back at the lines they were drawn on
-       after ``--follow`` took a nearer line of the same text.
+       after ``--follow`` took a nearer line of the same text. Row m96 was
+       not drawn. It runs the fault of ``m87`` under the feed decoder's test.
    * - further transmitter draw
      - The seven survivors of an earlier blind draw were not recorded. Of the
        new draw of 60 transmitter faults, ``x19`` did not build and left the

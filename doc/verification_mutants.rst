@@ -82,15 +82,7 @@ session 1 unused. Row m90 (``rtl/lpt_risk_gate.sv``, ``held_q[2]`` to
 ``held_q[3]``) indexes past the three held releases and does not elaborate,
 so it left the table, and row m94 was drawn in its place with the same options
 and ``--add-data 1 --seed lapis2``, which read its lines from the tree of the
-commit that adds it. Row m87 (``rtl/lpt_resp_decoder_regs.sv``, the reset
-value of the deferred table command) survived, and its equivalence could not
-be shown in the time of the CI step: over the whole response decoder the
-proof had not finished after 30 minutes, and the smaller proofs that were
-tried cannot see that the register is read only while the command is
-pending, which holds from reset only. The register holds data that is read
-only under the pending flag, which is reset, so it lost its reset as the
-engine's other data registers have none, its line is gone, and the row left
-the table. Row m95 was drawn in its place with the same options and
+commit that adds it. Row m95 was drawn with the same options and
 ``--add-control 1 --seed lapis3``. When edits move a drawn line, ``draw.py --follow`` points its row at the
 line that now holds the old text, and a row whose text is gone would leave the
 table. With ``--since REV``, the row's line in the table of that revision is
@@ -299,7 +291,8 @@ is replaced by ``BuildCfg`` on both sides so that the build defines reach the
 module. Each partition is tried with the SAT-based induction of depth 5,
 stopped after 60 s, and then with abc pdr. The induction settles most
 partitions fastest, but had not settled the CRC of the encoder after
-10 minutes, which structural hashing in pdr settles at once.
+10 minutes, which structural hashing in pdr settles at once. A row that
+names ``first=pdr`` in its line of the list tries pdr first.
 
 Some mutants differ from the unchanged module only under an input sequence
 that the enclosing unit never produces. Such a row names the unit in its line
@@ -444,10 +437,12 @@ for ``m77``, and decoder tests of the fill feature (``fill``,
   reset`` and is proved equivalent on ``lpt_seq_tracker`` alone. The first
   proof left only ``sum_low_q`` unmatched and failed at ``next_low_q``,
   whose partition took ``sum_valid_q`` as a free input. With ``sum_valid_q``
-  also unmatched (``nomatch=sum_valid_q``), ``equiv.py --only m79 --jobs 1``
-  proved all 1,523 partitions by SAT-based induction in 11 min 31 s, and
-  ``run.py --only m79 --jobs 1`` then accepted the row as survived and proved
-  equivalent, with exit code 0.
+  also unmatched (``nomatch=sum_valid_q``), ``equiv.py --only m79 --jobs 2``
+  proved all 1,523 partitions by SAT-based induction in 2 min 42 s on commit
+  03b9c57.
+
+Rows m78, m79 and m81 were last run on commit 03b9c57, with the outcomes of
+the table below.
 
 Rows m66 to m68 were run in the same way with ``--only m66,m67,m68`` on the
 design of commit ea24df7 merged with the pointer write test. The baseline
@@ -460,13 +455,8 @@ its row now names.
 
 Rows m82 to m95 were run with ``run.py --only`` on the design of their draw
 (m83 to m88 and m94 on their unit testbench, the others on the top-level
-testbench with the C model), m18 to m20, m48 to m51 and m91 again after
-the risk gate's last change, and m88 again after the deferred command
-register lost its reset. The baseline of each test passed. ``m87``
-changes the reset value of the response decoder's deferred table command,
-which reaches the template table only with the write strobe of an applied
-command, and every applied command loads it first. It survived, and its row
-left the table as the section on changes to the table gives.
+testbench with the C model), and m18 to m20, m48 to m51 and m91 again after
+the risk gate's last change. The baseline of each test passed.
 
 The template words, staging registers, deferred command and template table of
 both decoders later moved into one module, ``lpt_tmpl_regs``, and the
@@ -479,6 +469,64 @@ same operator (m86, formerly the refusal of a command while one is pending,
 is now the acceptance of a command, as the refusal is m35's line). The seven
 rows were run with ``run.py --only`` on the new design, and each was killed
 by the test of its row, with passing baselines.
+
+Row m87 stands on the reset of the deferred command in ``lpt_tmpl_regs``
+(``cmd_q <= '0;`` to ``cmd_q <= '1;``), the fault it had on the response
+decoder's own command register. A row names one test and the module serves
+both decoders, so row m96 puts the same fault under the feed decoder's test
+(``test-feed-decoder host``, the draw script's test for the module). Row m96
+was not drawn. It takes the line, operator and fault that ``draw.py --list``
+gives for that line.
+
+Both rows survive their tests (9 and 4 runs), and m96 also survives every
+test of the feed decoder's testbench (``run.py --only m96 --test
+test-feed-decoder``, 76 runs). The command is read only while its pending
+flag is set, and the write that sets the flag loads it, so its reset value
+reaches neither the template table nor the sequence tracker. The proofs of
+both rows read the whole decoder that holds the module (``top=lpt_resp_decoder``,
+and ``top=lpt_feed_decoder`` of port 0 with the file list
+``dv/mutants/feed_decoder.f``), because the rule that the command is read only
+while pending holds from reset only. The command, its pending flag, the apply
+strobes and the nets that carry the command are left unmatched, so every
+partition that reads the command also holds the flag. Each partition of the
+template table then holds the table's whole write network, which SAT-based
+induction proved in 47 s with 4.8 GB of memory for one partition and abc pdr
+in 9 s with 240 MB, so both rows name ``first=pdr``.
+
+These proofs are far longer than the others, so they stand in
+``dv/mutants/equivalent_long.txt`` and run outside CI (``make
+mutants-equiv-long``, into the folder that ``make mutants`` reads, so that a
+later ``make mutants`` counts their rows as proved). In CI both rows are
+listed in ``dv/mutants/known.txt``: ``run.py`` reports a listed survivor as
+known and does not fail on it, and still fails on a listed row that does not
+build or apply.
+
+.. list-table:: Proofs of m87 and m96
+   :header-rows: 1
+
+   * - Mutant
+     - Unit read
+     - Partitions
+     - Time
+     - Outcome
+   * - ``m87``
+     - ``lpt_resp_decoder``
+     - 4,601
+     - 28 min 52 s
+     - proved, at commit ``d39f603``
+   * - ``m96``
+     - ``lpt_feed_decoder``, port 0
+     - 19,870
+     - 77 min 5 s
+     - not proved, at commit ``03b9c57``: 4 partitions of the fault unit's
+       event data (``u_faults.source_data``) failed; the row's line now
+       leaves that net unmatched too, which has not been run to its end
+
+Each proof ran alone with ``equiv.py --only <id> --jobs 2`` beside other
+jobs. Port 1 differs from port 0 only in constants. Port 2 adds the order
+response stream, which reads the table but not the command, and was not
+proved. m87 is therefore proved equivalent outside CI, and m96 survives with
+no proof and no waiver, as the known issues list.
 
 .. csv-table:: Results of the mutant run
    :header: Mutant, Unit, Class, Test, Outcome
@@ -567,7 +615,7 @@ by the test of its row, with passing baselines.
    ``m84``, failover, data, ``test-failover``, killed
    ``m85``, failover, control, ``test-failover``, killed
    ``m86``, resp_decoder, control, ``test-resp-decoder``, killed
-   ``m87``, resp_decoder, control, ``test-resp-decoder``, survived (row left the table, its line is gone)
+   ``m87``, resp_decoder, control, ``test-resp-decoder``, survived (proved equivalent outside CI)
    ``m88``, resp_decoder, control, ``test-resp-decoder``, killed
    ``m89``, risk_gate, data, ``tb-test fo_queue_full``, killed
    ``m90``, risk_gate, data, ``tb-test orders_directed``, build error (row left the table)
@@ -576,9 +624,11 @@ by the test of its row, with passing baselines.
    ``m93``, top, data, ``tb-test fo_two_ports``, killed
    ``m94``, resp_decoder, data, ``test-resp-decoder``, killed
    ``m95``, rx_pcs, control, ``tb-test pcs_lock``, killed
+   ``m96``, feed_decoder, control, ``test-feed-decoder host``, survived (not proved)
 
-Six mutants survive their test and are proved equivalent: ``m05``, ``m10``
-and ``m58`` below, and ``m60``, ``m61`` and ``m79`` above.
+Seven mutants survive their test and are proved equivalent: ``m05``,
+``m10`` and ``m58`` below, and ``m60``, ``m61``, ``m79`` and ``m87`` above
+(``m87`` outside CI). ``m96`` survives and is not proved.
 
 * ``m05`` leaves ``op_q.valid`` set when a lane accepts the operation. The bit
   is read only while ``state_q`` is ``StOffer``, every entry into ``StOffer``

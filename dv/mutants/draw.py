@@ -17,7 +17,6 @@ REMOVED = {
     "m47": ("rtl/lpt_tx_regs.sv", 461, "host_buf_q[2*word-1] indexes below the buffer for word 0 and does not elaborate"),
     "m80": ("rtl/lpt_seq_tracker.sv", 396, "'0 assigned to the enum next_line_q does not elaborate"),
     "m90": ("rtl/lpt_risk_gate.sv", 758, "held_q[3] indexes past the three held releases and does not elaborate"),
-    "m87": ("rtl/lpt_resp_decoder_regs.sv", 257, "the reset of the deferred command register, whose line is gone"),
 }
 # constant tables written by a generator, left out of the draw
 GENERATED = {"rtl/lpt_kalman_seed.sv"}

@@ -19,7 +19,7 @@ def packages(root="."):
         return [path for path in handle.read().split() if path.endswith("_pkg.sv")]
 
 
-CONTEXT_KEYS = ("top", "list", "match", "nomatch", "blackbox", "wrapper", "lemma", "driver")
+CONTEXT_KEYS = ("top", "list", "match", "nomatch", "blackbox", "wrapper", "lemma", "driver", "first")
 
 
 def read_list(path):
@@ -200,9 +200,15 @@ def prove(row, defines, folder, jobs, timeout, context):
                 handle.write(f"gold-nomatch {name}\ngate-nomatch {name}\n")
             handle.write("\n")
         # the SAT-based induction settles most partitions fastest, but not the CRC, which falls
-        # through to pdr, where structural hashing settles it at once
-        handle.write("[strategy sat]\nuse sat\ndepth 5\ntimeout 60\n\n")
-        handle.write("[strategy pdr]\nuse sby\nengine abc pdr\ntimeout 600\n")
+        # through to pdr, where structural hashing settles it at once. A row can put pdr first
+        # where the induction would unroll a large register file in every partition
+        strategies = {"sat": "[strategy sat]\nuse sat\ndepth 5\ntimeout 60\n",
+                      "pdr": "[strategy pdr]\nuse sby\nengine abc pdr\ntimeout 600\n"}
+        first = context.get("first", "sat")
+        if first not in strategies:
+            sys.exit(f"{row['id']}: first={first} names no strategy")
+        order = [first] + [name for name in strategies if name != first]
+        handle.write("\n".join(strategies[name] for name in order))
     log = os.path.join(folder, "eqy.log")
     code = run_bounded(["eqy", "-j", str(jobs), "-f", "proof.eqy"], folder, log, timeout)
     with open(log) as handle:

@@ -6,7 +6,7 @@ MUTANTS_ONLY ?=
 MUTANTS_JOBS ?= 4
 MUTANTS_TIMEOUT ?= 900
 
-.PHONY: mutants mutants-list mutants-equiv mutants-tx-extra mutants-tx-extra-equiv
+.PHONY: mutants mutants-list mutants-equiv mutants-equiv-long mutants-tx-extra mutants-tx-extra-equiv
 
 # the rows listed as equivalent are proved again first, on the sources as they are
 mutants: mutants-equiv
@@ -22,6 +22,14 @@ mutants-list:
 mutants-equiv:
 	python3 dv/mutants/equiv.py --build $(BUILD)/mutants/equiv --jobs $(MUTANTS_JOBS) \
 	  $(if $(MUTANTS_ONLY),--only $(MUTANTS_ONLY))
+
+# Proofs too long for CI, each reading a whole decoder, into the same folder, so that a later
+# make mutants counts their rows as proved rather than known.
+MUTANTS_EQUIV_LONG_TIMEOUT ?= 7200
+
+mutants-equiv-long:
+	python3 dv/mutants/equiv.py --list dv/mutants/equivalent_long.txt --build $(BUILD)/mutants/equiv \
+	  --jobs $(MUTANTS_JOBS) --timeout $(MUTANTS_EQUIV_LONG_TIMEOUT) $(if $(MUTANTS_ONLY),--only $(MUTANTS_ONLY))
 
 # the further draw in the order transmitter, a table of its own judged by the whole unit testbench
 MUTANTS_TX_DIR := dv/mutants/order_tx_extra

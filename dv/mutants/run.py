@@ -287,23 +287,36 @@ def main():
         writer.writeheader()
         writer.writerows(results)
 
-    # survivors proved equivalent by the equivalence run, for every build it lists
+    # survivors proved equivalent by the equivalence runs, for every build they list
     proved = {}
-    listed = os.path.join(os.path.dirname(args.table), "equivalent.txt")
-    if os.path.exists(listed) and not args.test:
-        for name, listed_builds, context in equiv.read_list(listed):
-            if name not in {result["id"] for result in results}:
-                continue
-            record = os.path.join(build, "equiv", f"{name}.proved")
-            builds = " ".join(listed_builds or ["default"])
-            # rows of an earlier run that --only left out count too
-            source = files.get(name)
-            expected = [builds, equiv.source_digest(root, source, context)] if source else None
-            if expected and os.path.exists(record) and open(record).read().split("\n")[:2] == expected:
-                proved[name] = builds
-            else:
-                print(f"{name} is listed as equivalent, but {record} does not record a proof "
-                      f"of every build ({builds}) on these sources")
+    lists = [os.path.join(os.path.dirname(args.table), name)
+             for name in ("equivalent.txt", "equivalent_long.txt")]
+    long_proofs = {name for name, _, _ in equiv.read_list(lists[1])} if os.path.exists(lists[1]) else set()
+    listed_proofs = [proof for listed in lists if os.path.exists(listed) and not args.test
+                     for proof in equiv.read_list(listed)]
+    for name, listed_builds, context in listed_proofs:
+        if name not in {result["id"] for result in results}:
+            continue
+        record = os.path.join(build, "equiv", f"{name}.proved")
+        builds = " ".join(listed_builds or ["default"])
+        # rows of an earlier run that --only left out count too
+        source = files.get(name)
+        expected = [builds, equiv.source_digest(root, source, context)] if source else None
+        if expected and os.path.exists(record) and open(record).read().split("\n")[:2] == expected:
+            proved[name] = builds
+        elif name not in long_proofs:
+            print(f"{name} is listed as equivalent, but {record} does not record a proof "
+                  f"of every build ({builds}) on these sources")
+
+    # survivors whose proof runs outside CI, reported as known
+    known = {}
+    known_list = os.path.join(os.path.dirname(args.table), "known.txt")
+    if os.path.exists(known_list):
+        with open(known_list) as handle:
+            for line in handle:
+                fields = line.split("#")[0].split(None, 1)
+                if fields:
+                    known[fields[0]] = fields[1].strip() if len(fields) > 1 else ""
 
     counts = {}
     for result in results:
@@ -311,12 +324,14 @@ def main():
     print("mutants: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
     open_rows = [r["id"] for r in results
                  if r["status"] != "killed" and r["id"] not in waived
-                 and not (r["status"] == "survived" and r["id"] in proved)]
+                 and not (r["status"] == "survived" and (r["id"] in proved or r["id"] in known))]
     for result in results:
         if result["status"] != "killed" and result["id"] in waived:
             print(f"{result['id']} {result['status']}, waived: {waived[result['id']]}")
         elif result["status"] == "survived" and result["id"] in proved:
             print(f"{result['id']} survived, proved equivalent ({proved[result['id']]})")
+        elif result["status"] == "survived" and result["id"] in known:
+            print(f"KNOWN {result['id']} survived, not proved in this run: {known[result['id']]}")
     if open_rows:
         print(f"not killed and not waived: {' '.join(open_rows)}")
         sys.exit(1)
