@@ -103,15 +103,16 @@ release 1.1 passes.
        the reset the check gave no answer. The feed decoder was proved equal
        to the revision before for ports 0 and 2.
    * - CI time
-     - ``.ci/run`` on a clean clone of commit ``6ef2031``, alone on the
-       eight-core machine with an empty home folder, took 2,481 s, of which
-       ``make ci`` took 2,470 s, against about half an hour. Its coverage step
-       set the end (2,470 s, with the four image builds taking 780 s, 590 s,
-       1,573 s and 673 s, two at a time), then the formal step (2,011 s), the
-       top-level list (1,942 s) and the list from random register values
-       (1,903 s). The failover tests, the fourth coverage image and the
+     - ``.ci/run`` on a clean clone of commit ``791388a``, with an empty home
+       folder and a proof of two cores running beside it, took 2,197 s, of
+       which ``make ci`` took 2,187 s, against about half an hour. Its
+       coverage step set the end (2,186 s), then the formal step (1,875 s),
+       the top-level list (1,751 s) and the list from random register values
+       (1,717 s). The failover tests, the fourth coverage image and the
        two-session proof tasks account for the growth over the 1,881 s of
-       release 1.1. No test left CI for this.
+       release 1.1. No test left CI for this. The equivalence proofs of
+       mutant rows ``m87`` and ``m96`` run outside CI (see the reset of data
+       registers above).
    * - failover event queue
      - The failover unit's ``EVENTS_DROPPED`` is never reached. By reasoning
        the eight-entry queue holds at most about five events, which is not
