@@ -488,10 +488,12 @@ and ``top=lpt_feed_decoder`` of port 0 with the file list
 ``dv/mutants/feed_decoder.f``), because the rule that the command is read only
 while pending holds from reset only. The command, its pending flag, the apply
 strobes and the nets that carry the command are left unmatched, so every
-partition that reads the command also holds the flag. Each partition of the
-template table then holds the table's whole write network, which SAT-based
-induction proved in 47 s with 4.8 GB of memory for one partition and abc pdr
-in 9 s with 240 MB, so both rows name ``first=pdr``.
+partition that reads the command also holds the flag. In the feed decoder
+these include the event sources of the fault unit (``u_faults.source_valid``
+and ``source_data``), whose load entry carries the command's channel. Each
+partition of the template table then holds the table's whole write network,
+which SAT-based induction proved in 47 s with 4.8 GB of memory for one
+partition and abc pdr in 9 s with 240 MB, so both rows name ``first=pdr``.
 
 These proofs are far longer than the others, so they stand in
 ``dv/mutants/equivalent_long.txt`` and run outside CI (``make
@@ -516,17 +518,18 @@ build or apply.
      - proved, at commit ``d39f603``
    * - ``m96``
      - ``lpt_feed_decoder``, port 0
-     - 19,870
-     - 77 min 5 s
-     - not proved, at commit ``03b9c57``: 4 partitions of the fault unit's
-       event data (``u_faults.source_data``) failed; the row's line now
-       leaves that net unmatched too, which has not been run to its end
+     - 19,650
+     - 62 min 24 s
+     - proved, at commit ``4f24bff``
 
-Each proof ran alone with ``equiv.py --only <id> --jobs 2`` beside other
-jobs. Port 1 differs from port 0 only in constants. Port 2 adds the order
-response stream, which reads the table but not the command, and was not
-proved. m87 is therefore proved equivalent outside CI, and m96 survives with
-no proof and no waiver, as the known issues list.
+Each proof ran alone at two jobs beside other jobs (``equiv.py --only <id>
+--jobs 2``, which ``make mutants-equiv-long MUTANTS_ONLY=<id>
+MUTANTS_JOBS=2`` runs). With both records in place, ``make mutants
+MUTANTS_ONLY=m78,m79,m81,m87,m96 MUTANTS_JOBS=2`` on commit 4f24bff killed
+m78 and m81, proved m79 again and accepted m87 and m96 as survived and proved
+equivalent, with exit code 0 in 157 s. The proof of m96 covers port 0. Port 1
+differs from it only in constants, and port 2 adds the order response stream,
+which reads the table but not the command. Neither of the two was proved.
 
 .. csv-table:: Results of the mutant run
    :header: Mutant, Unit, Class, Test, Outcome
@@ -624,11 +627,11 @@ no proof and no waiver, as the known issues list.
    ``m93``, top, data, ``tb-test fo_two_ports``, killed
    ``m94``, resp_decoder, data, ``test-resp-decoder``, killed
    ``m95``, rx_pcs, control, ``tb-test pcs_lock``, killed
-   ``m96``, feed_decoder, control, ``test-feed-decoder host``, survived (not proved)
+   ``m96``, feed_decoder, control, ``test-feed-decoder host``, survived (proved equivalent outside CI)
 
-Seven mutants survive their test and are proved equivalent: ``m05``,
-``m10`` and ``m58`` below, and ``m60``, ``m61``, ``m79`` and ``m87`` above
-(``m87`` outside CI). ``m96`` survives and is not proved.
+Eight mutants survive their test and are proved equivalent: ``m05``,
+``m10`` and ``m58`` below, and ``m60``, ``m61``, ``m79``, ``m87`` and ``m96``
+above (``m87`` and ``m96`` outside CI).
 
 * ``m05`` leaves ``op_q.valid`` set when a lane accepts the operation. The bit
   is read only while ``state_q`` is ``StOffer``, every entry into ``StOffer``
