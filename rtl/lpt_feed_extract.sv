@@ -400,19 +400,19 @@ module lpt_feed_extract
     end
   end
 
-  // live records lie at or above the number their packet was compared with, and fill
+  // live records lie at or after the number their packet was compared with, and fill
   // records inside the open range
   for (genvar slot = 0; slot < NumContexts; slot++) begin : gen_checks
     a_fill_inside :
     assert property (@(posedge clk) disable iff (!rst_ni)
       !emit[slot] || live[slot] ||
-        (fill_open_i && fill_low_i <= msg_seq[slot] && msg_seq[slot] <= fill_high_i))
+        (fill_open_i && msg_seq[slot] - fill_low_i <= fill_high_i - fill_low_i))
     else $error("fill record outside the open range");
     a_live_above :
     assert property (@(posedge clk) disable iff (!rst_ni)
       !emit[slot] || !live[slot] ||
-        {1'b0, seq_i} + (SeqW + 1)'(ctx_q[slot].index) >= {1'b0, packet_expected_q})
-    else $error("live record below the expected number");
+        !seq_after(packet_expected_q, msg_seq[slot]))
+    else $error("live record before the expected number");
   end
   a_count_after_skip :
   assert property (@(posedge clk) disable iff (!rst_ni)

@@ -427,8 +427,8 @@ module lpt_feed_faults
   for (genvar channel = 0; channel < NumChannels; channel++) begin : gen_checks
     a_range_order :
     assert property (@(posedge clk) disable iff (!rst_ni)
-      !open_q[channel] || low_q[channel] <= high_q[channel])
-    else $error("open range above its own end");
+      !open_q[channel] || !seq_after(low_q[channel], high_q[channel]))
+    else $error("open range past its own end");
     a_deadline_live :
     assert property (@(posedge clk) disable iff (!rst_ni)
       !open_q[channel] || deadline_q[channel] != '0)
@@ -436,10 +436,12 @@ module lpt_feed_faults
     a_low_rises :
     assert property (@(posedge clk) disable iff (!rst_ni) !$past(
         open_q[channel]
-    ) || !open_q[channel] || low_q[channel] >= $past(
+    ) || !open_q[channel] || low_q[channel] == $past(
         low_q[channel]
+    ) || seq_after(
+        low_q[channel], $past(low_q[channel])
     ))
-    else $error("lowest unfilled number fell");
+    else $error("lowest unfilled number moved back");
     a_high_fixed :
     assert property (@(posedge clk) disable iff (!rst_ni) !$past(
         open_q[channel]

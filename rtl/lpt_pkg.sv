@@ -94,6 +94,13 @@ package lpt_pkg;
   localparam int unsigned FillWindowW = 24;
   localparam int unsigned FillLenW = 16;
 
+  // sequence numbers run modulo 2^64, and a lies after b when (a - b) is between 1 and 2^63
+  function automatic logic seq_after(logic [SeqW-1:0] a, logic [SeqW-1:0] b);
+    logic [SeqW-1:0] back;
+    back = b - a;
+    return back[SeqW-1];
+  endfunction
+
   // pipeline offsets from the trigger cycle t, in register stages from rx_block_i
   localparam int unsigned LatPcs = 2;
   localparam int unsigned LatMac = 1;

@@ -91,8 +91,6 @@ module lpt_seq_tracker
     output logic [NumChannels-1:0][SeqW-1:0] expected_o
 );
 
-  localparam int unsigned DiffW = SeqW + 1;
-
   logic [NumChannels-1:0][SeqW-1:0] spec_q;
   logic [NumChannels-1:0][SeqW-1:0] committed_q;
   logic [NumChannels-1:0][LoadCountW-1:0] load_count_q;
@@ -107,15 +105,15 @@ module lpt_seq_tracker
 
   // sequence compare
   logic compare_q;
-  logic [DiffW-1:0] diff_q;
+  logic [SeqW-1:0] diff_q;
   logic [SeqW-1:0] rise_q;
-  logic [DiffW-1:0] low_diff_q;
+  logic [SeqW-1:0] low_diff_q;
   logic [SeqW-1:0] high_diff_q;
   logic [CountW-1:0] compare_count_q;
   logic [ChanW-1:0] compare_channel_q;
   logic [FrameIdW-1:0] compare_frame_q;
   logic [SeqW-1:0] compare_seq_q;
-  logic [DiffW-1:0] diff;
+  logic [SeqW-1:0] diff;
   logic below;
   logic equal;
   logic rise;
@@ -155,7 +153,7 @@ module lpt_seq_tracker
   logic [ChanW-1:0] end_channel_q;
   logic [FrameIdW-1:0] end_frame_q;
   logic sum_valid_q;
-  logic [DiffW-1:0] sum_q;
+  logic [SeqW-1:0] sum_q;
   logic sum_header_q;
   logic [SeqW-1:0] sum_expected_q;
   logic [ChanW-1:0] sum_channel_q;
@@ -198,13 +196,14 @@ module lpt_seq_tracker
 
   // compare against the expected value, a one-beat packet ends in its first cycle
   assign expected = first_i ? spec_q[first_channel_i] : expected_q;
-  assign diff = {1'b0, expected_q} - {1'b0, seq_i};
+  assign diff = expected_q - seq_i;
 
   // sequence and fill cases
   always_comb begin
+    // a packet exactly 2^63 from the expected number is taken as a gap
     equal = diff_q == '0;
-    below = !diff_q[SeqW] && !equal;
-    rise  = diff_q[SeqW];
+    rise  = diff_q[SeqW-1];
+    below = !rise && !equal;
     many  = (diff_q[SeqW-1:CountW] != '0) || (diff_q[CountW-1:0] >= compare_count_q);
     if (!below) begin
       skip_d = '0;
@@ -217,15 +216,14 @@ module lpt_seq_tracker
     window_on = window_i != '0;
     range_open = fill_open_i[compare_channel_q];
     other_line = packet_line_q != line_e'(range_line_q);
-    low_inside = !low_diff_q[SeqW] && low_diff_q[SeqW-1:CountW] == '0 &&
-        low_diff_q[CountW-1:0] < compare_count_q;
+    low_inside = low_diff_q[SeqW-1:CountW] == '0 && low_diff_q[CountW-1:0] < compare_count_q;
     high_many = (high_diff_q[SeqW-1:CountW] != '0) || (high_diff_q[CountW-1:0] >= compare_count_q);
     long_gap = rise_q[SeqW-1:FillLenW] != '0;
     range_length = range_high_q[FillLenW-1:0] - range_low_q[FillLenW-1:0] + 1'b1;
 
     case_second = compare_q && range_open && rise;
     case_fill = compare_q && range_open && !rise && other_line && low_inside;
-    case_lost = compare_q && range_open && other_line && low_diff_q[SeqW] && !rise;
+    case_lost = compare_q && range_open && other_line && low_diff_q[SeqW-1] && !rise;
     case_open = compare_q && !range_open && rise && !fault_i[compare_channel_q] && window_on &&
         !long_gap;
     case_long = compare_q && !range_open && rise && !fault_i[compare_channel_q] && window_on &&
@@ -291,7 +289,7 @@ module lpt_seq_tracker
       if (header_done_i) begin
         diff_q <= diff;
         rise_q <= seq_i - expected_q;
-        low_diff_q <= {1'b0, range_low_q} - {1'b0, seq_i};
+        low_diff_q <= range_low_q - seq_i;
         high_diff_q <= range_high_q - seq_i;
         compare_count_q <= count_i;
         compare_channel_q <= channel_i;
@@ -375,8 +373,7 @@ module lpt_seq_tracker
       end
       sum_valid_q <= end_q;
       if (end_q) begin
-        // the carry is kept for the compares, and numbers past 2^64 - 1 run on from 0
-        sum_q <= {1'b0, end_seq_q} + DiffW'(done_q);
+        sum_q <= end_seq_q + SeqW'(done_q);
         sum_header_q <= end_header_q;
         sum_expected_q <= end_expected_q;
         sum_channel_q <= end_channel_q;
@@ -389,15 +386,15 @@ module lpt_seq_tracker
       end
       next_valid_q <= sum_valid_q;
       if (sum_valid_q) begin
-        next_q <= (sum_header_q && sum_q > {1'b0, sum_expected_q}) ?
-            sum_q[SeqW-1:0] : sum_expected_q;
+        next_q <= (sum_header_q && seq_after(sum_q, sum_expected_q)) ? sum_q : sum_expected_q;
         next_channel_q <= sum_channel_q;
         next_frame_q <= sum_frame_q;
         next_fill_q <= sum_fill_q && sum_header_q;
         next_whole_q <= sum_whole_q;
         next_line_q <= sum_line_q;
-        next_low_q <= (sum_q > {1'b0, sum_low_q}) ? sum_q[SeqW-1:0] : sum_low_q;
-        next_passes_q <= sum_q > {1'b0, sum_high_q};
+        next_low_q <= seq_after(sum_q, sum_low_q) ? sum_q : sum_low_q;
+        next_passes_q <= seq_after(sum_q, sum_low_q) ? seq_after(sum_q, sum_high_q) :
+            seq_after(sum_low_q, sum_high_q);
       end
     end
   end
@@ -509,31 +506,15 @@ module lpt_seq_tracker
   assign read_spec_o = spec_q[read_channel_i];
   assign expected_o = spec_q;
 
-  // a capture whose sum carried can leave the expected number below an open range,
-  // so the checks keep that carry
-  logic next_carry_q;
-  logic [NumChannels-1:0] spec_carry_q;
-
-  // a restore between a packet's first beat and its capture can leave the channel above
-  // the packet's own copy, and the capture then lowers it, so the checks keep that copy
+  // a restore between a packet's first beat and its capture can leave the channel after
+  // the packet's own copy, and the capture then moves it back, so the checks keep that copy
   logic [SeqW-1:0] next_expected_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_carry_q <= 1'b0;
-      spec_carry_q <= '0;
       next_expected_q <= '0;
-    end else begin
-      if (sum_valid_q) begin
-        next_carry_q <= sum_header_q && sum_q[SeqW];
-        next_expected_q <= sum_expected_q;
-      end
-      if (case_open) begin
-        spec_carry_q[compare_channel_q] <= 1'b0;
-      end
-      if (capture && next_carry_q) begin
-        spec_carry_q[next_channel_q] <= 1'b1;
-      end
+    end else if (sum_valid_q) begin
+      next_expected_q <= sum_expected_q;
     end
   end
 
@@ -559,13 +540,13 @@ module lpt_seq_tracker
   else $error("packet in two sequence cases");
 
   // each check is one expression, as the proofs take them, and the range of the packet
-  // that opened it lies above the expected number until that packet's capture
+  // that opened it lies before the expected number until that packet's capture
   for (genvar channel = 0; channel < NumChannels; channel++) begin : gen_checks
     a_range_below :
     assert property (@(posedge clk) disable iff (!rst_ni)
       !fill_open_i[channel] || (opener_q && opener_channel_q == ChanW'(channel)) ||
-        {1'b0, fill_high_i[channel]} < {spec_carry_q[channel], spec_q[channel]})
-    else $error("open range not below the expected number");
+        seq_after(spec_q[channel], fill_high_i[channel]))
+    else $error("open range not before the expected number");
     a_spec_rises :
     assert property (@(posedge clk) disable iff (!rst_ni) $past(
         held_restore && held_channel_q == ChanW'(channel)
@@ -573,16 +554,16 @@ module lpt_seq_tracker
         capture_restore && next_channel_q == ChanW'(channel)
     ) || $past(
         load_i && load_channel_i == ChanW'(channel)
-    ) || $past(
-        capture && next_carry_q && next_channel_q == ChanW'(channel)
     ) || ($past(
-        capture && next_channel_q == ChanW'(channel) && next_expected_q < spec_q[channel]
-    ) && spec_q[channel] >= $past(
-        next_expected_q
-    )) || spec_q[channel] >= $past(
+        capture && next_channel_q == ChanW'(channel) && seq_after(spec_q[channel], next_expected_q)
+    ) && !seq_after(
+        $past(next_expected_q), spec_q[channel]
+    )) || spec_q[channel] == $past(
         spec_q[channel]
+    ) || seq_after(
+        spec_q[channel], $past(spec_q[channel])
     ))
-    else $error("expected number fell without a restore or a load");
+    else $error("expected number moved back without a restore or a load");
   end
 
 endmodule
