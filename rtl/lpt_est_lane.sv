@@ -317,7 +317,7 @@ module lpt_est_lane
 
   always_ff @(posedge clk) begin
     s3_forward_newer_q <= (s2_carry_q.load_count != s3_carry_q.load_count) ||
-        (s2_carry_q.seq > s3_carry_q.seq);
+        seq_after(s2_carry_q.seq, s3_carry_q.seq);
   end
 
   logic s3_reads_q;
@@ -408,7 +408,7 @@ module lpt_est_lane
   // the read word is compared without the forward mux in front, because the
   // compare sits on the path from the price RAM to its write enable
   assign stored_newer = (s3_carry_q.load_count != price_rdata.load_count) ||
-      (s3_carry_q.seq > price_rdata.seq);
+      seq_after(s3_carry_q.seq, price_rdata.seq);
   assign newer = forward ? s3_forward_newer_q : stored_newer;
   assign fill_refused = s3_carry_q.fill && !newer;
   assign price_apply = price_kind && constituent && !reload_skip && !fill_refused;
