@@ -41,23 +41,26 @@ module lpt_fut_book
     logic [LoadCountW-1:0] load_count;
   } rec_t;
 
-  // halves of a 64-bit compare, combined one stage later
+  // number lies after stored when the top bit of (stored - number) is set, and that bit
+  // is taken from the halves of the borrow compare one stage later
   typedef struct packed {
-    logic high_greater;
+    logic top_differs;
+    logic high_less;
     logic high_equal;
-    logic low_greater;
+    logic low_less;
   } seq_cmp_t;
 
   function automatic seq_cmp_t seq_compare(logic [SeqW-1:0] number, logic [SeqW-1:0] stored);
     seq_cmp_t result;
-    result.high_greater = number[SeqW-1:HalfSeqW] > stored[SeqW-1:HalfSeqW];
-    result.high_equal   = number[SeqW-1:HalfSeqW] == stored[SeqW-1:HalfSeqW];
-    result.low_greater  = number[HalfSeqW-1:0] > stored[HalfSeqW-1:0];
+    result.top_differs = number[SeqW-1] != stored[SeqW-1];
+    result.high_less   = stored[SeqW-2:HalfSeqW] < number[SeqW-2:HalfSeqW];
+    result.high_equal  = stored[SeqW-2:HalfSeqW] == number[SeqW-2:HalfSeqW];
+    result.low_less    = stored[HalfSeqW-1:0] < number[HalfSeqW-1:0];
     return result;
   endfunction
 
-  function automatic logic seq_greater(seq_cmp_t halves);
-    return halves.high_greater || (halves.high_equal && halves.low_greater);
+  function automatic logic seq_later(seq_cmp_t halves);
+    return halves.top_differs ^ (halves.high_less || (halves.high_equal && halves.low_less));
   endfunction
 
   // contract table
@@ -210,7 +213,7 @@ module lpt_fut_book
   // the side may have been written by the record ahead at the last edge, so that
   // record's number stands in for the stored one
   assign last_cmp = ahead_wrote_q ? ahead_cmp_q : stored_cmp_q;
-  assign fill_newer = !last_known || (last_load != rec_last.load_count) || seq_greater(last_cmp);
+  assign fill_newer = !last_known || (last_load != rec_last.load_count) || seq_later(last_cmp);
   assign fill_refused = rec_valid_q[Stages-1] && rec_last.fill && !fill_newer
                      && !clear_now[rec_last.contract];
 
