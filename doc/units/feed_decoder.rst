@@ -265,13 +265,16 @@ decides *K*, the number of leading messages that are skipped.
      - every message is decoded, the channel's fault is set and
        ``EvSeqGap`` is logged
 
-The sums are taken over 65 bits, so they never wrap. Skipped messages are
-framed and checked like the others, but produce no record.
+Sequence numbers run modulo 2^64. *A* lies after *B* when (*A* - *B*) modulo
+2^64 is between 1 and 2^63, and every compare, difference and sum of this
+section and the next is taken in that order and modulo 2^64. A packet whose
+*S* lies exactly 2^63 after *E* lies both after and before it, and is a gap.
+Skipped messages are framed and checked like the others, but produce no
+record.
 
 When the packet ends (the beat with ``pay_last``, or the beat with ``eof`` if
 the frame ends first), the speculative copy of its channel is set to the
-larger of *E* and *S* + *D*, compared over 65 bits and taken modulo 2^64,
-where *D* is *N* for a well-formed packet and the malformed index *m*
+later of *E* and *S* + *D*, where *D* is *N* for a well-formed packet and the malformed index *m*
 (defined below) for a malformed one. If the packet header was cut off, the speculative copy keeps
 *E*. The new value is written at the edge that ends cycle *e* + 4, where *e*
 is the cycle in which the ending beat was at the input.
@@ -377,7 +380,9 @@ and decoded live when *i* >= *K*. A packet that fills nothing has
 the channel and ``FILL_WINDOW`` are taken as they stand in that cycle
 (*h* + 2), and *lo*, *hi* and the range's line in the cycle in which *E* is
 taken. A range cannot open or change between the two cycles, because only a
-packet's compare opens a range and only its capture changes *lo*.
+packet's compare opens a range and only its capture changes *lo*. The
+conditions of the table below follow the order of the section above, and
+*S* - *E* is the difference modulo 2^64.
 
 .. list-table:: Sequence cases with a fill window
    :header-rows: 1
@@ -412,7 +417,7 @@ packet's compare opens a range and only its capture changes *lo*.
 Every other packet follows the sequence cases of the section above. The gap
 count ``CNT_GAPS`` counts the packets of the open, gap too long and second
 gap cases as well. On a channel whose fault is set no range opens, and a
-packet above *E* is a gap as above. A fault event of the channel in cycle
+packet after *E* is a gap as above. A fault event of the channel in cycle
 *h* + 2 (link loss, a malformed finding of the same packet, or a bad verdict
 of an earlier packet applied in *h* + 2) also keeps the range from opening:
 ``EvRangeOpen`` is not logged and ``CNT_OPENED`` does not count it, while
@@ -438,16 +443,15 @@ packet's capture finds the range closed and changes nothing. The verdict's
 restore comes before that capture, which still sets the speculative copy as
 above from the *E* of the fill packet's own compare, so the next in-order
 packet of the channel is not a gap. When a fill
-packet ends, its capture (cycle *e* + 4, as above) sets *lo* to the larger of
-*lo* and *S* + *D*, compared over 65 bits and taken modulo 2^64, with *D* as
-for the speculative copy. When *lo* then passes *hi*, compared over 65 bits
-before the modulo, the range closes filled: the open bit is cleared at the
+packet ends, its capture (cycle *e* + 4, as above) sets *lo* to the later of
+*lo* and *S* + *D*, with *D* as for the speculative copy. When *lo* then lies
+after *hi*, the range closes filled: the open bit is cleared at the
 edge that ends cycle *e* + 4, the block lifts on ``inhibit_o`` in cycle *e* +
 5 and ``EvRangeFilled`` is logged. When a fault event of the channel falls in the capture cycle, the
 fault wins: the range closes with the fault's cause, *lo* keeps its value and
 ``EvRangeFilled`` is not logged. The range never grows, and *lo* never
-decreases while it is open. The speculative and committed copies of *E* follow
-the rules above, and *E* is not changed by fill messages, which lie below it.
+moves back while it is open. The speculative and committed copies of *E* follow
+the rules above, and *E* is not changed by fill messages, which lie before it.
 
 A range opens at the edge at which the gap's fault would have been set, so it
 is open on the pins from cycle *o* = *h* + 3, *h* being the input cycle of the

@@ -103,7 +103,8 @@ any of these holds:
 
 * the side's known bit is clear,
 * its load count differs from the stored one,
-* its ``seq`` is above the stored number, compared as unsigned.
+* its ``seq`` lies after the stored number, in the order of the feed
+  decoder's sequence numbers.
 
 A newer fill record writes the side and stores its number and load count
 exactly as a live record does, and ``book_o[c]`` changes at the same edge.

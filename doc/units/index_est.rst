@@ -156,8 +156,8 @@ than the price already in the row. A fill record of a constituent is
 applied when it is newer than its price row, which is the case when
 
 - the row's load count differs from ``slot_i.load_count``, or
-- ``slot_i.seq`` is above the row's sequence number, compared as unsigned
-  64-bit values.
+- ``slot_i.seq`` lies after the row's sequence number, in the order of the
+  feed decoder's sequence numbers.
 
 An applied fill writes the row and changes the accumulators exactly as a live
 record does, in the same cycles, and sets the row's fresh flag, so a later
