@@ -400,8 +400,9 @@ module lpt_feed_extract
     end
   end
 
-  // live records lie at or after the number their packet was compared with, and fill
-  // records inside the open range
+  // live records of a packet at or before the expected number lie at or after it, and fill
+  // records inside the open range. A gap's records can pass 2^63 after the expected
+  // number, where they lie before it again, so a gap is not checked
   for (genvar slot = 0; slot < NumContexts; slot++) begin : gen_checks
     a_fill_inside :
     assert property (@(posedge clk) disable iff (!rst_ni)
@@ -410,7 +411,7 @@ module lpt_feed_extract
     else $error("fill record outside the open range");
     a_live_above :
     assert property (@(posedge clk) disable iff (!rst_ni)
-      !emit[slot] || !live[slot] ||
+      !emit[slot] || !live[slot] || seq_after(seq_i, packet_expected_q) ||
         !seq_after(packet_expected_q, msg_seq[slot]))
     else $error("live record before the expected number");
   end
