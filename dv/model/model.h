@@ -16,6 +16,13 @@
 typedef __int128 i128;
 typedef unsigned __int128 u128;
 
+/* a lies after b in the order of a channel's sequence numbers, which run modulo 2^64. Numbers exactly 2^63 apart
+   each lie after the other. */
+static inline int seq_after(uint64_t a, uint64_t b)
+{
+  return (int)((b - a) >> 63);
+}
+
 /* engine sizes */
 #define NUM_PORTS 3
 #define NUM_LINKS 4

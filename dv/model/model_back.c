@@ -388,7 +388,7 @@ static void lane_apply(lane_op_t *op, int64_t v)
     /* a fill writes only a row last written before the channel's last load or by an older number */
     if (op->is_feed && op->feed.fill) {
       int row = r->price_row;
-      if (M->row_load_count[l][row] == op->feed.load_count && op->feed.seq <= M->row_seq[l][row]) {
+      if (M->row_load_count[l][row] == op->feed.load_count && !seq_after(op->feed.seq, M->row_seq[l][row])) {
         fill_count(3, 2 + l, v - 4);
         break;
       }
@@ -547,7 +547,7 @@ static void book_record(record_t *rec, int64_t v)
 
     /* a fill writes only a side that is forgotten, written before the channel's last load or older */
     if (rec->fill) {
-      if (bs->known && bs->load_count == rec->load_count && rec->seq <= bs->seq) {
+      if (bs->known && bs->load_count == rec->load_count && !seq_after(rec->seq, bs->seq)) {
         fill_count(4, 1, v + 1);
         free(rec);
         return;

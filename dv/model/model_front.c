@@ -189,7 +189,7 @@ typedef struct {
   int fillcap_line;
   int fillcap_fid;
   int64_t fillcap_e4;
-  u128 fillcap_lo;
+  uint64_t fillcap_lo;
 } fport_t;
 
 /* fill range of a channel; the range is open in cycles opened to expires - 1 unless it closes before */
@@ -761,7 +761,9 @@ static void classify_packet(int p)
   int c = f->packet_channel;
   int line = f->packet_line;
   fill_t *fl = &fills[p][c];
-  u128 s = f->packet_s, e = f->packet_e, n = (u128)f->packet_n;
+  uint64_t s = f->packet_s, e = f->packet_e, n = (uint64_t)f->packet_n;
+  int gap = seq_after(s, e);
+  int duplicate = s != e && !gap && e - s >= n;
   int64_t h = byte_cycle(p, 9);
   uint64_t tag = (uint64_t)c | (uint64_t)(f->packet_fid & 0xF) << 4;
   const fill_t *hist;
@@ -778,18 +780,18 @@ static void classify_packet(int p)
 
   if (s == e) {
     f->packet_k = 0;
-  } else if (s + n <= e) {
-    f->packet_k = (uint64_t)n;
-    pt->count_dups++;
-  } else if (s < e) {
-    f->packet_k = (uint64_t)(e - s);
-  } else {
+  } else if (gap) {
     f->packet_k = 0;
     pt->count_gaps++;
     port_count(p, PORT_GAPS, h + 3);
+  } else if (duplicate) {
+    f->packet_k = n;
+    pt->count_dups++;
+  } else {
+    f->packet_k = e - s;
   }
 
-  if (s > e) {
+  if (gap) {
     if (fill_open_at(p, c, h + 2)) {
       range_fault(p, c, h + 3, 2, f->packet_fid, 0);
     } else {
@@ -798,22 +800,22 @@ static void classify_packet(int p)
       f->gap_line = line;
       f->gap_long = s - e > 65535;
       f->gap_h = h;
-      f->gap_lo = (uint64_t)e;
-      f->gap_hi = (uint64_t)(s - 1);
+      f->gap_lo = e;
+      f->gap_hi = s - 1;
       f->gap_tag = tag;
       f->gap_s = f->packet_s;
       f->gap_window = window;
     }
-  } else if (hist->open && hist->opened <= h + 2 && h + 2 < hist->expires && line != hist->line && s <= hist->lo &&
-             hist->lo < s + n) {
-    u128 top = (u128)hist->hi + 1 - s;
+  } else if (hist->open && hist->opened <= h + 2 && h + 2 < hist->expires && line != hist->line &&
+             hist->lo - s < n) {
+    uint64_t top = hist->hi + 1 - s;
     f->packet_fill = 1;
-    f->packet_f0 = (uint64_t)(hist->lo - s);
-    f->packet_f1 = (uint64_t)(top < n ? top : n);
-  } else if (fill_open_at(p, c, h + 2) && line != fl->line && fl->lo < s) {
+    f->packet_f0 = hist->lo - s;
+    f->packet_f1 = top < n ? top : n;
+  } else if (fill_open_at(p, c, h + 2) && line != fl->line && seq_after(s, fl->lo)) {
     range_fault(p, c, h + 3, 3, f->packet_fid, 0);
   }
-  f->packet_skipped = s < e && s + n <= e && !f->packet_fill;
+  f->packet_skipped = duplicate && !f->packet_fill;
 }
 
 /* message i is decoded live at K and above, as a fill in [F0, F1), and skipped otherwise */
@@ -1012,9 +1014,9 @@ static void packet_end(int p)
   uint64_t value = f->packet_e;
   if (f->packet_hdr == 1) {
     uint64_t d = f->packet_mal ? (uint64_t)f->packet_mal_m : (uint64_t)f->packet_n;
-    u128 sd = (u128)f->packet_s + d;
-    if (sd > f->packet_e)
-      value = (uint64_t)sd;
+    uint64_t end = f->packet_s + d;
+    if (seq_after(end, f->packet_e))
+      value = end;
   }
   message_count_flush(p);
   if (f->packet_mal) {
@@ -1054,7 +1056,7 @@ static void packet_end(int p)
     f->fillcap_line = f->packet_line;
     f->fillcap_fid = f->packet_fid;
     f->fillcap_e4 = f->packet_end_cycle + 4;
-    f->fillcap_lo = (u128)f->packet_s + d;
+    f->fillcap_lo = f->packet_s + d;
   }
 
   /* a capture still unresolved gives way to this one, which decides it in its own cycle */
@@ -1168,9 +1170,9 @@ static void fill_capture(int p)
   fill_expire(p, c, x);
   if (!fill_open_at(p, c, x))
     return;
-  if (f->fillcap_lo > fl->lo)
-    fl->lo = (uint64_t)f->fillcap_lo;
-  if (f->fillcap_lo > fl->hi) {
+  if (seq_after(f->fillcap_lo, fl->lo))
+    fl->lo = f->fillcap_lo;
+  if (seq_after(fl->lo, fl->hi)) {
     fill_close(p, c, x + 1);
     dec_event(p, x + 1, 4, EV_RANGE_FILLED,
               (uint64_t)c | (uint64_t)(f->fillcap_fid & 0xF) << 4 | (uint64_t)f->fillcap_line << 8);

@@ -3112,9 +3112,9 @@ static void test_fill_rows(void)
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
-/* futures packet of line `line` and channel group port on port 2, messages {side, price, size} of contract 5001 */
-static void send_fut_line(int udp_port, uint64_t seq, int n, const int *side, const int32_t *price,
-                          const uint32_t *size, int type, int bad_fcs)
+/* futures packet of a udp port on port 2 whose messages {type, side, price, size} are of contract 5001 */
+static void send_fut_typed(int udp_port, uint64_t seq, int n, const int *type, const int *side, const int32_t *price,
+                           const uint32_t *size, int bad_fcs)
 {
   frame_t f;
   uint8_t pay[512];
@@ -3124,7 +3124,7 @@ static void send_fut_line(int udp_port, uint64_t seq, int n, const int *side, co
   for (int m = 0; m < n; m++) {
     uint8_t *msg = pay + 10 + 16 * m;
     le(msg, 16, 2);
-    msg[2] = (uint8_t)type;
+    msg[2] = (uint8_t)type[m];
     msg[3] = (uint8_t)side[m];
     le(msg + 4, 5001, 4);
     le(msg + 8, (uint32_t)price[m], 4);
@@ -3134,6 +3134,16 @@ static void send_fut_line(int udp_port, uint64_t seq, int n, const int *side, co
   if (bad_fcs)
     f.b[f.n - 1] ^= 0x01;
   queue_frame(2, &f);
+}
+
+/* the same with every message of one type */
+static void send_fut_line(int udp_port, uint64_t seq, int n, const int *side, const int32_t *price,
+                          const uint32_t *size, int type, int bad_fcs)
+{
+  int types[31];
+  for (int m = 0; m < n && m < 31; m++)
+    types[m] = type;
+  send_fut_typed(udp_port, seq, n, types, side, price, size, bad_fcs);
 }
 
 /* book sides: refused fill, a fault pulse of another channel forgets the side, then an older fill is applied */
@@ -3185,13 +3195,18 @@ static void test_fill_book(void)
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
-/* sequence load of channel 0 on port 0 */
+/* sequence load of channel 0 on port p */
+static void load_channel_of(int p, uint64_t value)
+{
+  host(A(DECODER, p, SEQ_LOAD_LO), (uint32_t)value);
+  host(A(DECODER, p, SEQ_LOAD_HI), (uint32_t)(value >> 32));
+  host(A(DECODER, p, SEQ_CMD), 0);
+  run(20);
+}
+
 static void load_channel(uint64_t value)
 {
-  host(A(DECODER, 0, SEQ_LOAD_LO), (uint32_t)value);
-  host(A(DECODER, 0, SEQ_LOAD_HI), (uint32_t)(value >> 32));
-  host(A(DECODER, 0, SEQ_CMD), 0);
-  run(20);
+  load_channel_of(0, value);
 }
 
 /* live records of one packet from record base on, numbered from s */
@@ -3287,6 +3302,234 @@ static void test_seq_wrap_fill(void)
   EXPECT(live_from(base, 3, 2) && M->port[0].chan[0].speculative == 5 && M->port[0].count_dups == dups &&
              decoder_events(0, ev, 16) == 0 && !lpt_model_fault(now, 0, 0),
          "the packet from 2 is in order");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* a gap across 2^64 - 1 with a window of 0: the packet from 1 lies three after 2^64 - 2 */
+static void test_seq_wrap_gap(void)
+{
+  const uint64_t start = 0xFFFFFFFFFFFFFFFEull;
+  msg_t m[3] = {{12, 0x10, 500}, {12, 0x10, 510}, {12, 0x10, 520}};
+  decoder_event_t ev[16];
+  int64_t dups, gaps;
+  int base, n;
+
+  lines_setup(0);
+  load_channel(start);
+  decoder_events(0, ev, 16);
+  dups = M->port[0].count_dups;
+  gaps = M->port[0].count_gaps;
+  EXPECT(!lpt_model_fault(now, 0, 0), "channel healthy after the load");
+
+  base = M->rec_log_len;
+  send_line(0, 1, 3, m, 3, 0);
+  run(80);
+  n = decoder_events(0, ev, 16);
+  EXPECT(live_from(base, 3, 1), "messages 1 to 3 decoded live (%d records)", M->rec_log_len - base);
+  EXPECT(M->port[0].count_gaps == gaps + 1 && M->port[0].count_dups == dups, "a gap, no duplicate");
+  EXPECT(n == 1 && ev[0].code == EV_SEQ_GAP && (ev[0].data >> 8) == 1 && lpt_model_fault(now, 0, 0),
+         "EvSeqGap of S = 1 and the fault (%d events, code %02x)", n, n ? ev[0].code : 0);
+  EXPECT(M->port[0].chan[0].speculative == 4 && FS(now, LPT_FILL_SPECULATIVE) == 4, "expected 4 (%llu)",
+         (unsigned long long)M->port[0].chan[0].speculative);
+
+  for (uint64_t s = 4; s <= 7; s += 3) {
+    base = M->rec_log_len;
+    send_line(0, s, 3, m, 3, 0);
+    run(80);
+    EXPECT(live_from(base, 3, s) && M->port[0].chan[0].speculative == s + 3,
+           "packet %llu in order (%d records)", (unsigned long long)s, M->rec_log_len - base);
+  }
+  EXPECT(M->port[0].count_dups == dups && M->port[0].count_gaps == gaps + 1 && decoder_events(0, ev, 16) == 0,
+         "no duplicate and no further gap");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* line B's copy of the packet that passes 2^64 - 1 lies wholly before E = 1 and is a duplicate */
+static void test_seq_wrap_copy(void)
+{
+  const uint64_t start = 0xFFFFFFFFFFFFFFFEull;
+  msg_t m[3] = {{12, 0x10, 500}, {12, 0x10, 510}, {12, 0x10, 520}};
+  decoder_event_t ev[16];
+  int64_t dups, gaps, skipped;
+  int base;
+
+  lines_setup(5000);
+  load_channel(start);
+  decoder_events(0, ev, 16);
+  dups = M->port[0].count_dups;
+  gaps = M->port[0].count_gaps;
+  skipped = LC(now, 1, 1);
+
+  base = M->rec_log_len;
+  send_line(0, start, 3, m, 3, 0);
+  run(80);
+  EXPECT(live_from(base, 3, start) && M->port[0].chan[0].speculative == 1, "line A from 2^64 - 2, expected 1");
+  send_line(1, start, 3, m, 3, 0);
+  run(80);
+  EXPECT(M->rec_log_len == base + 3 && M->port[0].count_dups == dups + 1 && LC(now, 1, 1) == skipped + 1 &&
+             M->port[0].chan[0].speculative == 1,
+         "line B's copy skipped as a duplicate (%d records, %lld duplicates)", M->rec_log_len - base,
+         (long long)(M->port[0].count_dups - dups));
+
+  base = M->rec_log_len;
+  send_line(0, 1, 3, m, 3, 0);
+  run(80);
+  send_line(1, 1, 3, m, 3, 0);
+  run(80);
+  EXPECT(live_from(base, 3, 1) && M->port[0].count_dups == dups + 2 && M->port[0].chan[0].speculative == 4,
+         "the packet from 1 once live and once skipped (%d records)", M->rec_log_len - base);
+  EXPECT(M->port[0].count_gaps == gaps && decoder_events(0, ev, 16) == 0 && !lpt_model_fault(now, 0, 0) &&
+             !FS(now, LPT_FILL_OPEN),
+         "no gap, no event, no fault and no range");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* a range opened below 2^64 - 1 is filled by line B after line A has carried E on to 3 */
+static void test_seq_wrap_range(void)
+{
+  const uint64_t v = 0xFFFFFFFFFFFFFFF4ull;
+  msg_t m[8];
+  decoder_event_t ev[16];
+  int64_t dups, gaps;
+  int base, n, faults;
+
+  for (int i = 0; i < 8; i++)
+    m[i] = (msg_t){12, 0x10, 600 + i};
+  lines_setup(5000);
+  load_channel(v);
+  decoder_events(0, ev, 16);
+  faults = lpt_model_fault_count(now, 0, 0);
+  send_line(0, v, 2, m, 2, 0);
+  run(80);
+  send_line(0, v + 4, 3, m, 3, 0);
+  run(80);
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 1 && ev[0].code == EV_RANGE_OPEN && (uint64_t)FS(now, LPT_FILL_LOW) == v + 2 &&
+             (uint64_t)FS(now, LPT_FILL_HIGH) == v + 3 && M->port[0].chan[0].speculative == v + 7,
+         "range [V + 2, V + 3] opens on line A and the channel expects V + 7");
+
+  base = M->rec_log_len;
+  send_line(0, v + 7, 8, m, 8, 0);
+  run(100);
+  EXPECT(live_from(base, 8, v + 7) && M->port[0].chan[0].speculative == 3 && FS(now, LPT_FILL_OPEN),
+         "eight live messages up to 2, expected 3, range still open");
+
+  gaps = M->port[0].count_gaps;
+  base = M->rec_log_len;
+  send_line(1, v + 2, 2, m, 2, 0);
+  run(80);
+  n = decoder_events(0, ev, 16);
+  EXPECT(M->rec_log_len == base + 2 && M->rec_log[base].fill && M->rec_log[base].seq == v + 2 &&
+             M->rec_log[base + 1].fill && M->rec_log[base + 1].seq == v + 3,
+         "fills of V + 2 and V + 3 (%d records)", M->rec_log_len - base);
+  EXPECT(n == 1 && ev[0].code == EV_RANGE_FILLED && !FS(now, LPT_FILL_OPEN),
+         "range closes filled (%d events, code %02x)", n, n ? ev[0].code : 0);
+  EXPECT(M->port[0].chan[0].speculative == 3 && FS(now, LPT_FILL_SPECULATIVE) == 3 &&
+             lpt_model_fault_count(now, 0, 0) == faults && !lpt_model_fault(now, 0, 0) &&
+             M->port[0].count_gaps == gaps,
+         "no fault, no gap and the channel still expects 3 (%llu)",
+         (unsigned long long)M->port[0].chan[0].speculative);
+
+  dups = M->port[0].count_dups;
+  base = M->rec_log_len;
+  send_line(0, 3, 2, m, 2, 0);
+  run(80);
+  EXPECT(live_from(base, 2, 3) && M->port[0].count_dups == dups, "the packet from 3 is in order");
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* fills numbered after 2^64 - 1 are newer than a price row and a book side that hold 2^64 - 4 */
+static void test_seq_wrap_fill_newer(void)
+{
+  const uint64_t v = 0xFFFFFFFFFFFFFFFCull;
+  msg_t cash[5] = {{12, 0x10, 70}, {16, 0x99, 0}, {16, 0x99, 0}, {16, 0x99, 0}, {16, 0x99, 0}};
+  msg_t miss = {16, 0x99, 0};
+  int types[5] = {0x20, 0x99, 0x99, 0x99, 0x99};
+  int side[5] = {0, 0, 0, 0, 0};
+  int32_t price[5] = {98, 0, 0, 0, 0};
+  uint32_t size[5] = {4, 0, 0, 0, 0};
+  long long applied[8];
+  decoder_event_t ev[16];
+  int n;
+
+  lines_setup(100000);
+  load_channel_of(0, v);
+  load_channel_of(2, v);
+  for (int i = 0; i < 8; i++)
+    applied[i] = lpt_model_fill_counter(now, i);
+
+  send_line(0, v, 5, cash, 5, 0);
+  send_fut_typed(6000, v, 5, types, side, price, size, 0);
+  run(80);
+  EXPECT(M->price[0][0] == 70 && (uint64_t)lpt_model_price_row(now, 0, 0, 1) == v, "row of X holds V");
+  EXPECT(M->book[0].bid_px == 98 && (uint64_t)lpt_model_book_side(now, 0, 0, 2) == v, "bid of k holds V");
+  EXPECT(M->port[0].chan[0].speculative == 1 && M->port[2].chan[0].speculative == 1, "both channels expect 1");
+
+  send_line(0, 3, 1, &miss, 1, 0);
+  send_fut_typed(6000, 3, 1, types + 1, side, price, size, 0);
+  run(80);
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 1 && ev[0].code == EV_RANGE_OPEN && FS(now, LPT_FILL_LOW) == 1 && FS(now, LPT_FILL_HIGH) == 2 &&
+             lpt_model_fill_state(now, 2, 0, LPT_FILL_OPEN),
+         "ranges [1, 2] open on both ports (%d events)", n);
+
+  cash[0].price = 75;
+  cash[1] = miss;
+  price[0] = 97;
+  size[0] = 7;
+  send_line(1, 1, 2, cash, 2, 0);
+  send_fut_typed(6001, 1, 2, types, side, price, size, 0);
+  run(80);
+  EXPECT(M->price[0][0] == 75 && lpt_model_price_row(now, 0, 0, 1) == 1 &&
+             lpt_model_fill_counter(now, 0) == applied[0] + 1 && lpt_model_fill_counter(now, 2) == applied[2],
+         "the estimator applies the fill of 1 (price %d, FILLS_APPLIED0 +%lld, FILLS_REFUSED0 +%lld)",
+         M->price[0][0], lpt_model_fill_counter(now, 0) - applied[0], lpt_model_fill_counter(now, 2) - applied[2]);
+  EXPECT(M->book[0].bid_px == 97 && M->book[0].bid_sz == 7 && lpt_model_book_side(now, 0, 0, 2) == 1 &&
+             lpt_model_fill_counter(now, 6) == applied[6] + 1 && lpt_model_fill_counter(now, 7) == applied[7],
+         "the book applies the fill of 1 (bid %d x %u, FILLS_APPLIED +%lld, FILLS_REFUSED +%lld)",
+         M->book[0].bid_px, M->book[0].bid_sz, lpt_model_fill_counter(now, 6) - applied[6],
+         lpt_model_fill_counter(now, 7) - applied[7]);
+  EXPECT(!FS(now, LPT_FILL_OPEN) && !lpt_model_fill_state(now, 2, 0, LPT_FILL_OPEN) && !lpt_model_fault(now, 0, 0) &&
+             !lpt_model_fault(now, 2, 0),
+         "both ranges closed filled without a fault");
+  n = decoder_events(0, ev, 16);
+  EXPECT(n == 1 && ev[0].code == EV_RANGE_FILLED, "EvRangeFilled on port 0 (%d events)", n);
+  EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
+}
+
+/* numbers exactly 2^63 apart: the packet is a gap, while one 2^63 - 1 before E is a duplicate */
+static void test_seq_half_range(void)
+{
+  const uint64_t e = 5, half = 1ull << 63;
+  msg_t m[2] = {{12, 0x10, 500}, {12, 0x10, 510}};
+  decoder_event_t ev[16];
+  int64_t dups, gaps;
+  int base, n;
+
+  lines_setup(0);
+  load_channel(e);
+  decoder_events(0, ev, 16);
+  dups = M->port[0].count_dups;
+  gaps = M->port[0].count_gaps;
+
+  base = M->rec_log_len;
+  send_line(0, e + half + 1, 2, m, 2, 0);
+  run(80);
+  EXPECT(M->rec_log_len == base && M->port[0].count_dups == dups + 1 && M->port[0].count_gaps == gaps &&
+             M->port[0].chan[0].speculative == e && !lpt_model_fault(now, 0, 0),
+         "S = E - (2^63 - 1) is a duplicate (%d records)", M->rec_log_len - base);
+
+  base = M->rec_log_len;
+  send_line(0, e + half, 2, m, 2, 0);
+  run(80);
+  n = decoder_events(0, ev, 16);
+  EXPECT(live_from(base, 2, e + half) && M->port[0].count_gaps == gaps + 1 && M->port[0].count_dups == dups + 1,
+         "S = E + 2^63 is a gap and decoded live (%d records)", M->rec_log_len - base);
+  EXPECT(n == 1 && ev[0].code == EV_SEQ_GAP && lpt_model_fault(now, 0, 0), "EvSeqGap and the fault (%d events)", n);
+
+  /* S + N lies 2^63 - 2 before E, so E is the later of the two and stays */
+  EXPECT(M->port[0].chan[0].speculative == e, "the channel still expects E (%llu)",
+         (unsigned long long)M->port[0].chan[0].speculative);
   EXPECT(lpt_model_errors() == 0, "model checks: %s", lpt_model_last_error());
 }
 
@@ -4511,6 +4754,11 @@ int main(int argc, char **argv)
   test_fill_book();
   test_seq_wrap_in_order();
   test_seq_wrap_fill();
+  test_seq_wrap_gap();
+  test_seq_wrap_copy();
+  test_seq_wrap_range();
+  test_seq_wrap_fill_newer();
+  test_seq_half_range();
   test_feed_line_coincide();
   test_fo_timeout();
   test_fo_k_boundary();
