@@ -417,8 +417,10 @@ typedef struct {
   int load_count;
 } ab_row_t;
 
+// sequence numbers run modulo 2^64, and seq_no is newer when it lies 1 to 2^63 after the row's
 function automatic bit ab_newer(input ab_row_t row, input longint unsigned seq_no, input int load_count);
-  return row.load_count != load_count || seq_no > row.seq;
+  longint unsigned behind = row.seq - seq_no;
+  return row.load_count != load_count || behind[63];
 endfunction
 
 // Expected orders of the trading set-up with fills. A fill writes its row or book side only when newer and

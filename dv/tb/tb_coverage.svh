@@ -70,6 +70,10 @@ task automatic run_coverage_test(input string name);
     "ab_range_faults": test_ab_range_faults();
     "seq_wrap_in_order": test_seq_wrap_in_order();
     "seq_wrap_fill": test_seq_wrap_fill();
+    "seq_wrap_gap": test_seq_wrap_gap();
+    "seq_wrap_copy": test_seq_wrap_copy();
+    "seq_wrap_range": test_seq_wrap_range();
+    "seq_wrap_fill_newer": test_seq_wrap_fill_newer();
 `elsif TB_COVERAGE_PART_4
     // second order port and session failover
     "fo_registers": test_fo_registers();

@@ -846,6 +846,7 @@ endtask
 `include "tb_ablines_more.svh"
 `include "tb_ablines_coincide.svh"
 `include "tb_ablines_wrap.svh"
+`include "tb_ablines_wrap_order.svh"
 `include "tb_failover.svh"
 `include "tb_failover_tests.svh"
 `include "tb_failover_more.svh"
@@ -1004,6 +1005,10 @@ task automatic run_test(input string name);
     "ab_held_fault_at_compare": test_ab_held_fault_at_compare();
     "seq_wrap_in_order": test_seq_wrap_in_order();
     "seq_wrap_fill": test_seq_wrap_fill();
+    "seq_wrap_gap": test_seq_wrap_gap();
+    "seq_wrap_copy": test_seq_wrap_copy();
+    "seq_wrap_range": test_seq_wrap_range();
+    "seq_wrap_fill_newer": test_seq_wrap_fill_newer();
     default: begin
       bit known;
       run_trading_test(name, known);
