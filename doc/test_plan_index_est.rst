@@ -17,7 +17,9 @@ through the registers, the slot records, price rows with their reload tags,
 sequence numbers and load counts, both weight banks, the epochs and the exact 80-bit accumulators of both banks
 of every index. After every operation the model recomputes each accumulator
 from its prices and weights, and the run fails if the incremental value
-differs from the recomputation.
+differs from the recomputation. The model orders sequence numbers modulo
+2^64, so a fill is newer than its row when the load counts differ or when its
+number lies 1 to 2^63 after the row's.
 
 Checks
 ~~~~~~
@@ -182,6 +184,29 @@ started from random register values.
        numbers of each lane and occasional load count changes, swaps over
        fills, then every host operation with price writes whose numbers lie
        near the live ones
+   * - ``fill_wrap``
+     - default, reduced
+     - in each lane, fills of one row once the lane is quiet, the row's
+       number set by a live record or by the fill before: 1 after 2^64 - 4
+       and 0 after 2^64 - 1 are applied, 2^64 - 6 after 1, 2^64 - 1 after 0
+       and 2^64 - 2 after 2 are refused
+   * - ``fill_wrap_forward``
+     - default, reduced
+     - the first four cases of ``fill_wrap``, each with the fill in the
+       cycle after a live record, so that stage 3 decides it against the
+       record ahead
+   * - ``fill_half``
+     - default, reduced
+     - numbers 2^63 apart, each of which lies after the other, so the fill
+       is applied in either order, and numbers 2^63 - 1 and 2^63 + 1 apart,
+       where the fill is applied only when it lies 2^63 - 1 after the row,
+       against the row as read and against the record ahead
+
+After each fill, ``fill_wrap``, ``fill_wrap_forward`` and ``fill_half``
+check the reference's outcome, read ``FILLS_APPLIED`` and ``FILLS_REFUSED``
+of the lane and the row's ``RD_PRICE``, ``RD_SEQ_LO`` and ``RD_SEQ_HI``
+against the test's own account of the row, and check from the lane's stage 3
+whether the fill was decided against the record ahead.
 
 Review cases
 ~~~~~~~~~~~~
@@ -210,3 +235,59 @@ every slot record is zero then, so the rule that ``slot_i`` is ignored is not
 checked. The testbench accepts a weight write whose buffer drains either in
 the merge cycle or in the cycle after it, because the specification does not
 fix which.
+
+Futures book
+------------
+
+``lpt_fut_book`` of the default build has a testbench of its own in
+``dv/fut_book``. It drives trigger records and the clear inputs, drives the
+register bus and compares ``book_o``, ``book_upd_o`` and ``fut_trig_o`` with a
+reference book in the testbench after every edge. The reference delays each
+record by the book's pipeline, applies the clears, and decides fills by the
+same rule as the estimator's reference, with numbers modulo 2^64.
+``make test-fut-book`` runs seeds 1 to 3 (``FUT_BOOK_SEEDS``) of 20,000
+cycles (``FUT_BOOK_CYCLES``) each, and each run ends with the counters read
+back and compared with the reference.
+
+Every run starts with directed fill cases, each on a side that a host clear
+has just emptied. A live record sets the side's number, and a fill of the
+same side follows either once the side is written or in the next cycle, so
+that the book compares it with the record ahead. Each case checks the side's
+price in ``book_o`` and the change of ``FILLS_APPLIED`` and ``FILLS_REFUSED``,
+and that the book compared the fill with the record ahead only when it
+followed in the next cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Side's number
+     - Fill's number
+     - Outcome
+   * - 2^64 - 4
+     - 1
+     - applied, from the side and from the record ahead
+   * - 1
+     - 2^64 - 6
+     - refused, from the side and from the record ahead
+   * - 2^64 - 1
+     - 0
+     - applied
+   * - 1
+     - 2^63 + 1
+     - applied
+   * - 2^63 + 1
+     - 1
+     - applied, from the side and from the record ahead
+   * - 1
+     - 2^63 + 2
+     - refused, from the side and from the record ahead
+
+The random part then sends a record in eight cycles of ten on four
+contracts, with misses, bad sides, cash records, fills, load count changes,
+clears on the input and host clears. Numbers take their upper word from 0,
+1, 2, 2^31 - 1, 2^31 and 2^32 - 1 and their lower word near 0 or 2^32, so that
+the halves of the compare carry and numbers lie across 2^64 - 1 and 2^63
+apart. The random part alone must apply and refuse fills, drop a record by a
+clear, decide a fill after a record of the same side in the cycle before, and
+decide fills that the integer order of the numbers would decide otherwise, or
+the run fails.

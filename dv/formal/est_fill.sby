@@ -33,12 +33,16 @@ connect -set product u_dut.u_fill_props.product_o
 connect -set decided u_dut.u_fill_props.decided_o
 connect -set stale u_dut.u_fill_props.stale_o
 connect -set refused_forward u_dut.u_fill_props.refused_forward_o
+connect -set applied_wrap u_dut.u_fill_props.applied_wrap_o
+connect -set applied_wrap_forward u_dut.u_fill_props.applied_wrap_forward_o
+connect -set refused_wrap u_dut.u_fill_props.refused_wrap_o
+connect -set applied_half u_dut.u_fill_props.applied_half_o
 cd ..
 # a read of the row being written gives x, as in the macros, and is left free
 setundef -undriven -anyseq
 reach: chformal -assert -remove
 prep -top lpt_est_fill_formal
-# the zero upper bits of the narrowed fields become constants
+# the zero upper bits of the narrowed load counts and prices become constants
 opt -full
 
 [files]

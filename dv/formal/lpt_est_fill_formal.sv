@@ -3,7 +3,8 @@ module lpt_est_fill_formal
   import lpt_est_pkg::*;
 #(
     parameter cfg_t Cfg = lpt_est_fill_formal_pkg::TwoRowCfg,
-    // free low bits of every sequence number, load count and price, the rest are zero
+    // free low bits of every sequence number, load count and price, the upper bits of
+    // load counts and prices are zero
     parameter int unsigned SeqBits = 3,
     parameter int unsigned LoadBits = 2,
     parameter int unsigned PriceBits = 2,
@@ -30,13 +31,19 @@ module lpt_est_fill_formal
   slot_t slot;
   op_t op;
 
+  // a number's free low bits are sign-extended to bit 62 under a free bit 63, so that
+  // numbers lie on both sides of 2^63 - 1 and of 2^64 - 1
+  function automatic logic [SeqW-1:0] free_seq(logic [SeqW-1:0] seq);
+    return {seq[SeqW-1], (SeqW - 1)'(signed'(seq[SeqBits-1:0]))};
+  endfunction
+
   always_comb begin
     slot = slot_i;
-    slot.seq = SeqW'(slot_i.seq[SeqBits-1:0]);
+    slot.seq = free_seq(slot_i.seq);
     slot.load_count = LoadCountW'(slot_i.load_count[LoadBits-1:0]);
     slot.price = PriceW'(slot_i.price[PriceBits-1:0]);
     op = op_i;
-    op.seq = SeqW'(op_i.seq[SeqBits-1:0]);
+    op.seq = free_seq(op_i.seq);
     op.load_count = LoadCountW'(op_i.load_count[LoadBits-1:0]);
     op.value = 32'(op_i.value[PriceBits-1:0]);
   end
@@ -68,6 +75,10 @@ module lpt_est_fill_formal
   logic decided;
   logic stale;
   logic refused_forward;
+  logic applied_wrap;
+  logic applied_wrap_forward;
+  logic refused_wrap;
+  logic applied_half;
 
   // start in reset
   logic first_cycle = 1'b1;
@@ -132,6 +143,10 @@ module lpt_est_fill_formal
     if (rst_ni && Covers) begin
       c_refused : cover (refused);
       c_refused_forward : cover (refused_forward);
+      c_applied_wrap : cover (applied_wrap);
+      c_applied_wrap_forward : cover (applied_wrap_forward);
+      c_refused_wrap : cover (refused_wrap);
+      c_applied_half : cover (applied_half);
     end
   end
 

@@ -34,7 +34,11 @@ module lpt_est_fill_props
     output logic product_o,
     output logic decided_o,
     output logic stale_o,
-    output logic refused_forward_o
+    output logic refused_forward_o,
+    output logic applied_wrap_o,
+    output logic applied_wrap_forward_o,
+    output logic refused_wrap_o,
+    output logic applied_half_o
 );
 
   // every price row as the lane's writes left it
@@ -84,14 +88,19 @@ module lpt_est_fill_props
     update_load_q <= {update_load_q[Stage3-2:0], slot_i.load_count};
   end
 
-  // fill decision by the rule of the specification
+  // fill decision by the rule of the specification, with numbers modulo 2^64
+  localparam logic [SeqW-1:0] HalfRange = {1'b1, {(SeqW - 1) {1'b0}}};
+
   logic fill_here;
+  logic same_load;
+  logic [SeqW-1:0] ahead;
   logic newer;
   logic refused;
 
   assign fill_here = feed_q[Stage3-1] && fill_q[Stage3-1] && unit_constituent_i && known_q[unit_row_i];
-  assign newer = (update_load_q[Stage3-1] != load_q[unit_row_i]) ||
-      (update_seq_q[Stage3-1] > seq_q[unit_row_i]);
+  assign same_load = update_load_q[Stage3-1] == load_q[unit_row_i];
+  assign ahead = update_seq_q[Stage3-1] - seq_q[unit_row_i];
+  assign newer = !same_load || ((ahead != '0) && (ahead <= HalfRange));
   assign refused = fill_here && !newer;
 
   // products of a refused fill leave three cycles later
@@ -120,6 +129,15 @@ module lpt_est_fill_props
   end
 
   assign refused_forward_o = refused && write_q && (write_row_q == unit_row_i);
+
+  // decisions that the integer order of the numbers would turn round
+  logic wrapped;
+
+  assign wrapped = update_seq_q[Stage3-1] < seq_q[unit_row_i];
+  assign applied_wrap_o = fill_here && same_load && !refused && wrapped;
+  assign applied_wrap_forward_o = applied_wrap_o && write_q && (write_row_q == unit_row_i);
+  assign refused_wrap_o = fill_here && same_load && refused && !wrapped && (ahead != '0);
+  assign applied_half_o = fill_here && same_load && !refused && (ahead == HalfRange) && wrapped;
   assign refused_o = refused;
   assign written_o = refused && (unit_write_i || unit_fresh_write_i);
   assign product_o = refused_q[Stage3-1] &&

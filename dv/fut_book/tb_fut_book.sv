@@ -64,15 +64,21 @@ module tb;
   int fills_applied;
   int fills_refused;
   int forwarded_fills;
+  int wrapped_fills;
   int errors;
   bit model_on;
   bit host_clear_pending;
   int host_clear_contract;
 
+  // numbers run modulo 2^64, and a fill is newer when it lies 1 to 2^63 after the side
+  localparam logic [SeqW-1:0] Half = {1'b1, {(SeqW - 1) {1'b0}}};
+
   function automatic bit fill_newer(int contract, bit ask, trig_t rec);
+    logic [SeqW-1:0] ahead;
     if (!model_known[contract][ask]) return 1'b1;
     if (model_load[contract][ask] != rec.load_count) return 1'b1;
-    return rec.seq > model_seq[contract][ask];
+    ahead = rec.seq - model_seq[contract][ask];
+    return (ahead != '0) && (ahead <= Half);
   endfunction
 
   int last_contract;
@@ -106,6 +112,11 @@ module tb;
         end
         if (head.rec.fill && last_wrote && last_contract == contract && last_ask == head.ask) begin
           forwarded_fills++;
+        end
+        if (head.rec.fill && !clear_now[contract] && model_known[contract][head.ask] &&
+            model_load[contract][head.ask] == head.rec.load_count &&
+            fill_newer(contract, head.ask, head.rec) != (head.rec.seq > model_seq[contract][head.ask])) begin
+          wrapped_fills++;
         end
       end
 
@@ -211,11 +222,108 @@ module tb;
     end
   endtask
 
+  // fills that the book decides against the record ahead
+  int ahead_fills;
+
+  always @(negedge clk) begin
+    if (rst_n && u_dut.rec_valid_q[Stages-1] && u_dut.rec_last.fill && u_dut.ahead_wrote_q) begin
+      ahead_fills++;
+    end
+  end
+
+  // directed fills across 2^64 - 1 and 2^63 apart, each on a side emptied by a host clear
+  localparam logic [SeqW-1:0] Top = '1;
+
+  int case_price = 3000;
+
+  task automatic send(int contract, bit ask, bit fill, logic [SeqW-1:0] seq,
+                      logic [PriceW-1:0] price);
+    trig = '0;
+    trig.valid = 1'b1;
+    trig.kind = KindFutures;
+    trig.port = PortW'(FutPort);
+    trig.inst_id = BaseId + 32'(contract);
+    trig.side = 8'(ask);
+    trig.price = price;
+    trig.size = SizeW'(1 + fill);
+    trig.fill = fill;
+    trig.seq = seq;
+    trig.load_count = '0;
+    @(negedge clk);
+    trig = '0;
+  endtask
+
+  task automatic host_clear(int contract);
+    logic [31:0] unused;
+    host_clear_contract = contract;
+    host_clear_pending = 1'b1;
+    reg_access(1'b1, 14'h118 + 14'(contract * 32), 32'd1, unused);
+    host_clear_pending = 1'b0;
+  endtask
+
+  task automatic wrap_case(string what, int contract, bit ask, logic [SeqW-1:0] side_seq,
+                           logic [SeqW-1:0] fill_seq, bit next_cycle, bit applied);
+    logic [31:0] applied_before;
+    logic [31:0] refused_before;
+    logic [31:0] applied_after;
+    logic [31:0] refused_after;
+    logic [PriceW-1:0] side_price = PriceW'(case_price);
+    logic [PriceW-1:0] fill_price = PriceW'(case_price + 7);
+    logic [PriceW-1:0] expected;
+    logic [PriceW-1:0] seen;
+    int ahead_before;
+    case_price += 20;
+    host_clear(contract);
+    reg_access(1'b0, RegFillsApplied, '0, applied_before);
+    reg_access(1'b0, RegFillsRefused, '0, refused_before);
+
+    // the fill follows the live record in the next cycle, or once the side is written
+    send(contract, ask, 1'b0, side_seq, side_price);
+    if (!next_cycle) repeat (Stages + 2) @(negedge clk);
+    ahead_before = ahead_fills;
+    send(contract, ask, 1'b1, fill_seq, fill_price);
+    repeat (Stages + 4) @(negedge clk);
+
+    expected = applied ? fill_price : side_price;
+    seen = ask ? book[contract].ask_px : book[contract].bid_px;
+    reg_access(1'b0, RegFillsApplied, '0, applied_after);
+    reg_access(1'b0, RegFillsRefused, '0, refused_after);
+    if (seen !== expected || applied_after != applied_before + 32'(applied) ||
+        refused_after != refused_before + 32'(!applied)) begin
+      errors++;
+      $display("ERROR %s: price %0d applied +%0d refused +%0d, expected price %0d applied +%0d refused +%0d",
+               what, seen, applied_after - applied_before, refused_after - refused_before, expected,
+               applied, !applied);
+    end
+    if ((ahead_fills != ahead_before) != next_cycle) begin
+      errors++;
+      $display("ERROR %s: fill %s against the record ahead", what, next_cycle ? "not decided" : "decided");
+    end
+  endtask
+
+  task automatic wrap_cases();
+    wrap_case("fill 1 after a side at 2^64 - 4", 0, 1'b0, Top - 3, 1, 1'b0, 1'b1);
+    wrap_case("fill 2^64 - 6 after a side at 1", 1, 1'b1, 1, Top - 5, 1'b0, 1'b0);
+    wrap_case("fill 0 after a side at 2^64 - 1", 2, 1'b0, Top, 0, 1'b0, 1'b1);
+    wrap_case("fill 2^63 + 1 after a side at 1", 3, 1'b1, 1, Half + 1, 1'b0, 1'b1);
+    wrap_case("fill 1 after a side at 2^63 + 1", 0, 1'b1, Half + 1, 1, 1'b0, 1'b1);
+    wrap_case("fill 2^63 + 2 after a side at 1", 1, 1'b0, 1, Half + 2, 1'b0, 1'b0);
+    wrap_case("fill 1 after a record ahead at 2^64 - 4", 2, 1'b1, Top - 3, 1, 1'b1, 1'b1);
+    wrap_case("fill 2^64 - 6 after a record ahead at 1", 3, 1'b0, 1, Top - 5, 1'b1, 1'b0);
+    wrap_case("fill 1 after a record ahead at 2^63 + 1", 0, 1'b0, Half + 1, 1, 1'b1, 1'b1);
+    wrap_case("fill 2^63 + 2 after a record ahead at 1", 1, 1'b1, 1, Half + 2, 1'b1, 1'b0);
+  endtask
+
   // stimulus
   function automatic logic [SeqW-1:0] pick_seq();
     logic [31:0] high;
     logic [31:0] low;
-    high = 32'($urandom_range(0, 2));
+    case ($urandom_range(0, 5))
+      0: high = 32'h7FFF_FFFF;
+      1: high = 32'h8000_0000;
+      2: high = 32'hFFFF_FFFF;
+      default: high = 32'($urandom_range(0, 2));
+    endcase
     case ($urandom_range(0, 3))
       0: low = 32'hFFFF_FFFF;
       1: low = 32'hFFFF_FFFE;
@@ -227,6 +335,7 @@ module tb;
   int seed;
   int cycles;
   logic [31:0] ignored;
+  int directed[5];
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -256,6 +365,9 @@ module tb;
     expect_trig = '0;
     last_wrote = 1'b0;
     model_on = 1'b1;
+
+    wrap_cases();
+    directed = '{fills_applied, fills_refused, forwarded_fills, clear_drops, wrapped_fills};
 
     fork
       begin
@@ -309,11 +421,13 @@ module tb;
     check_count("FILLS_APPLIED", RegFillsApplied, fills_applied);
     check_count("FILLS_REFUSED", RegFillsRefused, fills_refused);
     $display("fill records on a side written by the record before: %0d", forwarded_fills);
+    $display("fill records decided otherwise than by the integer order: %0d", wrapped_fills);
 
-    // the run must reach every rule it checks
-    if (fills_applied == 0 || fills_refused == 0 || forwarded_fills == 0 || clear_drops == 0) begin
+    // the random run must reach every rule it checks
+    if (fills_applied == directed[0] || fills_refused == directed[1] || forwarded_fills == directed[2] ||
+        clear_drops == directed[3] || wrapped_fills == directed[4]) begin
       errors++;
-      $display("ERROR run too short to apply, refuse, forward and drop fill records");
+      $display("ERROR run too short to apply, refuse, forward, wrap and drop fill records");
     end
 
     if (errors == 0) $display("TEST fut_book PASSED");

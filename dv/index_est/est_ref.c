@@ -245,10 +245,12 @@ static int apply_price(int lane, record_t *rec, int32_t price) {
   return touched;
 }
 
-/* a fill is newer than the row when the load counts differ or its number is higher */
+/* a fill is newer than the row when the load counts differ or its number lies
+   1 to 2^63 after the row's, modulo 2^64 */
 static int fill_newer(const price_row_t *row, uint64_t seq, int load_count) {
   if (row->load_count != (uint8_t)load_count) return 1;
-  return seq > row->seq;
+  uint64_t ahead = seq - row->seq;
+  return ahead != 0 && ahead <= (UINT64_C(1) << 63);
 }
 
 /* feed update, returns the touched index mask; outcome is 0 for a live record

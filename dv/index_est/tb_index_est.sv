@@ -766,6 +766,22 @@ module tb;
     end
   endtask
 
+  // fills that stage 3 decides against the word of the operation ahead
+  int fills_forwarded[Lanes] = '{0, 0};
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (u_index_est.gen_lane[0].u_lane.forward && u_index_est.gen_lane[0].u_lane.price_kind &&
+          u_index_est.gen_lane[0].u_lane.s3_carry_q.fill) begin
+        fills_forwarded[0]++;
+      end
+      if (u_index_est.gen_lane[1].u_lane.forward && u_index_est.gen_lane[1].u_lane.price_kind &&
+          u_index_est.gen_lane[1].u_lane.s3_carry_q.fill) begin
+        fills_forwarded[1]++;
+      end
+    end
+  end
+
   // drivers
   trig_t trig_queue[Lanes][$];
   bit traffic_on[Lanes] = '{0, 0};

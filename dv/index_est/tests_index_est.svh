@@ -1323,6 +1323,145 @@
     acc_read_all();
   endtask
 
+  // fill records numbered across 2^64 - 1 and exactly 2^63 apart, with the counts and the
+  // row checked against the test's own view as well as against the reference
+  localparam logic [SeqW-1:0] Top = '1;
+  localparam logic [SeqW-1:0] Half = {1'b1, {(SeqW - 1) {1'b0}}};
+  localparam logic [LoadCountW-1:0] WrapLoad = 8'd9;
+
+  int wrap_price_next = 20000;
+  int wrap_row_price[Lanes];
+  logic [SeqW-1:0] wrap_row_seq[Lanes];
+  int wrap_applied[Lanes] = '{0, 0};
+  int wrap_refused[Lanes] = '{0, 0};
+
+  task automatic wrap_live(int lane, entry_t row, logic [SeqW-1:0] seq);
+    trig_t record = make_fill(lane, row.id, seq, WrapLoad, 0);
+    record.price = wrap_price_next;
+    wrap_row_price[lane] = wrap_price_next;
+    wrap_row_seq[lane] = seq;
+    wrap_price_next += 17;
+    trig_queue[lane].push_back(record);
+  endtask
+
+  // a fill queued right behind wrap_live enters the lane in the next cycle, so that stage 3
+  // decides it against the record ahead instead of the word read from the price table
+  task automatic wrap_fill(int lane, entry_t row, logic [SeqW-1:0] seq, bit forwarded, bit applied,
+                           string what);
+    int applied_before = exp_fills_applied[lane];
+    int refused_before = exp_fills_refused[lane];
+    int forwarded_before = fills_forwarded[lane];
+    trig_t record = make_fill(lane, row.id, seq, WrapLoad);
+    record.price = wrap_price_next;
+    wrap_price_next += 17;
+    trig_queue[lane].push_back(record);
+    wait_quiet();
+
+    // reference outcome
+    if (exp_fills_applied[lane] != applied_before + int'(applied) ||
+        exp_fills_refused[lane] != refused_before + int'(!applied)) begin
+      fail($sformatf("lane %0d %s: reference %s the fill", lane, what,
+                     applied ? "did not apply" : "did not refuse"));
+    end
+    if ((fills_forwarded[lane] != forwarded_before) != forwarded) begin
+      fail($sformatf("lane %0d %s: fill %s against the record ahead", lane, what,
+                     forwarded ? "not decided" : "decided"));
+    end
+
+    // counters and the row as the lane left them
+    if (applied) begin
+      wrap_applied[lane]++;
+      wrap_row_price[lane] = record.price;
+      wrap_row_seq[lane] = seq;
+    end else begin
+      wrap_refused[lane]++;
+    end
+    reg_expect(TgtEst, EsFillsApplied0 + 14'(4 * lane), wrap_applied[lane],
+               $sformatf("lane %0d %s: FILLS_APPLIED%0d", lane, what, lane));
+    reg_expect(TgtEst, EsFillsRefused0 + 14'(4 * lane), wrap_refused[lane],
+               $sformatf("lane %0d %s: FILLS_REFUSED%0d", lane, what, lane));
+    slot_read(lane, row.slot);
+    reg_expect(TgtEst, EsRdPrice, wrap_row_price[lane], $sformatf("lane %0d %s: RD_PRICE", lane, what));
+    reg_expect(TgtEst, EsRdSeqLow, wrap_row_seq[lane][31:0], $sformatf("lane %0d %s: RD_SEQ_LO", lane, what));
+    reg_expect(TgtEst, EsRdSeqHigh, wrap_row_seq[lane][63:32],
+               $sformatf("lane %0d %s: RD_SEQ_HI", lane, what));
+  endtask
+
+  task automatic wrap_start();
+    wait_ready();
+    build(per_lane_default(), 0);
+    wrap_applied = '{0, 0};
+    wrap_refused = '{0, 0};
+  endtask
+
+  task automatic wrap_end();
+    cover_point(wrap_applied[0] > 0 && wrap_applied[1] > 0, "fills applied in both lanes");
+    check_counters();
+    acc_read_all();
+  endtask
+
+  // rows numbered before 2^64 - 1 and fills after it, and the reverse, read from the table
+  task automatic test_fill_wrap();
+    wrap_start();
+    for (int l = 0; l < Lanes; l++) begin
+      entry_t row = constituents[l][0];
+      wrap_live(l, row, Top - 3);
+      wait_quiet();
+      wrap_fill(l, row, 1, 0, 1, "fill 1 after a row at 2^64 - 4");
+      wrap_fill(l, row, Top - 5, 0, 0, "fill 2^64 - 6 after a row at 1");
+      wrap_live(l, row, Top);
+      wait_quiet();
+      wrap_fill(l, row, 0, 0, 1, "fill 0 after a row at 2^64 - 1");
+      wrap_fill(l, row, Top, 0, 0, "fill 2^64 - 1 after a row at 0");
+      wrap_live(l, row, 2);
+      wait_quiet();
+      wrap_fill(l, row, Top - 1, 0, 0, "fill 2^64 - 2 after a row at 2");
+    end
+    wrap_end();
+  endtask
+
+  // the same, with the fill in the cycle after the live record that sets the row's number
+  task automatic test_fill_wrap_forward();
+    wrap_start();
+    for (int l = 0; l < Lanes; l++) begin
+      entry_t row = constituents[l][0];
+      wrap_live(l, row, Top - 3);
+      wrap_fill(l, row, 1, 1, 1, "fill 1 after a record at 2^64 - 4");
+      wrap_live(l, row, 1);
+      wrap_fill(l, row, Top - 5, 1, 0, "fill 2^64 - 6 after a record at 1");
+      wrap_live(l, row, Top);
+      wrap_fill(l, row, 0, 1, 1, "fill 0 after a record at 2^64 - 1");
+      wrap_live(l, row, 0);
+      wrap_fill(l, row, Top, 1, 0, "fill 2^64 - 1 after a record at 0");
+    end
+    wrap_end();
+  endtask
+
+  // numbers exactly 2^63 apart each lie after the other, and a number 2^63 + 1 after the
+  // row's lies 2^63 - 1 before it
+  task automatic test_fill_half();
+    wrap_start();
+    for (int l = 0; l < Lanes; l++) begin
+      entry_t row = constituents[l][0];
+      wrap_live(l, row, 1);
+      wait_quiet();
+      wrap_fill(l, row, Half + 1, 0, 1, "fill 2^63 + 1 after a row at 1");
+      wrap_fill(l, row, 1, 0, 1, "fill 1 after a row at 2^63 + 1");
+      wrap_fill(l, row, Half + 2, 0, 0, "fill 2^63 + 2 after a row at 1");
+      wrap_fill(l, row, Half, 0, 1, "fill 2^63 after a row at 1");
+      wrap_fill(l, row, 1, 0, 0, "fill 1 after a row at 2^63");
+      wrap_live(l, row, Half + 5);
+      wrap_fill(l, row, 5, 1, 1, "fill 5 after a record at 2^63 + 5");
+      wrap_live(l, row, 5);
+      wrap_fill(l, row, Half + 5, 1, 1, "fill 2^63 + 5 after a record at 5");
+      wrap_live(l, row, Half + 6);
+      wrap_fill(l, row, 5, 1, 1, "fill 5 after a record at 2^63 + 6");
+      wrap_live(l, row, 5);
+      wrap_fill(l, row, Half + 6, 1, 0, "fill 2^63 + 6 after a record at 5");
+    end
+    wrap_end();
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "smoke": test_smoke();
@@ -1344,6 +1483,9 @@
       "fresh_reset": test_fresh_reset();
       "fills": test_fills();
       "fill_random": test_fill_random();
+      "fill_wrap": test_fill_wrap();
+      "fill_wrap_forward": test_fill_wrap_forward();
+      "fill_half": test_fill_half();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
