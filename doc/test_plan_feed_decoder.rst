@@ -22,7 +22,9 @@ build folder. The testbench compares on every cycle:
 - the acknowledge cycle, ``err`` and read data of every register access.
 
 Each test ends by reading the template valid bits, the fault bits and counts,
-both sequence copies of every channel and every counter.
+both sequence copies of every channel and every counter. A run also fails
+when an assertion of the decoder, or of the feed line checkers bound into
+it, fails.
 
 The specification does not fix the register access latency. The testbench
 measures it on a read six cycles after reset and uses the expected results
@@ -116,6 +118,28 @@ tests in Verilator and writes line coverage data.
      - Random traffic with bubbles, late verdicts and beats whose channel,
        frame ID and time stamp differ from the first payload beat. Gaps,
        malformed packets, bad verdicts and link loss are mixed in.
+   * - ``wrap``
+     - Channels loaded at 2^64 - 2 and 2^64 - 1 run on in order past
+       2^64 - 1. The held verdict of the packet that passes it is given
+       before the next packet's compare and between that compare and its
+       capture, good and bad. Line B's copy of that packet is a duplicate
+       with the fill window off and on. A fill packet that passes 2^64 - 1
+       closes its range, and a range still open while line A carries *E*
+       past 2^64 - 1 is filled by line B.
+   * - ``wrap_order``
+     - Sequence numbers ordered modulo 2^64. A gap across 2^64 - 1 faults
+       the channel, which then takes the next packets in order. A packet
+       exactly 2^63 from *E*, on either side, is a gap, and with the window
+       on a gap too long to open a range. One number nearer is a gap, one
+       further a duplicate. Line B's copy of the packet that passes 2^64 - 1
+       is a duplicate, a range open while line A carries *E* past 2^64 - 1
+       is filled by line B, and the range [2^64 - 2, 1] is filled in two
+       packets. The lost and second gap cases are met across 2^64 - 1, and
+       fill records numbered after it follow messages that match no
+       template. Last, a copy that reads *E* in the capture cycle of the
+       packet that passes 2^64 - 1, closer than the ports send, moves *E*
+       back at its own capture. The generator fails if the stimulus misses
+       any of these compares.
 
 The template checks of design review finding DR-4 (price ending before
 message byte 10, key field ending more than 8 bytes after the price) are

@@ -1,6 +1,6 @@
 FD_DIR := dv/feed_decoder
 FD_BUILD := $(BUILD)/feed_decoder
-FD_TESTS ?= align rate11 rate32 bubbles seq seqclose verdict malformed templates faults host reset tcp responses random lines fill deadline fill_random wrap
+FD_TESTS ?= align rate11 rate32 bubbles seq seqclose verdict malformed templates faults host reset tcp responses random lines fill deadline fill_random wrap wrap_order
 FD_SEEDS ?= 1 2
 FD_DUT := lpt_feed_decoder
 FD_TB := $(FD_DIR)/dectb_pkg.sv $(FD_DIR)/dectb_port.sv $(FD_DIR)/tb.sv dv/formal/lpt_seq_range_props.sv \

@@ -29,6 +29,7 @@ CALIBRATION = 10
 FIRST_TRAFFIC = 16
 POST_RESET_SLACK = 2
 MASK64 = (1 << 64) - 1
+HALF64 = 1 << 63
 LATENCIES = (0, 1, 2)
 
 REQUIRED = {IGNORE: set(), CASH: {F_ID, F_PRICE}, FUT: {F_ID, F_SIDE, F_PRICE, F_SIZE}}
@@ -52,6 +53,16 @@ MAX_GAP = 65535
 
 def line_name(name, line):
     return "%s_%s" % (name, "ab"[line])
+
+
+def seq_after(a, b):
+    return 0 < ((a - b) & MASK64) <= HALF64
+
+
+def seq_later(a, b):
+    """a when it lies after b, else b, with both modulo 2^64."""
+    a, b = a & MASK64, b & MASK64
+    return a if seq_after(a, b) else b
 
 
 def range_fault(cause, line, length):
@@ -467,38 +478,51 @@ class Model:
             findings.append((e + 1, 0, 3))
         else:
             S, N = le(data[0:8]), le(data[8:10])
+            rise = seq_after(S, E)
+            behind = (E - S) & MASK64
             if S == E:
                 K = 0
-            elif S + N <= E:
-                K = N
-                self.coverage["seq_duplicate"] += 1
-            elif S < E:
-                K = E - S
-                self.coverage["seq_overlap"] += 1
-            else:
+            elif rise:
                 gap = True
                 self.coverage["seq_gap"] += 1
+            elif behind >= N:
+                K = N
+                self.coverage["seq_duplicate"] += 1
+            else:
+                K = behind
+                self.coverage["seq_overlap"] += 1
             if S == E:
                 self.coverage["seq_in_order"] += 1
+            # compares that the order of plain integers would decide the other way
+            if (S - E) & MASK64 == HALF64:
+                self.coverage["seq_half_apart_%s" % ("above" if S > E else "below")] += 1
+            elif S != E and rise != (S > E):
+                self.coverage["seq_%s_across_wrap" % ("gap" if rise else "behind")] += 1
             # fill cases, from the range, fault and window of the compare cycle
             lo, hi = self.rng_lo[ch], self.rng_hi[ch]
             if self.rng_open[ch]:
                 gap = False
-                if S > E:
+                if rise:
                     case = "second"
-                elif L != self.rng_line[ch] and S <= lo < S + N:
+                elif L != self.rng_line[ch] and (lo - S) & MASK64 < N:
                     case = "fill"
-                    F0, F1 = lo - S, min(hi + 1 - S, N)
-                elif L != self.rng_line[ch] and lo < S <= E:
+                    F0, F1 = (lo - S) & MASK64, min((hi + 1 - S) & MASK64, N)
+                elif L != self.rng_line[ch] and seq_after(S, lo):
                     case = "lost"
             elif gap and not self.fault[ch] and self.window:
                 gap = False
-                case = "open" if S - E <= MAX_GAP else "long"
+                case = "open" if (S - E) & MASK64 <= MAX_GAP else "long"
             if case:
                 self.coverage["fill_case_" + case] += 1
+                if case == "fill" and S > E:
+                    self.coverage["fill_after_wrap"] += 1
+                if self.rng_open[ch] and hi < lo:
+                    self.coverage["range_across_wrap"] += 1
+                if case == "lost" and S < lo:
+                    self.coverage["lost_across_wrap"] += 1
             compare = bc[9] + 2
             self.checks[compare].append((ch, self.rng_open[ch], self.fault[ch], bool(self.window),
-                                         S > E))
+                                         rise))
             offset, index = 10, 0
             while True:
                 if offset >= size:
@@ -642,13 +666,13 @@ class Model:
             newspec = E
         else:
             done = m if malformed else N
-            newspec = (S + done) & MASK64 if S + done > E else E
+            newspec = seq_later(S + done, E)
         capture = Capture(pkt, ch, pkt.fid, newspec)
         if S is not None:
-            capture.whole = S < E and S + N <= E and case != "fill"
+            capture.whole = S != E and not rise and behind >= N and case != "fill"
             if case == "fill":
                 capture.fill = True
-                capture.low = max(self.rng_lo[ch], S + done)
+                capture.low = seq_later(S + done, self.rng_lo[ch])
         self.captures[e + 4].append(capture)
 
     def lose(self, cycle, fid, cause):
@@ -956,10 +980,8 @@ class Model:
                 closed.append(ch)
                 continue
             if ch in updates:
-                self.rng_lo[ch] = max(self.rng_lo[ch], updates[ch].low)
-                passed = self.rng_lo[ch] > self.rng_hi[ch]
-                self.rng_lo[ch] &= MASK64
-                if passed:
+                self.rng_lo[ch] = seq_later(updates[ch].low, self.rng_lo[ch])
+                if seq_after(self.rng_lo[ch], self.rng_hi[ch]):
                     closed.append(ch)
                     self.events[cycle + 1].append((PRIO_FILLED, EV_RANGE_FILLED, ch, updates[ch].fid,
                                                    updates[ch].pkt.line))
@@ -985,9 +1007,10 @@ class Model:
             if ch in hits:
                 self.coverage["open_lost_to_fault"] += 1
                 continue
-            self.rng_open[ch], self.rng_lo[ch], self.rng_hi[ch] = 1, E, S - 1
+            self.rng_open[ch], self.rng_lo[ch], self.rng_hi[ch] = 1, E, (S - 1) & MASK64
             self.rng_line[ch], self.rng_deadline[ch] = L, self.window
-            self.events[cycle + 1].append((PRIO_GAP, EV_RANGE_OPEN, ch, pkt.fid, (L << 16) | (S - E)))
+            self.events[cycle + 1].append((PRIO_GAP, EV_RANGE_OPEN, ch, pkt.fid,
+                                           (L << 16) | ((S - E) & MASK64)))
             self.counts[cycle][line_name("opened", L)] += 1
             self.coverage["range_open"] += 1
 
@@ -1177,6 +1200,8 @@ class Model:
             # sequence copies
             for ch, value in spec_writes.items():
                 if ch not in restores:
+                    if seq_after(self.spec[ch], value):
+                        self.coverage["spec_moved_back"] += 1
                     self.spec[ch] = value
             for ch in restores:
                 self.spec[ch] = self.committed[ch]
@@ -1196,7 +1221,8 @@ class Model:
                 self.coverage["link_outage"] += 1
                 if any(self.rng_open):
                     self.coverage["range_link_loss"] += 1
-            passing = {c.ch for c in self.fill_updates if c.low > self.rng_hi[c.ch]}
+            passing = {c.ch for c in self.fill_updates
+                       if seq_after(seq_later(c.low, self.rng_lo[c.ch]), self.rng_hi[c.ch])}
             for ch in range(NUM_CH):
                 if self.rng_open[ch] and self.rng_deadline[ch] == 1 and ch not in passing:
                     events.add(ch)
@@ -2401,7 +2427,7 @@ def test_wrap(sc):
     sc.idle(20)
 
     # held verdict of a packet across 2^64, given before the next packet's compare and then
-    # between that compare and its capture, where a bad one leaves the channel above the next
+    # between that compare and its capture, where a bad one leaves the channel after the next
     # packet's own expected number. Messages of fixed length keep these cycles.
     for ch, gap, delay, good in ((4, 2, 7, 0), (5, 0, 12, 0), (6, 0, 12, 1)):
         sc.seq_load(ch, v1)
@@ -2434,7 +2460,7 @@ def test_wrap(sc):
     sc.idle(10)
     read_fill(sc, 1)
 
-    # a live packet carries E past 2^64 - 1 while the range is open, so the fill is a second gap
+    # a live packet carries E past 2^64 - 1 while the range is open, and line B still fills it
     feed.send(2, [msg() for _ in range(2)], seq=v, line=LINE_A)
     feed.send(2, [msg() for _ in range(3)], seq=v + 4, line=LINE_A)
     feed.send(2, [msg() for _ in range(10)], seq=v + 7, line=LINE_A)
@@ -2442,11 +2468,122 @@ def test_wrap(sc):
     feed.send(2, [msg() for _ in range(2)], seq=v + 2, line=LINE_B)
     sc.idle(20)
     read_fill(sc, 2)
+    feed.send(2, [msg() for _ in range(2)], seq=5, line=LINE_A)
 
     # late copy on the other line of a packet across 2^64, gap fill on
     both_lines(8)
     sc.idle(20)
     read_fill(sc, 8)
+    read_lines(sc)
+    sc.read_state()
+
+
+def test_wrap_order(sc):
+    configure(sc, masks=[1 << (ch % 8) for ch in range(NUM_CH)])
+    feed = Feed(sc)
+    rng = sc.rng
+    msg = lambda: feed.random_message(rng.choice(RECORD_ENTRIES))
+    top = MASK64 - 1
+    v = MASK64 - 11
+
+    def loaded(ch, value):
+        sc.seq_load(ch, value)
+        sc.idle(10)
+
+    def read_spec(ch):
+        sc.read(R_SEQ0 + 16 * ch + 8)
+        sc.read(R_SEQ0 + 16 * ch + 12)
+
+    # gap across 2^64 - 1 with the window off, then in order
+    loaded(0, top)
+    for seq in (1, 4, 7):
+        feed.send(0, [msg() for _ in range(3)], seq=seq)
+    sc.idle(20)
+    read_spec(0)
+
+    # exactly 2^63 apart is a gap on either side of E, one number nearer a duplicate or a gap
+    for ch, expected, distance in ((4, top, HALF64), (5, 5, HALF64), (6, HALF64 + 5, HALF64),
+                                   (9, top, HALF64 + 1), (10, top, HALF64 - 1)):
+        loaded(ch, expected)
+        feed.send(ch, [msg() for _ in range(2)], seq=expected + distance)
+        sc.idle(10)
+        read_spec(ch)
+    sc.read_state()
+
+    sc.write(R_WINDOW, 5000)
+
+    # exactly 2^63 is a gap too long to open a range
+    for ch, expected in ((11, top), (12, HALF64 + 5)):
+        loaded(ch, expected)
+        feed.send(ch, [msg()], seq=expected + HALF64, line=LINE_B)
+        sc.idle(10)
+        read_fill(sc, ch)
+
+    # line B's copy of the packet that passes 2^64 - 1 is a duplicate
+    loaded(1, top)
+    for seq in (top, 1):
+        msgs = [msg() for _ in range(3)]
+        for line in (LINE_A, LINE_B):
+            feed.send(1, msgs, seq=seq, line=line)
+    sc.idle(20)
+    read_fill(sc, 1)
+
+    # range open while line A carries E past 2^64 - 1, filled by line B
+    loaded(2, v)
+    feed.send(2, [msg() for _ in range(2)], seq=v, line=LINE_A)
+    feed.send(2, [msg() for _ in range(3)], seq=v + 4, line=LINE_A)
+    feed.send(2, [msg() for _ in range(8)], seq=v + 7, line=LINE_A)
+    read_fill(sc, 2)
+    feed.send(2, [msg() for _ in range(2)], seq=v + 2, line=LINE_B)
+    sc.idle(20)
+    read_fill(sc, 2)
+    feed.send(2, [msg()], seq=3, line=LINE_A)
+    sc.idle(10)
+    read_spec(2)
+
+    # range [2^64 - 2, 1] filled in two packets, lo passing 2^64 - 1 between them
+    loaded(3, top)
+    feed.send(3, [msg() for _ in range(2)], seq=2, line=LINE_A)
+    feed.send(3, [msg() for _ in range(2)], seq=top, line=LINE_B)
+    sc.idle(10)
+    read_fill(sc, 3)
+    feed.send(3, [msg() for _ in range(3)], seq=0, line=LINE_B)
+    sc.idle(20)
+    read_fill(sc, 3)
+
+    # fill records numbered after 2^64 - 1, behind messages that match no template
+    loaded(7, MASK64 - 3)
+    head = [feed.random_message(0)] + [feed.random_message("miss") for _ in range(4)]
+    feed.send(7, head, seq=MASK64 - 3, line=LINE_A)
+    feed.send(7, [msg()], seq=3, line=LINE_A)
+    feed.send(7, [feed.random_message(0) for _ in range(2)], seq=1, line=LINE_B)
+    sc.idle(20)
+    read_fill(sc, 7)
+
+    # lost on both lines, the packet lying after lo across 2^64 - 1
+    loaded(13, top)
+    feed.send(13, [msg() for _ in range(2)], seq=2, line=LINE_A)
+    feed.send(13, [msg()], seq=0, line=LINE_B)
+    sc.idle(10)
+    read_fill(sc, 13)
+
+    # second gap across 2^64 - 1
+    loaded(14, v)
+    feed.send(14, [msg()], seq=v, line=LINE_A)
+    feed.send(14, [msg() for _ in range(2)], seq=v + 3, line=LINE_A)
+    feed.send(14, [msg()], seq=2, line=LINE_A)
+    sc.idle(10)
+    read_fill(sc, 14)
+
+    # A copy that reads E in the capture cycle of the packet that passes 2^64 - 1, so that its
+    # own capture moves E back. It comes last because such close packets turn off the range
+    # checkers for the rest of the run.
+    loaded(15, top)
+    msgs = [msg() for _ in range(3)]
+    feed.send(15, msgs, seq=top, header=1, tail=0, gap=1)
+    feed.send(15, msgs[:1], seq=top, header=1, line=LINE_B)
+    sc.idle(10)
+    read_spec(15)
     read_lines(sc)
     sc.read_state()
 
@@ -2472,6 +2609,7 @@ TESTS = {
     "deadline": test_deadline,
     "fill_random": test_fill_random,
     "wrap": test_wrap,
+    "wrap_order": test_wrap_order,
 }
 
 REQUIRED_COVERAGE = {
@@ -2497,6 +2635,11 @@ REQUIRED_COVERAGE = {
     "fill_random": ["range_open", "range_filled", "fill_record", "fill_case_lost"],
     "deadline": ["range_fault_1", "range_filled", "filled_at_deadline", "fill_record_dropped",
                  "event_dropped"],
+    "wrap": ["seq_behind_across_wrap", "fill_after_wrap", "range_filled"],
+    "wrap_order": ["seq_gap_across_wrap", "seq_behind_across_wrap", "seq_half_apart_above",
+                   "seq_half_apart_below", "fill_after_wrap", "range_across_wrap",
+                   "lost_across_wrap", "range_filled", "spec_moved_back"]
+                  + ["fill_case_%s" % c for c in ("fill", "long", "lost", "second")],
     "responses": ["response_kind_%d" % k for k in RESPONSE_KINDS]
                  + ["response_split", "response_restore", "response_held", "response_commit",
                     "response_stopped", "response_dropped", "response_cause_5", "response_cause_6",
