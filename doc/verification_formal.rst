@@ -311,9 +311,9 @@ names and ``risk_limit`` had a four-entry task in place of
      - reached at step 15
 
 The fill proofs were not part of that run. ``make formal-est_fill`` with
-``SBY="sby -j 2"`` on commit 9c2ccce passed every task with the times below
-(17 s), and ``make formal-seq_fill`` with ``SBY="sby -j 2"`` passed its four
-tasks in 51 s, beside other jobs of the machine.
+``SBY="sby -j 2"`` on commit ``fb8a1e6`` passed every task with the times
+below (134 s), and ``make formal-seq_fill`` with ``SBY="sby -j 2"`` passed its four
+tasks in 161 s, beside other jobs of the machine.
 
 .. list-table::
    :header-rows: 1
@@ -333,7 +333,7 @@ tasks in 51 s, beside other jobs of the machine.
        to 3, windows up to 31 cycles
      - smtbmc yices
      - k-induction, depth 8
-     - 23 s
+     - 111 s
      - proved
    * - ``formal-seq_fill`` ``reach``
      - ``c_open``, ``c_filled``, ``c_fill_record``, ``c_expire``,
@@ -342,7 +342,7 @@ tasks in 51 s, beside other jobs of the machine.
      - the same
      - smtbmc yices
      - bounded, 24 steps
-     - 10 s
+     - 35 s
      - each reached, at steps 3 to 10
    * - ``formal-seq_fill`` ``wrap``
      - as ``prove``
@@ -350,38 +350,41 @@ tasks in 51 s, beside other jobs of the machine.
        below 32
      - smtbmc yices
      - k-induction, depth 8
-     - 50 s
+     - 132 s
      - proved
    * - ``formal-seq_fill`` ``wrap_reach``
-     - the covers of ``reach``, ``c_wrap_record`` and ``c_wrap_filled``
+     - the covers of ``reach`` and the six ``c_wrap_*`` covers of the fill
+       range section
      - as ``wrap``
      - smtbmc yices
      - bounded, 24 steps
-     - 18 s
+     - 160 s
      - each reached, at steps 3 to 11
    * - ``formal-est_fill`` ``prove``
      - ``a_refused_writes_nothing``, ``a_refused_adds_nothing``,
        ``a_fill_decided``, ``a_row_as_left``
-     - one lane of ``TwoRowCfg``, numbers below 8, load counts and prices
-       below 4
+     - one lane of ``TwoRowCfg``, the 16 numbers from 2^64 - 4 through 0
+       to 3 and from 2^63 - 4 to 2^63 + 3, load counts and prices below 4
      - abc pdr
      - unbounded
-     - 12 s
+     - 133 s
      - proved
    * - ``formal-est_fill`` ``wide``
      - the same
      - one lane of ``TwoRowCfg``, every bit free
      - smtbmc bitwuzla
      - bounded, 10 steps
-     - 16 s
+     - 41 s
      - no counterexample
    * - ``formal-est_fill`` ``reach``
-     - ``c_refused``, ``c_refused_forward`` (covers)
+     - ``c_refused``, ``c_refused_forward``, ``c_applied_wrap``,
+       ``c_applied_wrap_forward``, ``c_refused_wrap``, ``c_applied_half``
+       (covers)
      - as ``prove``
      - smtbmc bitwuzla
      - bounded, 12 steps
-     - 13 s
-     - reached at step 5
+     - 43 s
+     - each reached at step 5
 
 An earlier form of ``wide`` with 14 steps took 8 min 12 s, so it was cut to
 10 steps. On the decoder wrapper without its invariants, abc pdr ran the
@@ -769,7 +772,7 @@ All thirteen copies failed as the table shows in one run of ``make
 formal-planted``, two copies at a time, which took 12.1 minutes (11 to 275 s
 a copy).
 
-Eight further rows plant bugs of the fill feature, in copies of
+Further rows plant bugs of the fill feature, in copies of
 ``lpt_est_lane.sv`` for ``est_fill`` and of ``lpt_seq_tracker.sv`` for
 ``seq_fill``. A ``prove`` task that runs abc pdr is checked with abc bmc3 to
 the row's depth, because pdr only proves.
@@ -798,9 +801,19 @@ the row's depth, because pdr only proves.
      - a refused fill enables its products
      - ``est_fill`` ``prove``
      - ``a_refused_adds_nothing`` fails at step 8
+   * - ``fill_integer_order``
+     - the check against the stored row takes a fill as newer when its
+       number is larger than the row's as an integer
+     - ``est_fill`` ``prove``
+     - ``a_fill_decided`` fails at step 5
+   * - ``fill_forward_integer_order``
+     - the forwarded check takes a fill as newer when its number is larger
+       than that of the operation ahead as an integer
+     - ``est_fill`` ``prove``
+     - ``a_fill_decided`` fails at step 5
    * - ``fill_low_falls``
      - the lowest unfilled number after a fill packet is its end, also when
-       that lies below the number before
+       that lies before the number before
      - ``seq_fill`` ``prove``
      - ``a_update_inside_range`` fails at step 11
    * - ``fill_past_range``
@@ -812,16 +825,33 @@ the row's depth, because pdr only proves.
        below
      - ``seq_fill`` ``prove``
      - ``a_opener_in_hand`` fails at step 4
-   * - ``sum_carry_lost``
-     - the packet end's sum is taken in 64 bits, so its carry past 2^64 - 1
-       is lost
+   * - ``gap_integer_order``
+     - the header compare takes a packet as a gap when *S* is larger than *E*
+       as an integer
+     - ``seq_fill`` ``wrap``
+     - ``a_skip_reaches_expected`` fails at step 4
+   * - ``spec_integer_order``
+     - the capture takes *S* + *D* as the expected number only when it is
+       larger than *E* as an integer
      - ``seq_fill`` ``wrap``
      - ``a_opener_in_hand`` fails at step 6
+   * - ``fill_low_integer_order``
+     - the capture of a fill packet takes *S* + *D* as the lowest unfilled
+       number only when it is larger than *lo* as an integer
+     - ``seq_fill`` ``wrap``
+     - ``a_update_inside_range`` fails at step 10
+   * - ``fill_passes_integer_order``
+     - a fill packet that ends after *lo* closes the range only when *S* +
+       *D* is larger than *hi* as an integer
+     - ``seq_fill`` ``wrap``
+     - ``a_update_inside_range`` fails at step 11
 
-The four ``est_fill`` copies failed as the table shows when run with
-``run_planted.py --only``, one copy at a time, and so did the four
-``seq_fill`` copies, two at a time (5 to 18 s a copy). The whole target was
-not run with them.
+The six ``est_fill`` copies failed as the table shows in one run of ``make
+formal-planted`` with ``PLANTED_ONLY`` naming them, two copies at a time,
+which took 35 s (10 to 13 s a copy). The seven ``seq_fill`` copies
+failed as the table shows in one run of ``make formal-planted`` with
+``PLANTED_ONLY`` naming them, two copies at a time, which took 5.4 minutes
+(14 to 250 s a copy). The whole target was not run with them.
 The step of a result is the cycle after reset in which the assertion first
 fails. The target is not part of ``make ci``, because it would add about 12
 minutes to the formal step.
@@ -1275,20 +1305,21 @@ Feed decoder fill ranges
 ``seq_fill.sby`` proves two properties of the gap fill of section "Feed lines
 and gap fill" of the feed decoder: no sequence number of a channel is
 delivered twice between the channel's sequence loads and the bad verdicts
-that restore it, and an open range lies wholly below the channel's expected
+that restore it, and an open range lies wholly before the channel's expected
 number and never grows. The proof holds ``lpt_seq_tracker`` and
 ``lpt_feed_faults``, which keeps the fill ranges beside the faults that close
 them, wired to each other as in ``lpt_feed_decoder``. The wrapper
 ``lpt_seq_fill_formal`` stands in for the framer and the extraction stage and
 drives the packets.
 
-A channel's numbers run on from 2^64 - 1 to 0, so the checkers order two
-numbers by their difference: *a* lies below *b* when *a* - *b* modulo 2^64 is
-2^63 or more. Every comparison of a delivered number, a range bound or an
-expected number in the tables below is made in this order unless the table
-says "over 65 bits", where it follows the header compare and the sums of the
-rule. The task ``prove`` drives numbers near 0 and the task ``wrap`` numbers
-that pass 2^64 - 1, with the same assertions.
+A channel's numbers run on from 2^64 - 1 to 0, and the checkers order two
+numbers modulo 2^64 as the tracker does: *a* lies before *b* when (*a* - *b*)
+modulo 2^64 is 2^63 or more. Every comparison of a delivered number, a range
+bound or an expected number in the tables below is made in this order, so a
+range, a packet and a gap can each span 2^64 - 1. The checkers keep their
+own copy of the rule and do not call ``seq_after`` of the package. The task
+``prove`` drives numbers near 0 and the task ``wrap`` numbers that pass
+2^64 - 1, with the same assertions.
 
 .. list-table:: Assertions of the decoder fill proof
    :header-rows: 1
@@ -1300,15 +1331,14 @@ that pass 2^64 - 1, with the same assertions.
        again before a sequence load of the channel or a bad verdict that
        restores it (held or at capture)
    * - ``a_range_below_expected``
-     - the highest number of an open range is below the channel's
+     - the highest number of an open range lies before the channel's
        speculative expected number, except while the packet that opened it
        has not been captured
    * - ``a_range_in_order``
-     - an open range has its lowest unfilled number at or below its highest,
-       also as plain 64-bit numbers, so a range never spans 2^64 - 1
+     - an open range has its lowest unfilled number at or before its highest
    * - ``a_range_never_grows``
      - in consecutive cycles of an open range, the highest number stays and
-       the lowest unfilled number does not fall
+       the lowest unfilled number does not move back
 
 Induction needs invariants beside these. Each but the last row is an
 assertion of the wrapper and a concurrent assertion of the same name (with
@@ -1323,33 +1353,32 @@ checker follows on its own.
      - Holds
    * - ``a_range_below_packet``
      - an open range of the packet's channel that the packet did not open
-       lies below the packet's copy of the expected number
+       lies before the packet's copy of the expected number
    * - ``a_range_as_read``
      - such a range keeps the lowest and highest number and the line that the
        packet read at its first beat
    * - ``a_opener_in_hand``
      - the packet that opened a range is the packet in hand, it is not a fill
-       packet, the range is [*E*, *S* - 1] of that packet with *S* one above
-       the highest number over 65 bits, and its end, sum and capture carry
-       *S* or more
+       packet, the range is [*E*, *S* - 1] of that packet, and its end, sum
+       and capture carry *S* or a number after it
    * - ``a_skip_reaches_expected``
-     - after the compare, the first live message *S* + *K* is at or above the
-       packet's copy of *E* over 65 bits, unless *K* = *N*
+     - after the compare, the first live message *S* + *K* is at or after the
+       packet's copy of *E*, unless *K* = *N*
    * - ``a_fill_inside_range``
      - the fill span of a fill packet starts at the range's lowest number read
-       at the first beat and ends at or below its highest (over 65 bits) and
-       at or below the packet's copy of *E*, the range read is in order, and
-       a packet that fills nothing has an empty span
+       at the first beat, is no longer than that range and ends at or before
+       the packet's copy of *E*, the range read is in order, and a packet that
+       fills nothing has an empty span
    * - ``a_update_inside_range``
-     - the capture of a fill packet moves the lowest number up, and keeps it
-       at or below the highest unless the range closes filled
+     - the capture of a fill packet moves the lowest number on, and keeps it
+       at or before the highest unless the range closes filled
    * - ``a_packet_spacing``
      - no first beat in the three cycles from a packet end to its capture
    * - ``a_settled_below_expected``
-     - a followed number lies below the expected number of its channel from
+     - a followed number lies before the expected number of its channel from
        its own capture on
    * - ``a_settled_below_packet``
-     - it lies below the copy of the expected number of a packet in hand of
+     - it lies before the copy of the expected number of a packet in hand of
        its channel
    * - ``a_settled_outside_range``
      - it lies outside the open range of its channel
@@ -1363,15 +1392,14 @@ checker follows on its own.
 The wrapper adds invariants of its own packet model and of the small size
 (``a_model_*``): the checker's packet in hand matches the wrapper's framing
 and end stages, the compared number, count and channel are the packet's,
-only channels 0 and 1 leave reset, every number of theirs lies less than 64
-above the base *B* given below and a packet's own number less than 32 above
-it, and the packet in hand is not numbered before 2^64 while its copy of *E*
-lies past 2^64 - 1 (``a_model_wrap``). These hold of the wrapper only and
-have no counterpart in simulation. No relation between the committed and the
-speculative copy is needed, and none holds in general: a good capture in the
-cycle in which the held capture before it is applied as bad (displaced)
-commits its value while the restore puts the older committed value into the
-speculative copy, so the committed copy can lie above the speculative one.
+only channels 0 and 1 leave reset, and every number of theirs lies less than
+64 after the base *B* given below and a packet's own number less than 32
+after it. These hold of the wrapper only and have no counterpart in
+simulation. No relation between the committed and the speculative copy is
+needed, and none holds in general: a good capture in the cycle in which the
+held capture before it is applied as bad (displaced) commits its value while
+the restore puts the older committed value into the speculative copy, so the
+committed copy can lie after the speculative one.
 
 The records are modelled from the tracker's decision. Message *i* of a
 packet counts as delivered when *i* is below the packet's done count and at
@@ -1401,16 +1429,14 @@ The wrapper assumes:
   and a done count no larger than the count;
 * a sequence load only while no packet is open, the tracker is idle and no
   first beat is in the cycle, which the register unit keeps by loading only
-  while the decoder is idle;
-* no first beat of a packet numbered before 2^64 while the expected number
-  of its channel lies past 2^64 - 1. The header compare takes such a packet
-  as a gap and decodes its messages again, which the known issues list under
-  "sequence numbers past 2^64 - 1", so ``a_one_record_per_number`` does not
-  hold for it. The assumption constrains ``wrap`` and ``wrap_reach`` only.
+  while the decoder is idle.
 
-Every other input is free in every cycle: the verdict broadcast and
-scoreboard, the window, the line of each packet, the link state, a malformed
-finding on either channel and the host's fault clear. The masks are not
+Every other input is free in every cycle: the number of each packet within
+the small size below, the verdict broadcast and scoreboard, the window, the
+line of each packet, the link state, a malformed finding on either channel
+and the host's fault clear. In ``wrap`` a packet numbered before 2^64 can
+therefore arrive after its channel's expected number has passed 2^64 - 1,
+from either line, while a range is open or none is. The masks are not
 written and the response stream's inputs are zero, as on port 0.
 
 The proof is made at a small size. Only channels 0 and 1 carry packets,
@@ -1419,13 +1445,48 @@ reset. Sequence numbers and loaded values are *B* + *x* modulo 2^64 for *x*
 below 32, where the base *B* is 0 in ``prove`` and ``reach`` and 2^64 - 16 in
 ``wrap`` and ``wrap_reach`` (parameter ``BelowWrap``). Counts are 0 to 3 and
 the window is 0 to 31 cycles. After reset the expected number is 0, which
-lies past 2^64 - 1 for *B* = 2^64 - 16, so in ``wrap`` a packet that passes
-2^64 - 1 follows a sequence load. ``wrap_reach`` reaches the covers of
-``reach`` and two more: a record numbered past 2^64 - 1 from a packet that
-starts before it (``c_wrap_record``), and a range below 2^64 that closes
-filled by a packet whose numbers pass 2^64 - 1 (``c_wrap_filled``). The gap
-too long (cause 4) cannot occur at this size, and a one-beat packet, which has
-no header and decodes nothing, is not driven.
+lies past 2^64 - 1 for *B* = 2^64 - 16, so in ``wrap`` a channel expects a
+number before 2^64 only after a sequence load. The gap too long (cause 4)
+cannot occur at this size, and a one-beat packet, which has no header and
+decodes nothing, is not driven.
+
+No two numbers of the proof lie 2^63 apart. By the rule, a packet exactly
+2^63 after *E* is a gap whose capture leaves *E* where it was, so a copy of it
+is decoded again and ``a_one_record_per_number`` does not hold for it. A
+bounded run of ``prove`` on a copy of the wrapper that adds 2^63 to a
+packet's number on a free input, with the invariants removed, fails
+``a_one_record_per_number`` at step 10 in this way. A delivered number also
+stops lying before *E* once *E* moves on from a number 2^63 before it, so the
+settled checks hold only while the numbers of a channel stay less than 2^63
+apart.
+
+``wrap_reach`` reaches the covers of ``reach`` and those below. In them a
+number before 2^64 is one of 2^64 - 16 to 2^64 - 1, and a number past
+2^64 - 1 is one of 0 to 47. ``reach`` has no numbers past 2^64 - 1, so it
+leaves them out.
+
+.. list-table:: Covers of ``wrap_reach``
+   :header-rows: 1
+
+   * - Cover
+     - Reached
+   * - ``c_wrap_record``
+     - a record numbered past 2^64 - 1 from a packet that starts before 2^64
+   * - ``c_wrap_filled``
+     - a range whose lowest unfilled number lies before 2^64 closes filled by
+       a packet whose numbers pass 2^64 - 1
+   * - ``c_wrap_copy_skipped``
+     - a packet of at least one message on line B, numbered before 2^64, is
+       skipped whole while its channel's copy of *E* lies past 2^64 - 1, and
+       it holds a followed number that was delivered and settled before
+   * - ``c_wrap_open_filled``
+     - a range that lies before 2^64 closes filled by a packet of the other
+       line while its channel's expected number lies past 2^64 - 1
+   * - ``c_wrap_gap``
+     - a packet of at least one message, with *E* before 2^64 and *S* - 1
+       past 2^64 - 1, is taken as a sequence gap with a fault and no range
+   * - ``c_wrap_gap_range``
+     - such a gap opens a range that spans 2^64 - 1
 
 The checkers also run in simulation. ``lpt_seq_range_props`` is bound to
 ``lpt_seq_tracker`` (``dv/formal/lpt_seq_range_bind.sv``) and
@@ -1441,10 +1502,11 @@ packets closer than the ports can (``seqclose``), so its file list defines
 ``LPT_SEQ_UNSPACED``. That turns ``p_packet_spacing`` off, and the invariants
 too from the first packet that starts before the capture of the one before,
 while the four properties of the proof stay checked. With the checkers as
-they are now, every run of ``make test-feed-decoder`` (20 tests, two seeds,
-two starts) passed, and so did the 26 top-level rows ``ab_*``,
-``seq_wrap_in_order``, ``seq_wrap_fill`` and ``orders_gap`` of ``make
-tb-test``. The other top-level rows were not run with them. On commit
+they are now, every run of ``make test-feed-decoder`` (21 tests, two seeds,
+two starts) passed, and so did the 30 top-level rows ``ab_*`` (``ab_random``
+with three seeds), ``seq_wrap_*`` and ``orders_gap`` of ``make tb-test``,
+without a report of a checker. The other top-level rows were not run with
+them. On commit
 2e07a1a, whose checkers compared numbers as plain 64-bit values, ``make
 tb-test`` ran the 217 rows of its test list: 211 passed and the six rows
 marked ``known`` failed as listed in the known issues, none of them on a
@@ -1458,11 +1520,14 @@ among the testbench's own errors.
 
 The ``seq_fill`` rows of ``dv/formal/planted/planted.csv`` run their task as a
 bounded check of 18 steps and fail it as the table of deliberate test bugs
-shows. Each fails an invariant before the property it breaks. Of the copy
-``sum_carry_lost``, a bounded run of ``wrap`` without the invariants fails
-``a_range_below_expected`` at step 7, and without that property too
-``a_one_record_per_number`` at step 11. Its row runs ``wrap``, because no sum
-reaches 2^64 in ``prove``.
+shows. Each fails an invariant before the property it breaks. The four rows
+named ``*_integer_order`` each put back an integer compare of two sequence
+numbers in the copy of the tracker. They run ``wrap``, because in ``prove`` no
+number passes 2^64 - 1 and the two orders agree. Of the copy
+``gap_integer_order``, a bounded run of ``wrap`` without the invariants fails
+``a_one_record_per_number`` at step 10. After reset a packet numbered
+2^64 - 9 is taken as a gap and delivered, and a copy from 2^64 - 10 is again
+taken as a gap and delivers 2^64 - 9 a second time.
 
 Estimator fill refusal
 ----------------------
@@ -1480,8 +1545,10 @@ The checker keeps every price row as the lane's writes to the price arrays
 left it, and takes a row into account once it has been written. A feed update
 is followed from ``slot_i`` to stage 3, where the checker decides by the rule
 of the specification whether a fill record of a constituent is refused: the
-row's load count equals the record's and the record's number is not above the
-row's.
+row's load count equals the record's and the record's number does not lie
+after the row's. The checker writes that order as (number - row) modulo 2^64
+between 1 and 2^63, apart from the RTL's form, the top bit of
+(row - number).
 
 .. list-table:: Assertions of the estimator fill proof
    :header-rows: 1
@@ -1507,8 +1574,10 @@ of a row in the cycle of its write gives x, as in the macros, and is left
 free. The wrapper starts in reset, keeps a host operation unchanged until the
 lane takes it and clears the tables only while no operation is in the lane.
 Everything else is free. The tasks ``prove`` and ``reach`` narrow the numbers
-to 3 free low bits, the load counts to 2 and the prices and host values to
-2, and the wrapper sets the other bits to zero so that synthesis drops them.
+to 3 free low bits, sign-extended to bit 62 under a free bit 63, so that they
+lie on both sides of 2^64 - 1 and of 2^63 - 1, the load counts to 2 and the
+prices and host values to 2 bits, and the wrapper sets the other bits of the
+load counts and prices to zero so that synthesis drops them.
 The task ``wide`` leaves every bit free and is bounded.
 
 The checker also runs in the estimator's testbench and the top-level
@@ -1830,14 +1899,14 @@ Limitations
   are below 256.
 * The decoder fill properties are proved on two channels, with numbers
   below 32 and numbers from 2^64 - 16 across 2^64 - 1 to 15, counts up to 3
-  and windows up to 31 cycles. Once a channel's expected number has passed
-  2^64 - 1, no packet numbered before it is driven. A gap too long (cause 4)
+  and windows up to 31 cycles, so no two numbers lie 2^63 apart. A gap too long (cause 4)
   and a one-beat packet are not reached, and the records are those
   of the tracker's decision, not those of the extraction stage. The proof
   assumes the spacing of packets that ``p_packet_spacing`` checks in
   simulation, which no proof on the MAC and parser side discharges.
-* The estimator fill proof is unbounded only with numbers below 8, load
-  counts below 4 and prices below 4, on a lane of two price rows. With every
+* The estimator fill proof is unbounded only with the 16 numbers from
+  2^64 - 4 through 0 to 3 and from 2^63 - 4 to 2^63 + 3, load counts below 4
+  and prices below 4, on a lane of two price rows. With every
   bit free it is bounded (``wide``).
 * The failover unit proof leaves the registers other than ``STATUS`` to the
   unit testbench, and

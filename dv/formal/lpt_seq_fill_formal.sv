@@ -239,14 +239,6 @@ module lpt_seq_fill_formal
       .expected_o         (expected)
   );
 
-  // A packet numbered before 2^64 is not driven while its channel expects a number past the wrap.
-  // The header compare takes it as a gap, which delivers its numbers again.
-  always_comb begin
-    if (rst_ni && first && (expected[ChanW'(channel_i)] < Base)) begin
-      assume (SeqW'(seq_i) >= SeqW'(BelowWrap));
-    end
-  end
-
   // The fault unit holds the fill ranges beside the faults that close them.
   // A malformed packet, a link loss and the host's clear of a fault are left
   // free, and the masks are not written.
@@ -498,7 +490,6 @@ module lpt_seq_fill_formal
                                    packet_count_q < CountW'(1 << CountBits) &&
                                    done_q < CountW'(1 << CountBits) && packet_seq_q - Base < SeqW'(1) << SeqBits);
       a_model_small : assert (sizes_kept);
-      a_model_wrap : assert (!(packet_expected < Base && packet_seq_q >= Base));
     end
   end
 
@@ -519,12 +510,30 @@ module lpt_seq_fill_formal
   end
 
   // reach: numbers that pass 2^64 - 1
+  function automatic logic before_wrap(input logic [SeqW-1:0] number);
+    return number - Base < SeqW'(BelowWrap);
+  endfunction
+
   always_comb begin
     if (rst_ni && Covers && BelowWrap != 0) begin
-      c_wrap_record : cover (decoded && packet_seq_q >= Base && packet_seq_q + SeqW'(index) < Base);
+      c_wrap_record :
+      cover (decoded && before_wrap(packet_seq_q) && !before_wrap(packet_seq_q + SeqW'(index)));
       c_wrap_filled :
-      cover (update && update_passes && fill_open[update_channel] && fill_low[update_channel] >= Base &&
-                     update_low < Base);
+      cover (update && update_passes && fill_open[update_channel] &&
+             before_wrap(fill_low[update_channel]) && !before_wrap(update_low));
+      c_wrap_copy_skipped :
+      cover (compared && (compare_count != '0) && (skip == compare_count) && (packet_line_q == LineB) &&
+             before_wrap(packet_seq_q) && !before_wrap(packet_expected) && following && settled &&
+             (followed_channel == packet_channel_q) && (followed_seq - packet_seq_q < compare_count));
+      c_wrap_open_filled :
+      cover (update && update_passes && fill_open[update_channel] &&
+             (update_line != fill_line[update_channel]) && before_wrap(fill_high[update_channel]) &&
+             !before_wrap(expected[update_channel]));
+      c_wrap_gap :
+      cover (gap_count && compare_fault && !fill_open[compare_channel] && (compare_count != '0) &&
+             before_wrap(packet_expected) && !before_wrap(compare_seq - 1'b1));
+      c_wrap_gap_range :
+      cover (open && (compare_count != '0) && before_wrap(open_low) && !before_wrap(open_high));
     end
   end
 

@@ -35,7 +35,7 @@ bind lpt_seq_tracker lpt_seq_range_props #(
     .end_seq_i        (end_seq_q),
     .sum_valid_i      (sum_valid_q),
     .sum_header_i     (sum_header_q),
-    .sum_i            (sum_q[SeqW-1:0]),
+    .sum_i            (sum_q),
     .next_fill_i      (next_fill_q),
     .next_i           (next_q),
     .next_low_i       (next_low_q),

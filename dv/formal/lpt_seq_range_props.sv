@@ -59,8 +59,6 @@ module lpt_seq_range_props
     output logic             span_o
 );
 
-  localparam int unsigned DiffW = SeqW + 1;
-
   // A number precedes another when their difference modulo 2^64 has its top bit set. The
   // numbers of a channel run on from 2^64 - 1 to 0, and this order holds across that wrap.
   function automatic logic precedes(input logic [SeqW-1:0] number, input logic [SeqW-1:0] other);
@@ -116,14 +114,12 @@ module lpt_seq_range_props
     end
   end
 
-  // A range opens only below a packet number that is larger over 65 bits, so it never spans
-  // 2^64 - 1 and its numbers are in order both as plain numbers and across the wrap.
+  // a range can span 2^64 - 1, so its bounds are ordered modulo 2^64 only
   always_comb begin
     for (int channel = 0; channel < NumChannels; channel++) begin
       above_o[channel] = fill_open_i[channel] && !opener_q[channel] &&
           !precedes(fill_high_i[channel], expected_i[channel]);
-      order_o[channel] = fill_open_i[channel] && ((fill_low_i[channel] > fill_high_i[channel]) ||
-          precedes(fill_high_i[channel], fill_low_i[channel]));
+      order_o[channel] = fill_open_i[channel] && precedes(fill_high_i[channel], fill_low_i[channel]);
       grown_o[channel] = fill_open_i[channel] && open_q[channel] &&
           ((fill_high_i[channel] != high_q[channel]) ||
            precedes(fill_low_i[channel], low_q[channel]));
@@ -132,14 +128,18 @@ module lpt_seq_range_props
 
   // invariants of the packet in hand and the range it read
   logic range_kept;
-  logic [DiffW-1:0] range_next;
-  logic [DiffW-1:0] skip_top;
-  logic [DiffW-1:0] fill_top;
+  logic [SeqW-1:0] range_next;
+  logic [SeqW-1:0] skip_top;
+  logic [SeqW-1:0] fill_top;
+  logic [SeqW-1:0] fill_length;
+  logic [SeqW-1:0] range_length;
 
   assign range_kept = fill_open_i[active_channel_q] && !opener_q[active_channel_q];
-  assign range_next = DiffW'(fill_high_i[active_channel_q]) + 1'b1;
-  assign skip_top   = {1'b0, compare_seq_i} + DiffW'(skip_i);
-  assign fill_top   = {1'b0, compare_seq_i} + DiffW'(fill_end_i);
+  assign range_next = fill_high_i[active_channel_q] + 1'b1;
+  assign skip_top = compare_seq_i + SeqW'(skip_i);
+  assign fill_top = compare_seq_i + SeqW'(fill_end_i);
+  assign fill_length = SeqW'(fill_end_i) - SeqW'(fill_first_i);
+  assign range_length = range_high_i - range_low_i + 1'b1;
 
   always_comb begin
     range_ahead_o = active_q && range_kept &&
@@ -150,16 +150,18 @@ module lpt_seq_range_props
     opener_lost_o = (opener_q != '0) && (!active_q || (opener_q != (NumChannels'(1) << active_channel_q)) ||
         (!compared_i && !end_valid_i && !sum_valid_i && !capture_i) ||
         packet_fill_i ||
-        (fill_open_i[active_channel_q] && ((DiffW'(compare_seq_i) != range_next) ||
+        (fill_open_i[active_channel_q] && ((compare_seq_i != range_next) ||
         (fill_low_i[active_channel_q] != packet_expected_i) ||
         (end_valid_i && (!end_header_i || end_seq_i != compare_seq_i)) ||
         (sum_valid_i && (!sum_header_i || precedes(sum_i, compare_seq_i))) ||
         (capture_i && precedes(next_i, compare_seq_i)))));
-    skip_short_o = compared_i && (skip_i != compare_count_i) && (skip_top < {1'b0, packet_expected_i});
+    // at exactly 2^63 from E each number precedes the other, and the packet is a gap
+    skip_short_o = compared_i && (skip_i != compare_count_i) && (skip_top != packet_expected_i) &&
+        !precedes(packet_expected_i, skip_top);
     fill_outside_o = compared_i && (packet_fill_i ?
-        ((DiffW'(compare_seq_i) + DiffW'(fill_first_i) != {1'b0, range_low_i}) ||
-        (fill_top > {1'b0, range_high_i} + 1'b1) || (fill_first_i > fill_end_i) ||
-        precedes(range_high_i, range_low_i) || precedes(packet_expected_i, fill_top[SeqW-1:0])) :
+        ((compare_seq_i + SeqW'(fill_first_i) != range_low_i) || (fill_first_i > fill_end_i) ||
+        precedes(range_high_i, range_low_i) || (fill_length > range_length) ||
+        precedes(packet_expected_i, fill_top)) :
         ((fill_first_i != '0) || (fill_end_i != '0)));
     update_outside_o = capture_i && next_fill_i && fill_open_i[active_channel_q] &&
         (precedes(next_low_i, fill_low_i[active_channel_q]) ||
