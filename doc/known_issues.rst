@@ -160,7 +160,7 @@ Targets not met
        (40,113). The feed decoders of ports 0 and 1 passed 40,000 cells for
        the first time with the fill ranges of the feed lines A and B, 16
        channels of a 64-bit low number, a 64-bit high number and a 24-bit
-       deadline each, and the four 65-bit differences of the classification.
+       deadline each, and the four 64-bit differences of the classification.
        A decoder keeps one port's channel state, which its sequence tracker,
        fault unit and extraction stage read in the same cycles, so it is not
        split into blocks. The event log and the transmitter of session 0
@@ -418,19 +418,20 @@ Verification not complete
      - The decoder's feed line properties are proved by k-induction of depth
        8 (``seq_fill.sby``) with two channels, counts up to 3 and windows up
        to 31 cycles, with numbers below 32 (task ``prove``) and in a window
-       of 32 from 2^64 - 16 (task ``wrap``). The ``wrap`` task assumes that no
-       packet numbered before 2^64 arrives once its channel's expected number
-       has passed 2^64 - 1, because the rule decodes such a packet again (see
-       Weaknesses), and it proves safety only, so the silent drop of a gap
-       across 2^64 listed there is not excluded. The proof assumes that a packet's first
+       of 32 from 2^64 - 16 (task ``wrap``), in which packets numbered before
+       2^64 still arrive after the expected number has passed 2^64 - 1, with
+       ranges open and gaps across 2^64 - 1. No two numbers of the proof lie
+       2^63 apart (see Weaknesses). The proof assumes that a packet's first
        beat reaches the sequence tracker no earlier than the capture of the
        packet before, which the headers give but which no proof on the MAC
        and parser side shows. ``p_packet_spacing`` checks it in the top-level
        tests. The decoder testbench drives closer packets (``seqclose``), so
        there the proof's invariants are checked only up to the first such
        packet. The estimator's refused-fill properties are proved by
-       induction only with numbers below 8, load counts below 4 and prices
-       below 4, and with every bit free to 10 steps (``est_fill.sby``).
+       induction only with the 16 numbers from 2^64 - 4 through 0 to 3 and
+       from 2^63 - 4 to 2^63 + 3 (three free low bits sign-extended under a
+       free top bit), load counts below 4 and prices below 4, and with every
+       bit free to 10 steps (``est_fill.sby``).
    * - feed line cases not in the top-level tests
      - A fault in the cycle in which the closing fill packet is captured, and
        a range kept from opening by a fault of its compare cycle, are checked
@@ -503,12 +504,15 @@ Weaknesses
        netlist gave no answer within its 600 s budget instead of a counterexample, so such
        a fault fails the block without showing where.
    * - timing margin
-     - ``make synth`` meets 2.560 ns by 24 ps at commit ``962176b``, by the
-       synthesis estimate of the layout. The latest path runs through a
-       multiplier of the index estimator (``u_mul``). ``make pnr-synth-top``
-       meets it by 2 ps there, and the syntheses of ``feed_decoder_1`` and
-       ``feed_decoder_2`` in ``make pnr`` by 1 ps and 4 ps. A layout can part
-       from the estimate by a few percent.
+     - ``make synth`` meets 2.560 ns by 50 ps at commit ``649ac82``, by the
+       synthesis estimate of the layout, with the latest path in the risk
+       gate. ``make pnr-synth-top`` meets it by 64 ps, with the latest path
+       in a multiplier of the index estimator (``u_mul``), and the syntheses
+       of ``feed_decoder_0``, ``_1`` and ``_2`` in ``make pnr`` by 8 ps,
+       22 ps and 42 ps. The synthesis of ``index_est`` in ``make pnr``
+       misses it by 99 ps by the same estimate, in the same multiplier,
+       while its layout meets setup with 187.2 ps to spare. A layout can
+       part from the estimate by a few percent.
    * - filter size
      - The rebuilt filter is 63,507 cells and 13,097 registers (``make
        synth``), against 55,072 and 11,587 before, mostly the five-stage
@@ -600,10 +604,10 @@ Weaknesses
    * - host price numbers
      - A host price write stores the number and load count staged in
        ``STG_SEQ_LO``, ``STG_SEQ_HI`` and ``STG_LOAD_COUNT``, which reset to
-       0. A price written with number 0 therefore refuses a later fill of
-       message 0 of the same load count, so the host must stage the number
-       of the snapshot its prices come from, as the estimator section
-       requires.
+       0. A price written with number 0 therefore refuses a later fill of the
+       same load count numbered 0 or from 2^63 + 1 to 2^64 - 1, which lie
+       at or before 0, so the host must stage the number of the snapshot its
+       prices come from, as the estimator section requires.
    * - load count wrap
      - The channel load count that stands beside each stored number is 8
        bits wide, so a price row or book side not written during a multiple
@@ -614,26 +618,12 @@ Weaknesses
        check, a little past the 600 lines at which a module is split. It was
        not split, because the lane's stages read one another's registers in
        every cycle.
-   * - sequence numbers past 2^64 - 1
-     - The compare of a packet's first number with the expected number is
-       taken over 65 bits without wrap, as the feed decoder section states.
-       After a channel's expected number has passed 2^64 - 1, a packet
-       numbered from before the wrap is therefore a gap, not a duplicate. On
-       a feed with two lines, the lagging line's copy of the packet that
-       crossed 2^64 - 1 faults the channel (with a fill window, as a gap over
-       65,535 messages) and its messages are decoded again while the channel
-       is faulted. A range that is still open when a live packet carries the
-       expected number past 2^64 - 1 can no longer be filled: its fill packet
-       is a second gap and faults the channel.
-   * - gap across 2^64
-     - For the same reason, a gap that straddles 2^64 - 1 is taken as a
-       duplicate: with an expected number of 2^64 - 2 and messages 2^64 - 2
-       to 0 lost, a packet from 1 compares as lying below it (*S* + *N* <=
-       *E* over 65 bits), and that packet and every later one of the channel
-       are skipped with no gap, fault or event until the next sequence load.
-       Found by reasoning on the rule, not run.
-   * - fill numbers across 2^64
-     - The index estimator and the futures book take a fill record only when
-       its number is above the number stored with the price row or book
-       side, compared in 64 bits, so a fill numbered after 2^64 - 1 is
-       refused against a row last written before it.
+   * - sequence numbers 2^63 apart
+     - Two sequence numbers exactly 2^63 apart each lie after the other, and
+       the feed decoder takes a packet exactly 2^63 after *E* as a gap. Its
+       capture keeps the later of *E* and *S* + *D*, which is *E* for such a
+       packet, so a second copy of it is a gap again and its messages are
+       decoded twice while the channel is faulted. The feed line proof has
+       no two numbers 2^63 apart, so its one-record-per-number property does
+       not cover this, and no test checks a copy of such a packet. Found by
+       reasoning and by a probe on a copy of the proof wrapper.

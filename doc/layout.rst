@@ -43,11 +43,11 @@ Blocks
      - Layout
    * - ``index_est``
      - ``lpt_index_est``
-     - 143,669
-     - release 1.1
+     - 143,276
+     - changed RTL
    * - ``feed_decoder_2``
      - ``lpt_feed_decoder``, ``Port`` 2 (futures and responses)
-     - 66,650
+     - 66,197
      - changed RTL
    * - ``risk_gate``
      - ``lpt_risk_gate``
@@ -59,7 +59,7 @@ Blocks
      - changed RTL
    * - ``feed_decoder_0``, ``feed_decoder_1``
      - ``lpt_feed_decoder``, ``Port`` 0 and 1 (cash ports)
-     - 54,054 and 53,455
+     - 54,008 and 53,395
      - changed RTL
    * - ``kalman``
      - ``lpt_kalman`` (basis filter)
@@ -91,8 +91,8 @@ Blocks
      - release 1.1
    * - ``fut_book``
      - ``lpt_fut_book``
-     - 9,193
-     - release 1.1
+     - 9,191
+     - changed RTL
    * - ``control``
      - ``lpt_csr``, ``lpt_time`` and ``lpt_failover`` (both register
        targets joined inside the block) and one ``lpt_tx_idle``
@@ -309,7 +309,10 @@ below and the defaults otherwise. Run 5 laid out the risk gate again after
 its release decisions moved a cycle earlier to meet the clock of the default
 build, and its row replaces that of run 4. Run 6 laid out the three feed
 decoders again after the sequence tracker's packet-end sum was widened to 65
-bits, and their rows replace those of run 4.
+bits, and their rows replaced those of run 4. Run 7 laid out the three feed
+decoders, the index estimator and the futures book again after their
+compares of sequence numbers took the order modulo 2^64, and their rows
+replace those of run 6 and of release 1.1.
 
 .. list-table::
    :header-rows: 1
@@ -350,6 +353,11 @@ bits, and their rows replace those of run 4.
      - ``962176b``
      - ``PNR_JOBS=2 PNR_CORES=1 SYNTH_THREADS=2``
      - 318 s
+   * - 7
+     - ``index_est``, ``feed_decoder_0`` to ``feed_decoder_2``, ``fut_book``
+     - ``649ac82``
+     - ``PNR_JOBS=2 PNR_CORES=2 SYNTH_THREADS=2``
+     - 1,018 s
 
 Run 1 also held the control block and the two transmitters. The control
 block stopped at pin placement, because its 3,019 ports did not fit round a
@@ -359,19 +367,25 @@ settings and budgets given here. The rows of ``rx_0`` to ``rx_2`` equal those
 of release 1.1, because the change of ``lpt_rx_pcs`` alters only the event
 source of port 3.
 
-The rows marked with a commit keep the figures of release 1.1 (``index_est``,
-``inst_lookup`` and ``fut_book`` from the run at ``8fe20f1``, ``kalman`` from
-the complete run at ``6509bd7``). The source files of their units have not
-changed since, a search of those files finds none of the constants, types and
-fields that the package change added or altered, and none of these blocks has
-a port that the new budgets name. For ``kalman`` the chain starts at commit
-``6509bd7``, against which ``make eq-rtl`` proved ``lpt_kalman`` unchanged
-for release 1.1. The RTL of runs 1 to 3 is also that of run
-4 for their blocks, because the commits between them change only the feed and
-response decoders and the session unit. The RTL of run 4 is that of run 5 for
-every block but the risk gate, and the RTL of run 5 is that of run 6 for every
-block but the feed decoders, because the commits between them change only the
-sequence tracker and the record extractor of the feed decoder.
+The rows marked with a commit keep the figures of release 1.1
+(``inst_lookup`` from the run at ``8fe20f1``, ``kalman`` from the complete
+run at ``6509bd7``). The source files of their units have not changed
+since, a search of those files finds none of the constants, types, fields
+and functions that the package changes added or altered, and neither block
+has a port that the new budgets name. For ``kalman`` the chain starts at
+commit ``6509bd7``, against which ``make eq-rtl`` proved ``lpt_kalman``
+unchanged for release 1.1. The RTL of runs 1 to 3 is also that of run 4 for
+their blocks, because the commits between them change only the feed and
+response decoders and the session unit. The RTL of run 4 is that of run 5
+for every block but the risk gate, the RTL of run 5 is that of run 6 for
+every block but the feed decoders, because the commits between them change
+only the sequence tracker and the record extractor of the feed decoder, and
+the RTL of run 6 is that of run 7 for every block but those of run 7,
+because the commits between them change only the sequence tracker, the
+checks of the fault unit and the extractor, the estimator lane, the futures
+book and the package, which gains the function ``seq_after`` that only the
+feed decoder and the estimator lane call. Later commits change only
+assertions, which synthesis does not read.
 
 .. list-table::
    :header-rows: 1
@@ -390,31 +404,31 @@ sequence tracker and the record extractor of the feed decoder.
      - Equivalence
      - Run
    * - ``index_est``
-     - 124,702
-     - 41.1%
-     - 165,135
+     - 124,508
+     - 41.2%
+     - 165,138
      - 8
-     - 136.6
-     - 34.3
-     - 444.6
-     - 16.8
+     - 187.2
+     - 35.3
+     - 486.3
+     - 21.2
      - 0
-     - 0 of 166,571
+     - 0 of 166,885
      - proved
-     - ``8fe20f1``
+     - 7
    * - ``feed_decoder_2``
-     - 27,832
-     - 43.3%
-     - 78,989
+     - 27,763
+     - 43.4%
+     - 78,910
      - 0
-     - 269.6
-     - 31.2
-     - 474.0
-     - 19.1
+     - 294.9
+     - 26.3
+     - 478.5
+     - 21.9
      - 0
-     - 0 of 77,630
+     - 0 of 77,570
      - proved
-     - 6
+     - 7
    * - ``risk_gate``
      - 33,577
      - 43.9%
@@ -442,31 +456,31 @@ sequence tracker and the record extractor of the feed decoder.
      - proved
      - 4
    * - ``feed_decoder_0``
-     - 23,210
+     - 23,196
      - 43.2%
-     - 63,870
+     - 63,720
      - 0
-     - 358.0
-     - 27.1
-     - 528.3
-     - 25.9
+     - 335.3
+     - 28.9
+     - 531.1
+     - 23.6
      - 0
-     - 0 of 62,233
+     - 0 of 62,117
      - proved
-     - 6
+     - 7
    * - ``feed_decoder_1``
-     - 23,089
+     - 23,111
      - 43.1%
-     - 62,872
+     - 62,827
      - 0
-     - 337.5
-     - 30.7
-     - 534.6
-     - 20.4
+     - 349.8
+     - 30.6
+     - 529.5
+     - 26.4
      - 0
-     - 0 of 61,267
+     - 0 of 61,222
      - proved
-     - 6
+     - 7
    * - ``kalman``
      - 18,658
      - 43.0%
@@ -585,18 +599,18 @@ sequence tracker and the record extractor of the feed decoder.
      - proved
      - ``8fe20f1``
    * - ``fut_book``
-     - 4,286
-     - 43.6%
-     - 11,353
+     - 4,289
+     - 43.7%
+     - 11,413
      - 0
-     - 441.0
-     - 33.1
-     - 546.2
-     - 18.5
+     - 438.8
+     - 32.5
+     - 546.7
+     - 19.7
      - 0
-     - 0 of 10,987
+     - 0 of 11,047
      - proved
-     - ``8fe20f1``
+     - 7
    * - ``control``
      - 5,886
      - 29.3%
@@ -719,6 +733,12 @@ kept the eight-core machine at a load of about 4. Synthesis of its three
 blocks took 20 s, and a layout took 148 s (``feed_decoder_1``), 150 s
 (``feed_decoder_0``) and 176 s (``feed_decoder_2``).
 
+Run 7 laid out two blocks at a time on two cores each, beside simulation and
+proof jobs that kept the eight-core machine at a load of about 7. Synthesis of
+its five blocks took 78 s, and a layout took 89 s (``fut_book``), 267 s
+(``feed_decoder_1``), 349 s (``feed_decoder_0``), 386 s (``feed_decoder_2``)
+and 673 s (``index_est``).
+
 The layout of the nine changed blocks at commit ``8fe20f1`` took 809 s of
 wall time by its own count, two layouts at a time on two cores each, with the
 synthesis of the nine blocks included, from 58 s (``fut_book``) to 362 s
@@ -805,7 +825,7 @@ Results
 
 The routed netlists of all 24 blocks are proved equal to their RTL, each on
 one thread within the default budget of 1,200 s. For the blocks of runs 1 to
-6 the routed column comes from one ``make pnr-eq`` for each run, with ``PNR_BLOCKS``
+7 the routed column comes from one ``make pnr-eq`` for each run, with ``PNR_BLOCKS``
 naming its blocks and ``PNR_EQ_JOBS=2``, on that run's layouts. The
 synthesized column comes from the same call with ``PNR_EQ_NETLIST=synth`` on
 the run's synthesis, once for runs 1 to 3 together and once for each later
@@ -835,12 +855,16 @@ run.
    * - 6
      - 71 s, at commit ``962176b``
      - 62 s, at commit ``962176b``
+   * - 7
+     - 346 s, at commit ``649ac82``
+     - 297 s, at commit ``649ac82``
 
-The four blocks that keep their layouts of release 1.1 keep its proofs. For
-the three laid out at commit ``8fe20f1`` both columns come from ``make pnr-eq
-PNR_EQ_JOBS=3`` with ``PNR_BLOCKS`` naming the nine blocks of that run (172 s
-on the routed netlists, 152 s on the synthesized ones). For ``kalman`` they
-come from the calls over all 19 blocks at commit ``6509bd7``. Outputs and
+The two blocks that keep their layouts of release 1.1 keep its proofs. For
+``inst_lookup``, laid out at commit ``8fe20f1``, both columns come from
+``make pnr-eq PNR_EQ_JOBS=3`` with ``PNR_BLOCKS`` naming the nine blocks of
+that run (172 s on the routed netlists, 152 s on the synthesized ones). For
+``kalman`` they come from the calls over all 19 blocks at commit
+``6509bd7``. Outputs and
 macro pins are the compare points of the routed run, and times are the
 checker's own.
 
@@ -857,14 +881,14 @@ checker's own.
      - 1,493
      - 424
      - allowed
-     - proved, 114 s
-     - proved, 131 s
+     - proved, 189 s
+     - proved, 242 s
    * - ``feed_decoder_2``
      - 648
      - 0
      - none
-     - proved, 46 s
-     - proved, 52 s
+     - proved, 151 s
+     - proved, 202 s
    * - ``risk_gate``
      - 1,218
      - 1,752
@@ -881,14 +905,14 @@ checker's own.
      - 383
      - 0
      - none
-     - proved, 30 s
-     - proved, 35 s
+     - proved, 119 s
+     - proved, 108 s
    * - ``feed_decoder_1``
      - 383
      - 0
      - none
-     - proved, 31 s
-     - proved, 35 s
+     - proved, 105 s
+     - proved, 102 s
    * - ``kalman``
      - 546
      - 0
@@ -947,8 +971,8 @@ checker's own.
      - 1,151
      - 0
      - none
-     - proved, 4 s
-     - proved, 4 s
+     - proved, 6 s
+     - proved, 6 s
    * - ``control``
      - 1,899
      - 0
@@ -1067,11 +1091,14 @@ Gate-level simulation
 
 The gate-level runs use the netlist of the whole reduced build, which ``make
 pnr-synth-top`` synthesizes at the slow corner. It is not laid out. At
-commit ``962176b`` the netlist has 725,039 cells, 165,907 of them registers
-(``SYNTH_THREADS=2``). Both checks below ran on that netlist, ``make gls``
-with ``TB_JOBS=2`` and ``make gls-xstart``, and gave the same results as on
-the netlists of commits ``15df9f7`` (725,289 cells) and ``d854cc2`` (728,925
-cells). Before the second port the same target gave 614,029
+commit ``649ac82`` the netlist has 728,284 cells, 165,900 of them registers
+(``SYNTH_THREADS=2``), and meets the clock with 64 ps to spare by the
+synthesis estimate. Both checks below ran on that netlist, ``make gls`` and
+``make gls-xstart``, and gave the same results as on the netlists of commits
+``962176b`` (725,039 cells), ``15df9f7`` (725,289 cells) and ``d854cc2``
+(728,925 cells). ``make gls GLS_TESTS="seq_wrap_gap seq_wrap_copy
+seq_wrap_range seq_wrap_fill_newer"`` also passed on it, each test against
+the C model with its orders at 29 cycles. Before the second port the same target gave 614,029
 cells and 141,497 registers at commit ``8fe20f1``, and release 1.0 gave
 526,556 cells and 118,555 registers at commit ``6509bd7``. Both checks passed
 on those netlists, with ``orders_directed`` and ``ab_fill_basic`` at the first
@@ -1182,13 +1209,13 @@ depends on the build:
      - Result
    * - ``reduced``
      - 372 (12)
-     - 1,789.9 / 1,926.9
+     - 1,789.7 / 1,927.2
      - 20.2
      - -16.1
      - failed, 369 outputs below zero at ``BC``
    * - ``default``
      - 372 (12)
-     - 1,733.1 / 1,901.4
+     - 1,804.4 / 1,933.5
      - 20.2
      - -16.1
      - failed, 369 outputs below zero at ``BC``
@@ -1199,8 +1226,9 @@ depends on the build:
      - -11.5
      - failed, every output below zero at ``BC``
 
-All three rows come from the netlists of ``make pnr-synth-top``, ``make
-synth`` and ``make synth-kalman`` at commit ``962176b``. The constant outputs
+The first two rows come from the netlists of ``make pnr-synth-top`` and
+``make synth`` at commit ``649ac82``, and the filter's from ``make
+synth-kalman`` at commit ``962176b``. The constant outputs
 are ``m_axis_tkeep`` and the two low bits of each cash port's
 ``tx_block_o``. Every output that misses at ``BC`` comes from a register with
 at most an inverter behind it, which take 34 ps to 48 ps there, less than the
@@ -1211,10 +1239,7 @@ three ready outputs of the register interface meet hold at ``BC`` (1.3 ps to
 8.7 ps).
 
 The layout of a block buffers its outputs and adds hold buffers where
-needed. Timed outside any target with its extracted parasitics, the routed
-``feed_decoder_0`` of run 6 meets hold at every output at ``BC`` with
-28.4 ps to spare, its worst output (``trig_o`` bit 263) passing one port
-buffer and one hold buffer.
+needed, and the hold slack of its final report counts its outputs.
 
 Synthesis of the default build
 ------------------------------
@@ -1222,11 +1247,12 @@ Synthesis of the default build
 ``make synth`` synthesizes the default build of ``rtl/lpt.f`` flattened at
 the slow corner, and then a second time with every module kept whole, so that
 its cell report gives each unit's own cells and registers. At commit
-``962176b`` the flattened run gives 796,652 cells (176,211 registers) and
-meets the clock of 2.560 ns with 24 ps to spare by the synthesis estimate of
-the layout, with the latest path in a multiplier of the index estimator, as in
-release 1.1. Both runs come from one ``make synth`` at that commit with
-``SYNTH_THREADS=2``, which took 153 s of wall time. The target does not fail
+``649ac82`` the flattened run gives 797,846 cells (176,204 registers) and
+meets the clock of 2.560 ns with 50 ps to spare by the synthesis estimate of
+the layout, with the latest path in the risk gate from the fill total of a
+response to the position of a contract. Both runs come from one ``make
+synth`` at that commit with ``SYNTH_THREADS=2``, which took about 450 s of
+wall time beside the layout of run 7. The target does not fail
 on a negative slack, so a miss is seen only in its output.
 
 The first run of the failover RTL, at commit ``945d579`` (196 s of wall time
@@ -1356,75 +1382,75 @@ registers, with every instance of a unit counted.
      - Registers
    * - ``lpt_feed_decoder``
      - 3
-     - 178,075
-     - 36,413
+     - 179,864
+     - 36,404
    * - ``lpt_decision``
      - 1
-     - 113,814
+     - 115,004
      - 31,475
    * - ``lpt_index_est``
      - 1
-     - 88,558
+     - 91,670
      - 15,676
-   * - ``lpt_hdr_parser``
-     - 4
-     - 85,588
-     - 17,364
    * - ``lpt_risk_gate``
      - 1
-     - 84,001
+     - 86,996
      - 13,006
+   * - ``lpt_hdr_parser``
+     - 4
+     - 86,462
+     - 17,364
    * - ``lpt_order_tx``
      - 2
-     - 81,637
+     - 82,707
      - 18,046
    * - ``lpt_kalman``
      - 1
-     - 63,878
+     - 64,645
      - 13,097
    * - ``lpt_event_log``
      - 1
-     - 49,479
+     - 49,825
      - 12,076
    * - ``lpt_resp_decoder``
      - 1
-     - 22,885
+     - 23,308
      - 3,767
    * - ``lpt_rx_mac``
      - 4
-     - 19,733
+     - 19,788
      - 3,776
    * - ``lpt_fut_book``
      - 1
-     - 15,368
-     - 5,257
+     - 15,406
+     - 5,259
    * - ``lpt_inst_lookup``
      - 2
-     - 10,319
+     - 10,402
      - 2,186
    * - ``lpt_rx_pcs``
      - 4
-     - 9,756
+     - 10,022
      - 2,000
    * - ``lpt_tcp_session``
      - 2
-     - 8,044
+     - 8,088
      - 1,853
    * - ``lpt_time``
      - 1
-     - 4,251
+     - 4,496
      - 920
    * - ``lpt_failover``
      - 1
-     - 1,834
+     - 1,864
      - 402
    * - ``lpt_csr``
      - 1
-     - 1,499
+     - 1,481
      - 233
    * - ``lpt_tx_idle``
      - 2
-     - 504
+     - 505
      - 244
    * - ``lpt_reset_sync``
      - 1
@@ -1432,9 +1458,9 @@ registers, with every instance of a unit counted.
      - 2
    * - top level
      - 1
-     - 243
+     - 158
      - 0
    * - total
      - 35
-     - 839,470
-     - 177,793
+     - 852,695
+     - 177,786
