@@ -136,10 +136,14 @@ tests in Verilator and writes line coverage data.
        is filled by line B, and the range [2^64 - 2, 1] is filled in two
        packets. The lost and second gap cases are met across 2^64 - 1, and
        fill records numbered after it follow messages that match no
-       template. Last, a copy that reads *E* in the capture cycle of the
-       packet that passes 2^64 - 1, closer than the ports send, moves *E*
-       back at its own capture. The generator fails if the stimulus misses
-       any of these compares.
+       template. On ranges whose *hi* has bit 63 set, one across 2^63 and
+       one just below 2^64 - 1, a line B packet that is malformed at or
+       before *lo* closes the range with cause 7 and not as filled. The
+       packet starts at *lo* with a short first message, or two numbers
+       below *lo* with a short message at index 1 or 2. Last, a copy that
+       reads *E* in the capture cycle of the packet that passes 2^64 - 1,
+       closer than the ports send, moves *E* back at its own capture. The
+       generator fails if the stimulus misses any of these compares.
 
 The template checks of design review finding DR-4 (price ending before
 message byte 10, key field ending more than 8 bytes after the price) are

@@ -564,6 +564,8 @@ class Model:
         m = malformed[1] if malformed else None
         if malformed:
             self.coverage["malformed_cause_%d" % malformed[2]] += 1
+            if case == "fill" and not seq_after(S + m, lo) and hi & HALF64:
+                self.coverage["fill_malformed_by_low_high_half"] += 1
 
         # records
         pkt.record_cycles = []
@@ -2575,6 +2577,27 @@ def test_wrap_order(sc):
     sc.idle(10)
     read_fill(sc, 14)
 
+    # line B packets malformed at or before lo, on ranges whose hi has bit 63 set
+    for low, high, start, cut in ((HALF64 - 1, HALF64 + 1, HALF64 - 1, 0),
+                                  (MASK64 - 6, MASK64 - 3, MASK64 - 8, 1),
+                                  (MASK64 - 6, MASK64 - 3, MASK64 - 8, 2)):
+        loaded(8, low - 1)
+        feed.send(8, [msg()], seq=low - 1, line=LINE_A)
+        feed.send(8, [msg()], seq=high + 1, line=LINE_A)
+        sc.idle(10)
+        read_fill(sc, 8)
+        msgs = [msg() for _ in range(cut + 3)]
+        short = bytearray(msgs[cut])
+        short[0], short[1] = 5, 0
+        msgs[cut] = bytes(short)
+        # Lane 6 puts the first length in the beat after byte 9, so that a short first message
+        # is found after the compare and the packet is still taken as a fill.
+        feed.send(8, msgs, seq=start, line=LINE_B, pay_start=6)
+        sc.idle(10)
+        read_fill(sc, 8)
+        sc.clear(8)
+        sc.idle(10)
+
     # A copy that reads E in the capture cycle of the packet that passes 2^64 - 1, so that its
     # own capture moves E back. It comes last because such close packets turn off the range
     # checkers for the rest of the run.
@@ -2638,7 +2661,8 @@ REQUIRED_COVERAGE = {
     "wrap": ["seq_behind_across_wrap", "fill_after_wrap", "range_filled"],
     "wrap_order": ["seq_gap_across_wrap", "seq_behind_across_wrap", "seq_half_apart_above",
                    "seq_half_apart_below", "fill_after_wrap", "range_across_wrap",
-                   "lost_across_wrap", "range_filled", "spec_moved_back"]
+                   "lost_across_wrap", "range_filled", "spec_moved_back",
+                   "fill_malformed_by_low_high_half", "range_fault_7"]
                   + ["fill_case_%s" % c for c in ("fill", "long", "lost", "second")],
     "responses": ["response_kind_%d" % k for k in RESPONSE_KINDS]
                  + ["response_split", "response_restore", "response_held", "response_commit",
