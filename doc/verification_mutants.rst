@@ -92,6 +92,22 @@ leaves the table. ``draw.py --check`` changes nothing and fails when the old
 text of a row is not on its line, so it shows whether a table still fits the
 sources.
 
+Rows m97 to m109 were not drawn. They stand on the lines that the order of
+sequence numbers modulo 2^64 changed in ``lpt_seq_tracker``,
+``lpt_est_lane`` and ``lpt_fut_book`` (commits 45a4763, 5ef1eba and
+649ac82), one row per line, and each takes the line, operator and fault that
+``draw.py --list`` gives for it. The statement that sets ``next_passes_q``
+stands on two lines and a row changes one, so row m102 stands on its
+continuation line. The draw leaves the packages out, but the runner changes a
+line of any file, so row m109 stands on the return of ``seq_after`` in
+``lpt_pkg.sv``, with the unit ``common``. The first operator of that line,
+``off_by_one``, turns ``back[SeqW-1]`` into ``back[SeqW+1]``, which indexes
+past the 64-bit difference and does not elaborate, so the row takes the next
+operator that applies (``signal_zero``, ``return '0;``). None of the
+operators taken gives a mutant equivalent by construction. The other lines
+of the change, such as the differences themselves and the assertions, have
+no row.
+
 Operators
 ---------
 
@@ -137,6 +153,9 @@ testbench of its own (the feed decoder, the index estimator with the
 instrument lookup and the RAM wrappers, and the order builder) uses that
 testbench. Every other unit uses the top-level test that drives it most
 directly.
+The futures book has a testbench of its own too (``make test-fut-book``,
+selected by seed), which the rows of its sequence compare name. The book's
+earlier rows name a top-level test.
 
 Table
 -----
@@ -190,6 +209,11 @@ The second order port moved the lines of rows ``m01``, ``m02``, ``m08``,
 them to their new lines, their old and new text did not change, and
 ``draw.py --check`` passes on the table. The transmitter's further draw
 (``dv/mutants/order_tx_extra``) was carried in the same way.
+
+The order of sequence numbers modulo 2^64 moved the lines of rows ``m10`` and
+``m75`` to ``m77`` in the book and ``m78``, ``m79`` and ``m81`` in the
+tracker. Their line numbers were updated, their old and new text did not
+change, and ``draw.py --check`` passes on the table of 104 rows.
 
 The first run used the tests named at the draw. Eight rows survived their
 named test and were then run against every test of the top-level testbench or
@@ -531,6 +555,43 @@ equivalent, with exit code 0 in 157 s. The proof of m96 covers port 0. Port 1
 differs from it only in constants, and port 2 adds the order response stream,
 which reads the table but not the command. Neither of the two was proved.
 
+Rows m97 to m109 were run by ``make mutants
+MUTANTS_ONLY=m97,m98,...,m109 MUTANTS_JOBS=2`` on commit ``8727f66``, with
+the tests then named for m102 and m105 to m108. None of them is listed in
+``dv/mutants/equivalent.txt``, so the proof step did nothing, and the target
+took 81 s. Every baseline run passed. Eleven rows were killed and two
+survived (m102 and m107). m105 to m108 then named ``test-fut-book 1``, and
+``make mutants MUTANTS_ONLY=m105,m106,m107,m108`` killed all four.
+
+Each row names the cheapest test that kills it, judged by the time of its
+make target. The killing tests were found with the probe option, against
+every test of the feed decoder's testbench for rows m97 to m102 and m109 (84
+runs), against every test of the estimator's for m103 and m104 (62 runs), and
+against chosen top-level tests and the book's testbench for the book's rows.
+Of the decoder tests that were timed, ``lines``, ``deadline`` and ``seq``
+took the least time, and about the same. ``fill_half`` is the cheapest
+estimator test that kills m103 and m104. ``fill_wrap`` and
+``fill_wrap_forward`` do not, because each of their cases ends the same when
+only bit 63 of the number ahead or of the row is read. No top-level test
+kills m107, which changes the outcome only when the fill's number equals
+the side's or lies 2^63 from it, and the book's testbench sends both.
+
+``m102`` reads bit 63 of the range's high number in place of
+``seq_after(sum_low_q, sum_high_q)``. That arm is taken only for a fill
+packet whose end does not lie after the range's low number, which needs a
+fill packet cut short by a malformed message at or before the low number.
+Such a packet's malformed finding closes its range with cause 7 on the pins
+by cycle *e* + 2, before its capture in *e* + 4, and the fault unit reads the
+close flag only for an open range, so the change cannot reach an output. The row
+survives every test of the feed decoder's testbench, ``wrap_order`` among
+them, which sends that packet on ranges whose high number has bit 63 set,
+and the top-level tests ``seq_wrap_range``, ``seq_wrap_fill``,
+``seq_wrap_gap``, ``seq_wrap_copy``, ``seq_wrap_in_order``,
+``seq_wrap_fill_newer``, ``ab_bad_fill``, ``ab_malformed_opener`` and
+``ab_random``. Its proof over the whole feed decoder of port 0 is a row of
+``dv/mutants/equivalent_long.txt`` (``make mutants-equiv-long``), and CI
+reports the row as a known survivor (``dv/mutants/known.txt``).
+
 .. csv-table:: Results of the mutant run
    :header: Mutant, Unit, Class, Test, Outcome
 
@@ -628,6 +689,19 @@ which reads the table but not the command. Neither of the two was proved.
    ``m94``, resp_decoder, data, ``test-resp-decoder``, killed
    ``m95``, rx_pcs, control, ``tb-test pcs_lock``, killed
    ``m96``, feed_decoder, control, ``test-feed-decoder host``, survived (proved equivalent outside CI)
+   ``m97``, feed_decoder, control, ``test-feed-decoder lines``, killed
+   ``m98``, feed_decoder, control, ``test-feed-decoder deadline``, killed
+   ``m99``, feed_decoder, control, ``test-feed-decoder lines``, killed
+   ``m100``, feed_decoder, control, ``test-feed-decoder deadline``, killed (survived ``seq``)
+   ``m101``, feed_decoder, data, ``test-feed-decoder deadline``, killed
+   ``m102``, feed_decoder, data, ``test-feed-decoder wrap_order``, survived (proof outside CI)
+   ``m103``, index_est, control, ``test-index-est fill_half``, killed
+   ``m104``, index_est, control, ``test-index-est fill_half``, killed
+   ``m105``, fut_book, control, ``test-fut-book 1``, killed
+   ``m106``, fut_book, control, ``test-fut-book 1``, killed
+   ``m107``, fut_book, control, ``test-fut-book 1``, killed
+   ``m108``, fut_book, control, ``test-fut-book 1``, killed
+   ``m109``, common, data, ``test-feed-decoder lines``, killed
 
 Eight mutants survive their test and are proved equivalent: ``m05``,
 ``m10`` and ``m58`` below, and ``m60``, ``m61``, ``m79``, ``m87`` and ``m96``

@@ -24,6 +24,7 @@ SELECTORS = {
     "test-kalman": "KALMAN_SEEDS",
     "test-failover": "FAILOVER_TEST",
     "test-resp-decoder": "RESP_DECODER_BENCHES",
+    "test-fut-book": "FUT_BOOK_SEEDS",
 }
 
 # The order transmitter target names each run on its summary line ("seed1: order_tx: 1 passed,
