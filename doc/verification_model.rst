@@ -903,6 +903,15 @@ before it is trusted.
        from 2^64 - 10 with twelve messages against a range [2^64 - 10,
        2^64 - 9] of line A: the range closes filled, *lo* is 2 and the next
        packet of line A from 2 is in order
+   * - sequence order across the wrap
+     - with the channel loaded near 2^64 - 1: a packet from 1 after three
+       lost messages is a gap and the next packets are in order; line B's
+       copy of the packet that passes 2^64 - 1 is skipped whole; a range
+       open while line A carries *E* past 2^64 - 1 is filled by line B and
+       *E* stays 3; fill records numbered after 2^64 - 1 apply in the
+       estimator and the book against a row and a side numbered before it;
+       a packet exactly 2^63 after *E* is a gap and one 2^63 - 1 before it
+       a duplicate
    * - link
      - loss of lock after 16 invalid headers, slips, relock after 64 valid
        headers, one fault event for the whole outage
