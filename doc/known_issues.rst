@@ -102,16 +102,17 @@ release 1.1 passes.
        the reset the check gave no answer. The feed decoder was proved equal
        to the revision before for ports 0 and 2.
    * - CI time
-     - ``.ci/run`` on a clean clone of commit ``791388a``, with an empty home
-       folder and a proof of two cores running beside it, took 2,197 s, of
-       which ``make ci`` took 2,187 s, against about half an hour. Its
-       coverage step set the end (2,186 s), then the formal step (1,875 s),
-       the top-level list (1,751 s) and the list from random register values
-       (1,717 s). The failover tests, the fourth coverage image and the
-       two-session proof tasks account for the growth over the 1,881 s of
-       release 1.1. No test left CI for this. The equivalence proofs of
-       mutant rows ``m87`` and ``m96`` run outside CI (see the reset of data
-       registers above).
+     - ``.ci/run`` on a clean clone of commit ``3ab08cb``, with an empty home
+       folder and the equivalence proof of mutant row ``m102`` on two cores
+       beside it for its first 70 minutes (load 20 to 40 on eight cores),
+       took 5,216 s against about half an hour. Its top-level list from
+       random register values set the end (5,216 s), then the coverage step
+       (5,153 s), the top-level list (5,147 s) and the formal step
+       (4,675 s). A clean clone of commit ``791388a`` with a proof of two
+       cores beside it took 2,197 s. No test left CI for this. The
+       equivalence proofs of mutant rows ``m87``, ``m96`` and ``m102`` run
+       outside CI (see the reset of data registers above and ``mutant m102
+       not proved``).
    * - failover event queue
      - The failover unit's ``EVENTS_DROPPED`` is never reached. By reasoning
        the eight-entry queue holds at most about five events, which is not
@@ -618,6 +619,13 @@ Weaknesses
        check, a little past the 600 lines at which a module is split. It was
        not split, because the lane's stages read one another's registers in
        every cycle.
+   * - mutant m102 not proved
+     - Row m102 (the close flag of a fill packet cut short at or before
+       *lo*) survives every test. By reasoning it reaches no output, because
+       the packet's malformed finding closes its range before the capture
+       that reads the flag, but its proof over the whole feed decoder was
+       stopped unfinished after 74 minutes (4,845 partitions proved, none
+       failed). CI reports it as a known survivor.
    * - sequence numbers 2^63 apart
      - Two sequence numbers exactly 2^63 apart each lie after the other, and
        the feed decoder takes a packet exactly 2^63 after *E* as a gap. Its

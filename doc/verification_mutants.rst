@@ -590,7 +590,10 @@ and the top-level tests ``seq_wrap_range``, ``seq_wrap_fill``,
 ``seq_wrap_fill_newer``, ``ab_bad_fill``, ``ab_malformed_opener`` and
 ``ab_random``. Its proof over the whole feed decoder of port 0 is a row of
 ``dv/mutants/equivalent_long.txt`` (``make mutants-equiv-long``), and CI
-reports the row as a known survivor (``dv/mutants/known.txt``).
+reports the row as a known survivor (``dv/mutants/known.txt``). The one run
+of that proof, ``make mutants-equiv-long MUTANTS_ONLY=m102`` on commit
+``014ee24`` beside a CI run, was stopped after 74 minutes with 4,845
+partitions proved and none failed, so the row is not proved.
 
 .. csv-table:: Results of the mutant run
    :header: Mutant, Unit, Class, Test, Outcome
